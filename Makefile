@@ -1,0 +1,84 @@
+# ============================================================================
+# Makefile : lint, test, elab, synth and pnr targets
+# ============================================================================
+
+export MVP_ROOT := $(abspath .)
+BUILD    ?= $(MVP_ROOT)/build
+RTL_F    := $(MVP_ROOT)/rtl/mvp_pcu.f
+JOBS     ?= $(shell nproc)
+
+# Default build and the build with both options left out
+BUILDS       := default minimal
+PARAMS_default := -GCURRENT_LIMIT_EN=1 -GRESIDENCY_EN=1
+PARAMS_minimal := -GCURRENT_LIMIT_EN=0 -GRESIDENCY_EN=0
+
+VERILATOR       ?= verilator
+VERILATOR_FLAGS := --binary --timing --assert -j $(JOBS) -Wall -Wno-fatal \
+                   -Wno-DECLFILENAME -Wno-UNUSEDSIGNAL \
+                   --x-assign unique --x-initial unique \
+                   -CFLAGS -O1
+# Every run starts from random initial state
+SIM_PLUSARGS    := +verilator+rand+reset+2
+
+.PHONY: all lint test elab synth pnr gls clean
+
+all: lint test elab
+
+# Unit and top-level test fragments add to TEST_TARGETS
+TEST_TARGETS :=
+include $(sort $(wildcard dv/*/unit.mk))
+
+test: $(TEST_TARGETS)
+
+# ----------------------------------------------------------------------------
+# Lint: Verilator -Wall and slang on each build
+# ----------------------------------------------------------------------------
+# The function evaluator is also checked as its own top, because the top does
+# not instantiate it yet
+CHECK_TOPS         := $(BUILDS) func_eval
+TOP_default        := mvp_pcu
+TOP_minimal        := mvp_pcu
+TOP_func_eval      := mvp_func_eval
+PARAMS_func_eval   :=
+LINT_WAIVERS       := $(MVP_ROOT)/syn/lint_waivers.vlt
+
+lint: $(addprefix lint-,$(CHECK_TOPS))
+
+lint-%:
+	$(VERILATOR) --lint-only -Wall --top-module $(TOP_$*) $(PARAMS_$*) \
+	  $(LINT_WAIVERS) -f $(RTL_F)
+	slang --top $(TOP_$*) $(subst -G,-G ,$(PARAMS_$*)) -f $(RTL_F) --error-limit 50
+
+# ----------------------------------------------------------------------------
+# Elaboration checks in Yosys
+# ----------------------------------------------------------------------------
+# elab.tcl logs one elab-check line per check, so a check that was skipped
+# fails here as well
+ELAB_CHECKS := 4
+
+elab: $(addprefix elab-,$(CHECK_TOPS))
+
+elab-%:
+	mkdir -p $(BUILD)/elab
+	rm -f $(BUILD)/elab/elab-$*.log
+	cd $(BUILD)/elab && ELAB_TOP=$(TOP_$*) ELAB_PARAMS="$(PARAMS_$*)" \
+	  yosys -q -l elab-$*.log -c $(MVP_ROOT)/syn/elab.tcl \
+	  || { grep -A4 -E ': (error|warning): ' elab-$*.log; exit 1; }
+	@test "$$(grep -c '^elab-check: ' $(BUILD)/elab/elab-$*.log)" = $(ELAB_CHECKS) \
+	  && grep -q '^elab-pass: ' $(BUILD)/elab/elab-$*.log \
+	  || { echo "elab-$*: checks missing from $(BUILD)/elab/elab-$*.log"; exit 1; }
+
+# ----------------------------------------------------------------------------
+# Synthesis and layout
+# ----------------------------------------------------------------------------
+synth:
+	$(MAKE) -C syn synth BUILD=$(BUILD)
+
+pnr:
+	$(MAKE) -C syn pnr BUILD=$(BUILD)
+
+gls:
+	$(MAKE) -C syn gls BUILD=$(BUILD)
+
+clean:
+	rm -rf $(BUILD)

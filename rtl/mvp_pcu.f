@@ -1,0 +1,13 @@
+// Murnavo-PCU source list, in compile order
++incdir+${MVP_ROOT}/rtl
+${MVP_ROOT}/rtl/mvp_pkg.sv
+${MVP_ROOT}/rtl/mvp_clock_gate.sv
+${MVP_ROOT}/rtl/mvp_timebase.sv
+${MVP_ROOT}/rtl/mvp_regfile.sv
+${MVP_ROOT}/rtl/mvp_sensor_fe.sv
+${MVP_ROOT}/rtl/mvp_droop_det.sv
+${MVP_ROOT}/rtl/mvp_throttle_arb.sv
+${MVP_ROOT}/rtl/mvp_dvfs_seq.sv
+${MVP_ROOT}/rtl/mvp_func_eval_table.sv
+${MVP_ROOT}/rtl/mvp_func_eval.sv
+${MVP_ROOT}/rtl/mvp_pcu.sv

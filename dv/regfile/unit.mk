@@ -1,0 +1,33 @@
+# ============================================================================
+# unit.mk : mvp_regfile unit testbench
+# ============================================================================
+
+REGFILE_BUILD := $(BUILD)/regfile
+REGFILE_SRCS  := $(MVP_ROOT)/rtl/mvp_pkg.sv \
+                 $(MVP_ROOT)/rtl/mvp_regfile_core.sv \
+                 $(MVP_ROOT)/rtl/mvp_regfile.sv \
+                 $(MVP_ROOT)/dv/regfile/tb_regfile_model.sv \
+                 $(MVP_ROOT)/dv/regfile/tb_regfile.sv
+
+# Runs named NUM_CORES_CURRENT_LIMIT_EN_RESIDENCY_EN
+REGFILE_CONFIGS := 16_1_1 16_0_0 3_1_0 3_0_1
+REGFILE_RUNS    := $(addprefix test-regfile-,$(REGFILE_CONFIGS))
+
+regfile_param = $(word $(1),$(subst _, ,$(2)))
+
+.PHONY: test-regfile $(REGFILE_RUNS)
+TEST_TARGETS += test-regfile
+
+test-regfile: $(REGFILE_RUNS)
+
+$(REGFILE_RUNS): test-regfile-%: $(REGFILE_SRCS)
+	mkdir -p $(REGFILE_BUILD)/$*
+	$(VERILATOR) $(VERILATOR_FLAGS) -I$(MVP_ROOT)/rtl --top-module tb_regfile \
+	  -GNUM_CORES=$(call regfile_param,1,$*) \
+	  -GCURRENT_LIMIT_EN=$(call regfile_param,2,$*) \
+	  -GRESIDENCY_EN=$(call regfile_param,3,$*) \
+	  --Mdir $(REGFILE_BUILD)/$* -o Vtb_regfile $(REGFILE_SRCS) > $(REGFILE_BUILD)/$*/build.log 2>&1 \
+	  || (cat $(REGFILE_BUILD)/$*/build.log; exit 1)
+	$(REGFILE_BUILD)/$*/Vtb_regfile $(SIM_PLUSARGS) > $(REGFILE_BUILD)/$*/run.log 2>&1; \
+	  status=$$?; tail -n 3 $(REGFILE_BUILD)/$*/run.log; \
+	  test $$status -eq 0 && grep -q "tb_regfile: PASSED" $(REGFILE_BUILD)/$*/run.log

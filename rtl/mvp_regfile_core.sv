@@ -1,0 +1,190 @@
+// ============================================================================
+// mvp_regfile_core.sv : per-core register block
+// ============================================================================
+
+module mvp_regfile_core
+  import mvp_pkg::*;
+#(
+    parameter bit CURRENT_LIMIT_EN = 1'b1,
+    parameter bit RESIDENCY_EN     = 1'b1
+) (
+    input logic clk_i,
+    /* verilator lint_off SYNCASYNCNET */
+    // The assertion disable clauses read rst_ni, which Verilator counts as a
+    // synchronous use beside the asynchronous flop resets
+    input logic rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+
+    // Accepted write and read select, offset within the block
+    input  logic         wr_en_i,
+    input  addr_t        offset_i,
+    input  logic  [31:0] wdata_i,
+    output logic  [31:0] rdata_o,
+
+    output core_cfg_t cfg_o,
+
+    input sensor_flags_t    sensor_flags_set_i,
+    input sensor_status_t   sensor_status_i,
+    input core_dvfs_t       core_dvfs_i,
+    input throttle_status_t throttle_status_i,
+    input arb_counters_t    counters_i,
+    input core_thermal_t    core_thermal_i,
+    input snap_status_t     snap_status_i,
+    input core_result_t     core_result_i,
+    input ratio_t           alloc_ratio_i
+);
+
+  `include "mvp_assert.svh"
+
+  localparam bit ResCurrentEn = CURRENT_LIMIT_EN && RESIDENCY_EN;
+
+  localparam droop_cfg_t DroopReset = '0;
+  localparam alloc_cfg_t AllocReset = '{request: BootRatio, floor: BootRatio, weight: 8'd1};
+
+  droop_cfg_t    droop_q;
+  alloc_cfg_t    alloc_q;
+  sensor_flags_t flags_q;
+
+  logic          flags_clear;
+  logic          flags_en;
+  sensor_flags_t flags_d;
+
+  // ==========================================================================
+  // Configuration registers
+  // ==========================================================================
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      droop_q <= DroopReset;
+    end else if (wr_en_i && offset_i == CoreDroopCfg) begin
+      droop_q.level1   <= wdata_i[5:0];
+      droop_q.level2   <= wdata_i[13:8];
+      droop_q.hyst     <= wdata_i[21:16];
+      droop_q.throttle <= wdata_i[26:24];
+      droop_q.l1_en    <= wdata_i[30];
+      droop_q.l2_en    <= wdata_i[31];
+    end else if (wr_en_i && offset_i == CoreDroopCal) begin
+      droop_q.offset       <= wdata_i[5:0];
+      droop_q.window       <= wdata_i[10:8];
+      droop_q.release_time <= wdata_i[23:16];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      alloc_q <= AllocReset;
+    end else if (wr_en_i && offset_i == CoreReq) begin
+      alloc_q.request <= wdata_i[5:0];
+      alloc_q.floor   <= wdata_i[13:8];
+      alloc_q.weight  <= wdata_i[23:16];
+    end
+  end
+
+  assign cfg_o = '{droop: droop_q, alloc: alloc_q};
+
+  // ==========================================================================
+  // Sensor flags, hardware set wins over a clear
+  // ==========================================================================
+  assign flags_clear = wr_en_i && offset_i == CoreSensorFlags;
+  assign flags_en    = flags_clear || (|sensor_flags_set_i);
+
+  always_comb begin
+    flags_d = flags_q;
+    if (flags_clear) begin
+      flags_d.all_ones  = flags_q.all_ones && !wdata_i[0];
+      flags_d.all_zeros = flags_q.all_zeros && !wdata_i[1];
+    end
+    flags_d = flags_d | sensor_flags_set_i;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      flags_q <= '0;
+    end else if (flags_en) begin
+      flags_q <= flags_d;
+    end
+  end
+
+  // ==========================================================================
+  // Read mux
+  // ==========================================================================
+  always_comb begin
+    rdata_o = '0;
+    unique case (offset_i)
+      CoreDroopCfg: begin
+        rdata_o[5:0]   = droop_q.level1;
+        rdata_o[13:8]  = droop_q.level2;
+        rdata_o[21:16] = droop_q.hyst;
+        rdata_o[26:24] = droop_q.throttle;
+        rdata_o[30]    = droop_q.l1_en;
+        rdata_o[31]    = droop_q.l2_en;
+      end
+      CoreDroopCal: begin
+        rdata_o[5:0]   = droop_q.offset;
+        rdata_o[10:8]  = droop_q.window;
+        rdata_o[23:16] = droop_q.release_time;
+      end
+      CoreReq: begin
+        rdata_o[5:0]   = alloc_q.request;
+        rdata_o[13:8]  = alloc_q.floor;
+        rdata_o[23:16] = alloc_q.weight;
+      end
+      CoreSensorStatus: begin
+        rdata_o[5:0]  = sensor_status_i.code;
+        rdata_o[13:8] = sensor_status_i.winmin;
+        rdata_o[16]   = sensor_status_i.trip.l1;
+        rdata_o[17]   = sensor_status_i.trip.l2;
+      end
+      CoreSensorFlags: begin
+        rdata_o[0] = flags_q.all_ones;
+        rdata_o[1] = flags_q.all_zeros;
+      end
+      CoreDvfsStatus: begin
+        rdata_o[5:0]   = core_dvfs_i.ack;
+        rdata_o[13:8]  = core_dvfs_i.req;
+        rdata_o[21:16] = core_dvfs_i.target;
+        rdata_o[24]    = core_dvfs_i.pending;
+        rdata_o[25]    = core_dvfs_i.timed_out;
+      end
+      CoreThrottleStatus: begin
+        rdata_o[2:0] = throttle_status_i.level;
+        rdata_o[6:4] = throttle_status_i.cause;
+        rdata_o[8]   = throttle_status_i.stretch;
+      end
+      CoreDroopCount1: rdata_o = counters_i.droop_l1;
+      CoreDroopCount2: rdata_o = counters_i.droop_l2;
+      CoreResDroop:    rdata_o = RESIDENCY_EN ? counters_i.residency[SrcDroop] : '0;
+      CoreResCurrent:  rdata_o = ResCurrentEn ? counters_i.residency[SrcCurrent] : '0;
+      CoreResThermal:  rdata_o = RESIDENCY_EN ? counters_i.residency[SrcThermal] : '0;
+      CoreResCap:      rdata_o = RESIDENCY_EN ? counters_i.residency[SrcCap] : '0;
+      CoreTempStatus: begin
+        rdata_o[11:0] = core_thermal_i.temp;
+        rdata_o[16]   = core_thermal_i.hot;
+        rdata_o[17]   = core_thermal_i.critical;
+      end
+      CoreSnapStatus: begin
+        rdata_o[0]    = snap_status_i.stale;
+        rdata_o[15:8] = snap_status_i.stale_count;
+      end
+      CoreActSumLo:    rdata_o = core_result_i.act_sum[31:0];
+      CoreActSumHi:    rdata_o[0] = core_result_i.act_sum[32];
+      CoreDynPower:    rdata_o = 32'(core_result_i.dyn_power);
+      CoreLeakPower:   rdata_o = 32'(core_result_i.leak_power);
+      CoreAllocStatus: rdata_o = 32'(alloc_ratio_i);
+      default:         rdata_o = '0;
+    endcase
+  end
+
+  // Reserved write bits and results with no register here
+  logic [RatioW+7:0] unused_inputs;
+  assign unused_inputs = {
+    core_result_i.stale, core_result_i.ratio, wdata_i[29:27], wdata_i[15:14], wdata_i[7:6]
+  };
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+  // Hardware set wins over a clear
+  `MVP_ASSERT(a_ones_set, sensor_flags_set_i.all_ones |=> flags_q.all_ones, clk_i, rst_ni)
+  `MVP_ASSERT(a_zeros_set, sensor_flags_set_i.all_zeros |=> flags_q.all_zeros, clk_i, rst_ni)
+
+endmodule

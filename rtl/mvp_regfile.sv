@@ -586,27 +586,23 @@ module mvp_regfile
       limit_shadow_q <= LimitReset;
     end else if (wr_ok && in_limit_shadow) begin
       unique case (word_idx)
-        LimShortLimit[5:2]:    limit_shadow_q.short_limit <= power_t'(apb_pwdata_i);
-        LimLongLimit[5:2]:     limit_shadow_q.long_limit <= power_t'(apb_pwdata_i);
-        LimThermalLimit[5:2]:  limit_shadow_q.thermal_limit <= temp_t'(apb_pwdata_i);
-        LimPeakCurrent[5:2]: begin
-          if (CURRENT_LIMIT_EN) begin
-            limit_shadow_q.peak_current <= current_t'(apb_pwdata_i);
-          end
-        end
-        LimCurrentHyst[5:2]: begin
-          if (CURRENT_LIMIT_EN) begin
-            limit_shadow_q.current_hyst <= current_t'(apb_pwdata_i);
-          end
-        end
-        LimBudgetMax[5:2]:     limit_shadow_q.budget_max <= power_t'(apb_pwdata_i);
-        LimShortGain[5:2]:     limit_shadow_q.short_gain <= apb_pwdata_i;
-        LimLongGain[5:2]:      limit_shadow_q.long_gain <= apb_pwdata_i;
-        LimThermalGain[5:2]:   limit_shadow_q.thermal_gain <= apb_pwdata_i;
-        LimShortMargin[5:2]:   limit_shadow_q.short_margin <= power_t'(apb_pwdata_i);
-        LimLongMargin[5:2]:    limit_shadow_q.long_margin <= power_t'(apb_pwdata_i);
+        LimShortLimit[5:2]: limit_shadow_q.short_limit <= power_t'(apb_pwdata_i);
+        LimLongLimit[5:2]: limit_shadow_q.long_limit <= power_t'(apb_pwdata_i);
+        LimThermalLimit[5:2]: limit_shadow_q.thermal_limit <= temp_t'(apb_pwdata_i);
+        // Without the current limit these fields load their zero reset
+        // value, so synthesis folds them to constants
+        LimPeakCurrent[5:2]:
+        limit_shadow_q.peak_current <= CURRENT_LIMIT_EN ? current_t'(apb_pwdata_i) : '0;
+        LimCurrentHyst[5:2]:
+        limit_shadow_q.current_hyst <= CURRENT_LIMIT_EN ? current_t'(apb_pwdata_i) : '0;
+        LimBudgetMax[5:2]: limit_shadow_q.budget_max <= power_t'(apb_pwdata_i);
+        LimShortGain[5:2]: limit_shadow_q.short_gain <= apb_pwdata_i;
+        LimLongGain[5:2]: limit_shadow_q.long_gain <= apb_pwdata_i;
+        LimThermalGain[5:2]: limit_shadow_q.thermal_gain <= apb_pwdata_i;
+        LimShortMargin[5:2]: limit_shadow_q.short_margin <= power_t'(apb_pwdata_i);
+        LimLongMargin[5:2]: limit_shadow_q.long_margin <= power_t'(apb_pwdata_i);
         LimThermalMargin[5:2]: limit_shadow_q.thermal_margin <= temp_t'(apb_pwdata_i);
-        default:               ;
+        default: ;
       endcase
     end
   end

@@ -1,0 +1,744 @@
+// ============================================================================
+// harness.cpp : Verilator harness, APB master and always-on checks
+// ============================================================================
+#include "harness.h"
+
+#include <algorithm>
+#include <array>
+#include <cstdarg>
+#include <cstdio>
+#include <type_traits>
+
+#include "Vmvp_pcu.h"
+#include "plants.h"
+#include "ref_model.h"
+#include "verilated.h"
+
+#ifndef MVP_NUM_CORES
+#define MVP_NUM_CORES 16
+#endif
+#ifndef MVP_CURRENT_LIMIT_EN
+#define MVP_CURRENT_LIMIT_EN 1
+#endif
+#ifndef MVP_RESIDENCY_EN
+#define MVP_RESIDENCY_EN 1
+#endif
+
+namespace {
+
+// ----------------------------------------------------------------------------
+// Packed-array access
+// ----------------------------------------------------------------------------
+// A port's C++ type depends on its total width (CData up to VlWide), so every
+// per-core field goes through these.
+
+uint64_t low_mask(int width) { return width >= 64 ? ~0ull : ((1ull << width) - 1); }
+
+template <typename T, typename std::enable_if<std::is_integral<T>::value, int>::type = 0>
+uint64_t get_bits(const T& value, int lsb, int width) {
+  return (static_cast<uint64_t>(value) >> lsb) & low_mask(width);
+}
+
+template <std::size_t N>
+uint64_t get_bits(const VlWide<N>& value, int lsb, int width) {
+  uint64_t result = 0;
+  int      got    = 0;
+  while (got < width) {
+    int      bit    = lsb + got;
+    int      offset = bit % 32;
+    int      take   = std::min(32 - offset, width - got);
+    uint64_t chunk  = (static_cast<uint64_t>(value[bit / 32]) >> offset) & low_mask(take);
+    result |= chunk << got;
+    got += take;
+  }
+  return result;
+}
+
+template <typename T, typename std::enable_if<std::is_integral<T>::value, int>::type = 0>
+void set_bits(T& value, int lsb, int width, uint64_t field) {
+  uint64_t mask = low_mask(width) << lsb;
+  uint64_t v    = static_cast<uint64_t>(value);
+  v             = (v & ~mask) | ((field << lsb) & mask);
+  value         = static_cast<T>(v);
+}
+
+template <std::size_t N>
+void set_bits(VlWide<N>& value, int lsb, int width, uint64_t field) {
+  int done = 0;
+  while (done < width) {
+    int      bit    = lsb + done;
+    int      offset = bit % 32;
+    int      take   = std::min(32 - offset, width - done);
+    uint32_t mask   = static_cast<uint32_t>(low_mask(take) << offset);
+    uint32_t chunk  = static_cast<uint32_t>(((field >> done) & low_mask(take)) << offset);
+    value[bit / 32] = (value[bit / 32] & ~mask) | chunk;
+    done += take;
+  }
+}
+
+constexpr int      kSensorW     = 63;
+constexpr int      kTempW       = 8;
+constexpr int      kCountW      = 16;
+constexpr int      kThrottleW   = 3;
+constexpr int      kRatioW      = 6;
+constexpr int      kFailLimit   = 20;
+constexpr int      kApbTimeout  = 64;
+constexpr unsigned kBootRatio   = 8;
+constexpr unsigned kBootVcode   = 120;
+constexpr unsigned kResyncVcode = 240;  // reset VMAX
+constexpr uint32_t kRegCommit   = 0x008;
+
+// Handshake monitor of one request/acknowledge pair
+struct HandshakeMonitor {
+  bool     req_prev  = false;
+  bool     ack_prev  = false;
+  unsigned code_prev = 0;
+  bool     both_prev = false;
+  bool     valid     = false;  // previous cycle was out of reset
+};
+
+enum class BootPhase { kRailSafe, kRatios, kRailBoot, kDone };
+
+}  // namespace
+
+// ============================================================================
+// Implementation state
+// ============================================================================
+struct Harness::Impl {
+  std::string                       name;
+  uint64_t                          seed = 0;
+  BuildConfig                       build{};
+  std::unique_ptr<VerilatedContext> context;
+  std::unique_ptr<Vmvp_pcu>         dut;
+  std::unique_ptr<Plants>           plants;
+  std::unique_ptr<RefModel>         model;
+  std::mt19937_64                   rng;
+
+  uint64_t cycle         = 0;
+  uint64_t reset_release = 0;
+  bool     rst_low       = true;
+  uint64_t watchdog      = 1'000'000;
+  int      failures      = 0;
+
+  std::vector<std::function<void(Harness&)>>                     checkers;
+  std::vector<std::function<void(Harness&, const ApbTransfer&)>> observers;
+
+  // APB master
+  enum class ApbState { kIdle, kSetup, kAccess };
+  ApbState    apb_state = ApbState::kIdle;
+  ApbTransfer apb_cur;
+  ApbResult   apb_last;
+  uint32_t    apb_idle_data = 0;  // pwdata held through a read
+  uint8_t     apb_prot      = 0;
+
+  // Inputs of the cycle that ended at the last edge
+  PlantDrive drive;
+
+  // Handshake protocol and boot tracking
+  HandshakeMonitor              rail_mon;
+  std::vector<HandshakeMonitor> ratio_mon;
+  BootPhase                     boot_phase = BootPhase::kRailSafe;
+  std::vector<int>              ratio_boot_count;
+  int                           rail_boot_count = 0;
+  bool                          shutdown_seen   = false;
+
+  // Frequency and voltage invariant
+  std::array<unsigned, 64> active_codes{};
+  unsigned                 active_guard = 4;
+  std::array<unsigned, 64> floor_codes{};  // pointwise minimum in the resync window
+  bool                     resync_window = false;
+  bool                     vf_window     = false;
+  bool                     vf_switched   = false;
+  std::array<unsigned, 64> shadow_codes{};
+  unsigned                 shadow_guard = 4;
+  uint64_t                 fv_cycles    = 0;
+  uint64_t                 fv_guard_cycles = 0;
+  uint64_t                 fv_violations   = 0;
+  bool                     fv_in_violation = false;
+};
+
+// ============================================================================
+// Construction
+// ============================================================================
+Harness::Harness(const std::string& test_name, uint64_t seed) : impl_(new Impl) {
+  Impl& s  = *impl_;
+  s.name   = test_name;
+  s.seed   = seed;
+  s.build  = BuildConfig{MVP_NUM_CORES, MVP_CURRENT_LIMIT_EN != 0, MVP_RESIDENCY_EN != 0};
+  s.rng.seed(seed * 0x9E3779B97F4A7C15ull + 1);
+
+  s.context.reset(new VerilatedContext);
+  s.context->randReset(2);
+  s.context->randSeed(static_cast<int>((seed ^ (seed >> 31)) & 0x7FFFFFFF));
+  s.context->assertOn(true);
+  s.context->fatalOnError(false);
+  s.context->errorLimit(1000);
+  s.context->debug(0);
+  s.dut.reset(new Vmvp_pcu{s.context.get(), "top"});
+
+  s.plants.reset(new Plants(s.build.num_cores, seed ^ 0x5bd1e995ull));
+  s.model.reset(new RefModel(s.build));
+  s.model->reset();
+
+  int n = s.build.num_cores;
+  s.ratio_mon.assign(n, HandshakeMonitor{});
+  s.ratio_boot_count.assign(n, 0);
+  s.drive.ratio_ack.assign(n, false);
+  s.drive.droop_code.assign(n, 0);
+  for (unsigned r = 0; r < 64; ++r) s.active_codes[r] = s.model->table_code(r);
+  s.active_guard = s.model->guard();
+
+  // Power-on from random state; rst_ni falls after the first evaluation so
+  // that the asynchronous reset sees an edge
+  Vmvp_pcu& d     = *s.dut;
+  d.clk_i         = 0;
+  d.rst_ni        = 1;
+  d.apb_psel_i    = 0;
+  d.apb_penable_i = 0;
+  d.eval();
+  s.context->timeInc(1);
+  reset(4);
+}
+
+Harness::~Harness() {
+  if (impl_ && impl_->dut) impl_->dut->final();
+}
+
+Vmvp_pcu&          Harness::dut() { return *impl_->dut; }
+Plants&            Harness::plants() { return *impl_->plants; }
+const BuildConfig& Harness::build() const { return impl_->build; }
+uint64_t           Harness::seed() const { return impl_->seed; }
+uint64_t           Harness::cycle() const { return impl_->cycle; }
+const std::string& Harness::name() const { return impl_->name; }
+std::mt19937_64&   Harness::rng() { return impl_->rng; }
+RefModel&          Harness::model() { return *impl_->model; }
+bool               Harness::boot_done() const { return impl_->boot_phase == BootPhase::kDone; }
+uint64_t           Harness::fv_core_cycles() const { return impl_->fv_cycles; }
+bool               Harness::in_reset() const { return impl_->rst_low; }
+
+uint64_t Harness::cycles_since_reset() const {
+  return impl_->rst_low ? 0 : impl_->cycle - impl_->reset_release;
+}
+
+// ============================================================================
+// Port access
+// ============================================================================
+bool Harness::stretch(int core) const { return get_bits(impl_->dut->stretch_o, core, 1); }
+unsigned Harness::throttle(int core) const {
+  return static_cast<unsigned>(get_bits(impl_->dut->throttle_o, core * kThrottleW, kThrottleW));
+}
+unsigned Harness::ratio(int core) const {
+  return static_cast<unsigned>(get_bits(impl_->dut->ratio_o, core * kRatioW, kRatioW));
+}
+bool Harness::ratio_req(int core) const { return get_bits(impl_->dut->ratio_req_o, core, 1); }
+unsigned Harness::rail_vcode() const { return impl_->dut->rail_vcode_o; }
+bool Harness::rail_req() const { return impl_->dut->rail_req_o; }
+bool Harness::irq() const { return impl_->dut->irq_o; }
+bool Harness::shutdown_req() const { return impl_->dut->shutdown_req_o; }
+bool Harness::snap_req(int core) const { return get_bits(impl_->dut->snap_req_o, core, 1); }
+bool Harness::snap_ready(int core) const { return get_bits(impl_->dut->snap_ready_o, core, 1); }
+uint64_t Harness::droop_code(int core) const { return impl_->drive.droop_code[core]; }
+bool Harness::ratio_ack(int core) const { return impl_->drive.ratio_ack[core]; }
+bool Harness::rail_ack() const { return impl_->drive.rail_ack; }
+
+// ============================================================================
+// Messages
+// ============================================================================
+void Harness::fail(const char* fmt, ...) {
+  Impl& s = *impl_;
+  char  text[1024];
+  va_list args;
+  va_start(args, fmt);
+  vsnprintf(text, sizeof(text), fmt, args);
+  va_end(args);
+  ++s.failures;
+  printf("[%s] cycle %llu (after reset %llu): FAIL %s\n", s.name.c_str(),
+         static_cast<unsigned long long>(s.cycle),
+         static_cast<unsigned long long>(cycles_since_reset()), text);
+  fflush(stdout);
+  if (s.failures >= kFailLimit) throw HarnessAbort{"failure limit reached"};
+}
+
+void Harness::info(const char* fmt, ...) {
+  char text[1024];
+  va_list args;
+  va_start(args, fmt);
+  vsnprintf(text, sizeof(text), fmt, args);
+  va_end(args);
+  printf("[%s] %s\n", impl_->name.c_str(), text);
+  fflush(stdout);
+}
+
+int  Harness::failures() const { return impl_->failures; }
+void Harness::set_watchdog(uint64_t max_cycles) { impl_->watchdog = max_cycles; }
+void Harness::add_checker(std::function<void(Harness&)> checker) {
+  impl_->checkers.push_back(std::move(checker));
+}
+void Harness::add_apb_observer(std::function<void(Harness&, const ApbTransfer&)> observer) {
+  impl_->observers.push_back(std::move(observer));
+}
+
+namespace {
+
+struct FvTotals {
+  uint64_t cycles       = 0;
+  uint64_t guard_cycles = 0;
+  uint64_t violations   = 0;
+};
+
+FvTotals& fv_totals() {
+  static FvTotals totals;
+  static bool     hooked = false;
+  if (!hooked) {
+    hooked = true;
+    summary_hooks().push_back([] {
+      if (totals.violations == 0) {
+        printf("fv invariant held over %llu core-cycles (all tests), guard band over %llu\n",
+               static_cast<unsigned long long>(totals.cycles),
+               static_cast<unsigned long long>(totals.guard_cycles));
+      } else {
+        printf("fv invariant violated in %llu of %llu core-cycles (all tests)\n",
+               static_cast<unsigned long long>(totals.violations),
+               static_cast<unsigned long long>(totals.cycles));
+      }
+    });
+  }
+  return totals;
+}
+
+}  // namespace
+
+int Harness::finish() {
+  Impl&     s      = *impl_;
+  FvTotals& totals = fv_totals();
+  totals.cycles += s.fv_cycles;
+  totals.guard_cycles += s.fv_guard_cycles;
+  totals.violations += s.fv_violations;
+  if (s.fv_violations == 0) {
+    info("fv invariant held over %llu core-cycles, guard band over %llu",
+         static_cast<unsigned long long>(s.fv_cycles),
+         static_cast<unsigned long long>(s.fv_guard_cycles));
+  } else {
+    info("fv invariant violated in %llu of %llu core-cycles",
+         static_cast<unsigned long long>(s.fv_violations),
+         static_cast<unsigned long long>(s.fv_cycles));
+  }
+  bool pass = s.failures == 0;
+  printf("TEST %-28s %s  seed %llu  cycles %llu  failures %d\n", s.name.c_str(),
+         pass ? "PASS" : "FAIL", static_cast<unsigned long long>(s.seed),
+         static_cast<unsigned long long>(s.cycle), s.failures);
+  fflush(stdout);
+  return pass ? 0 : 1;
+}
+
+// ============================================================================
+// Clocking
+// ============================================================================
+void Harness::reset(int cycles) {
+  Impl& s = *impl_;
+  if (s.apb_state != Impl::ApbState::kIdle) {
+    s.apb_cur.result.aborted = true;
+    s.apb_last               = s.apb_cur.result;
+    s.apb_state              = Impl::ApbState::kIdle;
+    s.dut->apb_psel_i        = 0;
+    s.dut->apb_penable_i     = 0;
+  }
+  reset_holding_apb(cycles);
+}
+
+void Harness::reset_holding_apb(int cycles) {
+  Impl& s   = *impl_;
+  s.rst_low = true;
+  s.dut->rst_ni = 0;
+  s.dut->eval();
+  s.context->timeInc(1);
+  s.model->reset();
+  for (unsigned r = 0; r < 64; ++r) {
+    unsigned pre = s.active_codes[r];
+    if (s.vf_window) pre = std::min(pre, s.shadow_codes[r]);
+    s.active_codes[r] = s.model->table_code(r);
+    s.floor_codes[r]  = std::min(pre, s.active_codes[r]);
+  }
+  s.active_guard  = s.model->guard();
+  s.vf_window     = false;
+  s.vf_switched   = false;
+  s.resync_window = true;
+  s.boot_phase    = BootPhase::kRailSafe;
+  std::fill(s.ratio_boot_count.begin(), s.ratio_boot_count.end(), 0);
+  s.rail_boot_count = 0;
+  s.shutdown_seen   = false;
+  step(cycles);
+  s.rst_low       = false;
+  s.reset_release = s.cycle;
+}
+
+void Harness::step(int cycles) {
+  Impl&     s = *impl_;
+  Vmvp_pcu& d = *s.dut;
+  const int n = s.build.num_cores;
+
+  for (int i = 0; i < cycles; ++i) {
+    if (s.cycle >= s.watchdog) {
+      fail("watchdog: run passed %llu cycles", static_cast<unsigned long long>(s.watchdog));
+      throw HarnessAbort{"watchdog"};
+    }
+
+    // Plants react to the outputs of this cycle
+    PlantView view;
+    view.in_reset   = s.rst_low;
+    view.rail_req   = d.rail_req_o;
+    view.rail_vcode = d.rail_vcode_o;
+    view.ratio_req.resize(n);
+    view.ratio.resize(n);
+    view.snap_req.resize(n);
+    view.snap_ready.resize(n);
+    for (int c = 0; c < n; ++c) {
+      view.ratio_req[c]  = ratio_req(c);
+      view.ratio[c]      = ratio(c);
+      view.snap_req[c]   = snap_req(c);
+      view.snap_ready[c] = snap_ready(c);
+    }
+    s.plants->tick(view, s.drive);
+
+    d.rail_ack_i = s.drive.rail_ack;
+    for (int c = 0; c < n; ++c) {
+      set_bits(d.ratio_ack_i, c, 1, s.drive.ratio_ack[c]);
+      set_bits(d.droop_code_i, c * kSensorW, kSensorW, s.drive.droop_code[c]);
+      set_bits(d.temp_code_i, c * kTempW, kTempW, s.drive.temp_code[c]);
+      set_bits(d.temp_valid_i, c, 1, s.drive.temp_valid[c]);
+      set_bits(d.snap_valid_i, c, 1, s.drive.snap_valid[c]);
+      set_bits(d.snap_count_i, c * kCountW, kCountW, s.drive.snap_count[c]);
+      set_bits(d.snap_last_i, c, 1, s.drive.snap_last[c]);
+    }
+
+    // APB master; idle cycles carry random address and data
+    switch (s.apb_state) {
+      case Impl::ApbState::kIdle:
+        d.apb_psel_i    = 0;
+        d.apb_penable_i = 0;
+        d.apb_pwrite_i  = s.rng() & 1;
+        d.apb_paddr_i   = s.rng() & 0xFFF;
+        d.apb_pwdata_i  = static_cast<uint32_t>(s.rng());
+        d.apb_pstrb_i   = s.rng() & 0xF;
+        break;
+      case Impl::ApbState::kSetup:
+      case Impl::ApbState::kAccess:
+        // Every signal holds from the setup cycle to completion
+        d.apb_psel_i    = 1;
+        d.apb_penable_i = s.apb_state == Impl::ApbState::kAccess;
+        d.apb_pwrite_i  = s.apb_cur.write;
+        d.apb_paddr_i   = s.apb_cur.addr & 0xFFF;
+        d.apb_pwdata_i  = s.apb_cur.write ? s.apb_cur.data : s.apb_idle_data;
+        d.apb_pstrb_i   = s.apb_cur.write ? s.apb_cur.strb : 0;
+        d.apb_pprot_i   = s.apb_prot;
+        break;
+    }
+    if (s.apb_state == Impl::ApbState::kIdle) d.apb_pprot_i = s.rng() & 7;
+
+    // Low phase: combinational outputs settle on this cycle's inputs
+    d.rst_ni = s.rst_low ? 0 : 1;
+    d.clk_i  = 0;
+    d.eval();
+    s.context->timeInc(1);
+    bool     complete = s.apb_state == Impl::ApbState::kAccess && d.apb_pready_o;
+    uint32_t prdata   = d.apb_prdata_o;
+    bool     pslverr  = d.apb_pslverr_o;
+    if (s.rst_low && d.apb_pready_o) fail("apb_pready_o high in reset");
+
+    // Handshake state of this cycle, sampled at the edge
+    bool                  rail_req_now  = d.rail_req_o;
+    unsigned              rail_code_now = d.rail_vcode_o;
+    std::vector<bool>     ratio_req_now(n);
+    std::vector<unsigned> ratio_now(n);
+    for (int c = 0; c < n; ++c) {
+      ratio_req_now[c] = ratio_req(c);
+      ratio_now[c]     = ratio(c);
+    }
+    bool was_in_reset = s.rst_low;
+
+    // Rising edge
+    d.clk_i = 1;
+    d.eval();
+    s.context->timeInc(1);
+    ++s.cycle;
+
+    if (s.context->gotError() || s.context->gotFinish() || s.context->errorCount() != 0) {
+      s.context->gotError(false);
+      s.context->gotFinish(false);
+      s.context->errorCount(0);
+      fail("RTL assertion or $error fired (message above)");
+    }
+
+    // APB completion and observers
+    if (s.apb_state == Impl::ApbState::kSetup) {
+      s.apb_state = Impl::ApbState::kAccess;
+      ++s.apb_cur.result.cycles;
+    } else if (s.apb_state == Impl::ApbState::kAccess) {
+      ++s.apb_cur.result.cycles;
+      if (complete) {
+        s.apb_cur.result.slverr = pslverr;
+        s.apb_cur.result.data   = s.apb_cur.write ? 0 : prdata;
+        if (!s.apb_cur.write) s.apb_cur.data = prdata;
+        s.apb_cur.cycle = cycles_since_reset() == 0 ? 0 : cycles_since_reset() - 1;
+        s.apb_last      = s.apb_cur.result;
+        s.apb_state     = Impl::ApbState::kIdle;
+        ApbTransfer done = s.apb_cur;
+
+        // Harness model follows every access
+        RefModel& m = *s.model;
+        if (!s.rst_low) {
+          if (done.write) {
+            m.advance_to(std::max<uint64_t>(m.now(), done.cycle));
+            bool was_pending = m.vf_pending();
+            m.write(done.addr, done.data, done.strb);
+            if (!was_pending && m.vf_pending()) {
+              // Commit taken: the shadow group is frozen until adoption
+              for (unsigned r = 0; r < 64; ++r) s.shadow_codes[r] = m.shadow_code(r);
+              s.shadow_guard = m.shadow_guard();
+              s.vf_window    = true;
+              s.vf_switched  = false;
+            }
+          } else {
+            m.advance_to(std::max<uint64_t>(m.now(), done.cycle == 0 ? 0 : done.cycle - 1));
+            m.read(done.addr);
+            if ((done.addr & 0xFFF) == kRegCommit && !done.result.slverr && !(done.data & 1) &&
+                m.vf_pending() && m.vf_adoption_due()) {
+              m.vf_adopted();
+            }
+          }
+          if (s.vf_window && !m.vf_pending()) {
+            for (unsigned r = 0; r < 64; ++r) s.active_codes[r] = m.table_code(r);
+            s.active_guard = m.guard();
+            s.vf_window    = false;
+          }
+        }
+        for (auto& observer : s.observers) observer(*this, done);
+      } else if (s.apb_cur.result.cycles > kApbTimeout && !s.rst_low) {
+        fail("APB access to 0x%03x not completed in %d cycles", s.apb_cur.addr, kApbTimeout);
+        s.apb_state = Impl::ApbState::kIdle;
+        throw HarnessAbort{"APB timeout"};
+      }
+    }
+
+    // ------------------------------------------------------------------------
+    // Always-on checks
+    // ------------------------------------------------------------------------
+    // Reset values
+    if (s.rst_low) {
+      bool bad = d.apb_pready_o || d.rail_req_o || d.irq_o || d.shutdown_req_o ||
+                 d.rail_vcode_o != kBootVcode;
+      for (int c = 0; c < n && !bad; ++c) {
+        bad = snap_ready(c) || snap_req(c) || ratio_req(c) || stretch(c) || throttle(c) != 0 ||
+              ratio(c) != kBootRatio;
+      }
+      if (bad) fail("outputs not at their reset values while rst_ni is low");
+    }
+
+    // Shutdown request holds until reset
+    if (!s.rst_low) {
+      if (s.shutdown_seen && !d.shutdown_req_o) fail("shutdown_req_o fell before reset");
+      s.shutdown_seen = s.shutdown_seen || d.shutdown_req_o;
+    }
+
+    // Four-phase handshakes: code held until the acknowledge, never withdrawn,
+    // no new request while the acknowledge is high
+    auto check_handshake = [&](HandshakeMonitor& mon, bool req, unsigned code, bool ack,
+                               bool req_next, unsigned code_next, const char* what, int core) {
+      if (!was_in_reset && !s.rst_low && mon.valid) {
+        if (req && !ack && !req_next) fail("%s %d: request withdrawn before its acknowledge", what, core);
+        if (req && !ack && req_next && code_next != code)
+          fail("%s %d: code changed from %u to %u before the acknowledge", what, core, code, code_next);
+        if (!req && req_next && ack)
+          fail("%s %d: request raised while the acknowledge is high", what, core);
+      }
+      mon.valid = !was_in_reset;
+    };
+    check_handshake(s.rail_mon, rail_req_now, rail_code_now, s.drive.rail_ack, d.rail_req_o,
+                    d.rail_vcode_o, "rail", 0);
+    for (int c = 0; c < n; ++c) {
+      check_handshake(s.ratio_mon[c], ratio_req_now[c], ratio_now[c], s.drive.ratio_ack[c],
+                      ratio_req(c), ratio(c), "ratio of core", c);
+    }
+
+    // Resynchronization after reset, from the handshakes at the ports: the
+    // rail at the reset VMAX, then the boot ratio on every core, then the
+    // boot code, each step as two handshakes
+    if (!was_in_reset && s.boot_phase != BootPhase::kDone) {
+      // Ratios moved before the rail was made safe: reported once, then the
+      // ratio step is tracked as it comes so the later checks keep running
+      if (s.boot_phase == BootPhase::kRailSafe) {
+        for (int c = 0; c < n; ++c) {
+          if (ratio_req_now[c] && !s.ratio_mon[c].req_prev && s.boot_phase == BootPhase::kRailSafe) {
+            fail("core %d: ratio requested before the rail was raised to %u in resynchronization", c,
+                 kResyncVcode);
+            s.boot_phase      = BootPhase::kRatios;
+            s.rail_boot_count = 0;
+          }
+        }
+      }
+      bool ratio_step = s.boot_phase == BootPhase::kRatios;
+      for (int c = 0; c < n; ++c) {
+        bool both = ratio_req_now[c] && s.drive.ratio_ack[c];
+        if (ratio_req_now[c] && !s.ratio_mon[c].req_prev && !ratio_step)
+          fail("core %d: ratio requested outside the boot-ratio step of resynchronization", c);
+        if (both && !s.ratio_mon[c].both_prev && ratio_step) {
+          if (s.ratio_boot_count[c] >= 2) fail("core %d: extra ratio handshake during resynchronization", c);
+          if (ratio_now[c] != kBootRatio)
+            fail("core %d: resynchronization ratio %u, expected %u", c, ratio_now[c], kBootRatio);
+          ++s.ratio_boot_count[c];
+        }
+        s.ratio_mon[c].both_prev = both;
+        s.ratio_mon[c].req_prev  = ratio_req_now[c];
+      }
+      bool rail_both = rail_req_now && s.drive.rail_ack;
+      if (rail_req_now && !s.rail_mon.req_prev && ratio_step)
+        fail("rail requested while the boot ratios are outstanding");
+      if (rail_both && !s.rail_mon.both_prev && !ratio_step) {
+        unsigned expected = s.boot_phase == BootPhase::kRailSafe ? kResyncVcode : kBootVcode;
+        if (rail_code_now != expected)
+          fail("resynchronization rail code %u, expected %u", rail_code_now, expected);
+        if (++s.rail_boot_count == 2) {
+          s.rail_boot_count = 0;
+          if (s.boot_phase == BootPhase::kRailSafe) {
+            s.boot_phase = BootPhase::kRatios;
+          } else {
+            s.boot_phase    = BootPhase::kDone;
+            s.resync_window = false;
+          }
+        }
+      }
+      s.rail_mon.both_prev = rail_both;
+      s.rail_mon.req_prev  = rail_req_now;
+      if (ratio_step && std::all_of(s.ratio_boot_count.begin(), s.ratio_boot_count.end(),
+                                    [](int count) { return count >= 2; }))
+        s.boot_phase = BootPhase::kRailBoot;
+    } else {
+      for (int c = 0; c < n; ++c) {
+        s.ratio_mon[c].both_prev = ratio_req_now[c] && s.drive.ratio_ack[c];
+        s.ratio_mon[c].req_prev  = ratio_req_now[c];
+      }
+      s.rail_mon.both_prev = rail_req_now && s.drive.rail_ack;
+      s.rail_mon.req_prev  = rail_req_now;
+    }
+
+    // Frequency and voltage invariant on the real operating point
+    {
+      PlantView now;
+      now.rail_req   = d.rail_req_o;
+      now.rail_vcode = d.rail_vcode_o;
+      now.ratio_req.resize(n);
+      now.ratio.resize(n);
+      for (int c = 0; c < n; ++c) {
+        now.ratio_req[c] = ratio_req(c);
+        now.ratio[c]     = ratio(c);
+      }
+      unsigned rail       = s.plants->real_rail(now);
+      bool     check_guard = s.boot_phase == BootPhase::kDone;
+      auto     all_legal   = [&](const std::array<unsigned, 64>& codes, unsigned guard) {
+        for (int c = 0; c < n; ++c) {
+          if (codes[s.plants->real_ratio(now, c)] + guard > rail) return false;
+        }
+        return true;
+      };
+      const std::array<unsigned, 64>& req_codes = s.resync_window ? s.floor_codes : s.active_codes;
+      bool ok_req   = all_legal(req_codes, 0);
+      bool ok_guard = !check_guard || all_legal(s.active_codes, s.active_guard);
+      if (s.vf_window) {
+        // Either group may be active until the switch is seen
+        bool new_req   = all_legal(s.shadow_codes, 0);
+        bool new_guard = !check_guard || all_legal(s.shadow_codes, s.shadow_guard);
+        if (!(ok_req && ok_guard) && new_req && new_guard) s.vf_switched = true;
+        if (s.vf_switched) {
+          ok_req   = new_req;
+          ok_guard = new_guard;
+        } else {
+          ok_req   = ok_req || new_req;
+          ok_guard = ok_guard || new_guard;
+        }
+      }
+      s.fv_cycles += n;
+      if (check_guard) s.fv_guard_cycles += n;
+      bool ok = ok_req && ok_guard;
+      if (!ok) {
+        s.fv_violations += n;
+        if (!s.fv_in_violation) {
+          std::string detail;
+          for (int c = 0; c < n; ++c) {
+            unsigned r = s.plants->real_ratio(now, c);
+            char     part[64];
+            snprintf(part, sizeof(part), " c%d:r%u/code%u", c, r, ok_req ? s.active_codes[r] : req_codes[r]);
+            detail += part;
+          }
+          fail("fv invariant: real rail %u (%s), guard %u:%s", rail,
+               ok_req ? "guard band violated"
+                      : (s.resync_window ? "code above rail, lower of the tables before and after reset"
+                                         : "table code above rail"),
+               s.active_guard, detail.c_str());
+        }
+      }
+      s.fv_in_violation = !ok;
+    }
+
+    for (auto& checker : s.checkers) checker(*this);
+  }
+}
+
+bool Harness::wait_until(const std::function<bool(Harness&)>& cond, uint64_t max_cycles,
+                         const char* what) {
+  for (uint64_t i = 0; i < max_cycles; ++i) {
+    if (cond(*this)) return true;
+    step();
+  }
+  if (cond(*this)) return true;
+  fail("timed out after %llu cycles waiting for %s", static_cast<unsigned long long>(max_cycles),
+       what);
+  return false;
+}
+
+// ============================================================================
+// APB master
+// ============================================================================
+void Harness::apb_begin(bool write, uint32_t addr, uint32_t data, uint8_t strb) {
+  Impl& s = *impl_;
+  if (s.apb_state != Impl::ApbState::kIdle) {
+    fail("apb_begin while an access is in progress");
+    return;
+  }
+  s.apb_cur         = ApbTransfer{};
+  s.apb_cur.write   = write;
+  s.apb_cur.addr    = addr & 0xFFF;
+  s.apb_cur.data    = data;
+  s.apb_cur.strb    = strb & 0xF;
+  s.apb_cur.result  = ApbResult{};
+  s.apb_state       = Impl::ApbState::kSetup;
+  s.apb_idle_data   = static_cast<uint32_t>(s.rng());
+  s.apb_prot        = s.rng() & 7;
+}
+
+bool      Harness::apb_busy() const { return impl_->apb_state != Impl::ApbState::kIdle; }
+ApbResult Harness::apb_last() const { return impl_->apb_last; }
+
+ApbResult Harness::write(uint32_t addr, uint32_t data, uint8_t strb) {
+  apb_begin(true, addr, data, strb);
+  while (apb_busy()) step();
+  return apb_last();
+}
+
+ApbResult Harness::read(uint32_t addr) {
+  apb_begin(false, addr, 0, 0);
+  while (apb_busy()) step();
+  return apb_last();
+}
+
+// ============================================================================
+// Test registry
+// ============================================================================
+std::vector<TestEntry>& test_registry() {
+  static std::vector<TestEntry> registry;
+  return registry;
+}
+
+std::vector<std::function<void()>>& summary_hooks() {
+  static std::vector<std::function<void()>> hooks;
+  return hooks;
+}

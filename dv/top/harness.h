@@ -1,0 +1,170 @@
+// ============================================================================
+// harness.h : Verilator harness around mvp_pcu
+// ============================================================================
+#pragma once
+
+#include <cstdint>
+#include <functional>
+#include <memory>
+#include <random>
+#include <string>
+#include <vector>
+
+class Vmvp_pcu;
+class VerilatedContext;
+class RefModel;
+struct Plants;
+
+struct ApbResult {
+  uint32_t data   = 0;
+  bool     slverr = false;
+  int      cycles = 0;  // cycles from setup to completion, setup included
+  bool     aborted = false;  // cut off by reset() before completion
+};
+
+// One completed APB access, as passed to observers
+struct ApbTransfer {
+  bool      write = false;
+  uint32_t  addr  = 0;
+  uint32_t  data  = 0;  // write data, or read data
+  uint8_t   strb  = 0xF;
+  ApbResult result;
+  uint64_t  cycle = 0;  // completing cycle, counted as cycles_since_reset()
+};
+
+// Build configuration seen by the harness, from the compile-time defines
+struct BuildConfig {
+  int  num_cores;
+  bool current_limit_en;
+  bool residency_en;
+};
+
+// Thrown when a test must stop (failure limit, watchdog)
+struct HarnessAbort {
+  std::string reason;
+};
+
+class Harness {
+ public:
+  // Builds the model from random initial state with the given seed and
+  // applies a power-on reset of four cycles with the plants running, so a
+  // test starts at cycle 0 after reset
+  Harness(const std::string& test_name, uint64_t seed);
+  ~Harness();
+
+  Vmvp_pcu&          dut();
+  Plants&            plants();
+  const BuildConfig& build() const;
+  uint64_t           seed() const;
+  uint64_t           cycle() const;  // rising edges since construction
+  const std::string& name() const;
+  std::mt19937_64&   rng();          // stimulus generator of the test
+
+  // ---------------------------------------------------------------------------
+  // Clocking
+  // ---------------------------------------------------------------------------
+  // One cycle: plants drive the inputs from the outputs seen so far, then one
+  // rising edge, then every checker runs. Plants keep running in reset.
+  void step(int cycles = 1);
+  // Holds rst_ni low for the given number of cycles, plants left running.
+  // An access in flight is aborted: psel and penable are low from the first
+  // reset cycle, no observer sees it, and apb_last() reports it as aborted.
+  void reset(int cycles);
+  // As reset(), but an access in flight keeps its psel, penable, address and
+  // data through the reset and completes afterwards
+  void reset_holding_apb(int cycles);
+  // Cycles since rst_ni last rose (0 in the first cycle after reset). Between
+  // steps and in checkers this is the cycle whose outputs are visible, which
+  // is also the cycle the next step() drives.
+  uint64_t cycles_since_reset() const;
+  bool     in_reset() const;
+  // Steps until cond holds (checked after each edge); fails and returns false
+  // after max_cycles
+  bool wait_until(const std::function<bool(Harness&)>& cond, uint64_t max_cycles,
+                  const char* what);
+
+  // ---------------------------------------------------------------------------
+  // APB4 master
+  // ---------------------------------------------------------------------------
+  // Setup cycle, then access cycles until PREADY; returns at completion.
+  // pstrb is driven as given on writes and as zero on reads; pprot carries
+  // a random value in every cycle; address and data are random while idle.
+  ApbResult write(uint32_t addr, uint32_t data, uint8_t strb = 0xF);
+  ApbResult read(uint32_t addr);
+  // Starts a setup phase in the current cycle and returns without stepping,
+  // for tests that need an access aligned with some other event
+  void apb_begin(bool write, uint32_t addr, uint32_t data, uint8_t strb = 0xF);
+  bool apb_busy() const;
+  // Completion of the access begun with apb_begin, valid once !apb_busy()
+  ApbResult apb_last() const;
+  // Called at every completed access, before the checkers of that edge
+  void add_apb_observer(std::function<void(Harness&, const ApbTransfer&)> observer);
+
+  // ---------------------------------------------------------------------------
+  // Per-core port access (packed arrays of the top level)
+  // ---------------------------------------------------------------------------
+  bool     stretch(int core) const;
+  unsigned throttle(int core) const;
+  unsigned ratio(int core) const;
+  bool     ratio_req(int core) const;
+  unsigned rail_vcode() const;
+  bool     rail_req() const;
+  bool     irq() const;
+  bool     shutdown_req() const;
+  bool     snap_req(int core) const;
+  bool     snap_ready(int core) const;
+  // Inputs as driven in the cycle that ended at the last edge
+  uint64_t droop_code(int core) const;
+  bool     ratio_ack(int core) const;
+  bool     rail_ack() const;
+
+  // ---------------------------------------------------------------------------
+  // Model and tracked state
+  // ---------------------------------------------------------------------------
+  // Reference model fed with every completed APB access and reset with the
+  // block; the invariant checker takes the V/F groups from it. Tests query it
+  // and leave its registers to the harness.
+  RefModel& model();
+  // The resynchronization after the last reset has completed, as seen at the
+  // handshake ports (two rail handshakes at the reset VMAX, two ratio
+  // handshakes per core, then two rail handshakes at the boot code)
+  bool boot_done() const;
+  uint64_t fv_core_cycles() const;
+
+  // ---------------------------------------------------------------------------
+  // Checking
+  // ---------------------------------------------------------------------------
+  // Called after every rising edge, in the order added
+  void add_checker(std::function<void(Harness&)> checker);
+  // Records a failure; the test fails at the end and stops after 20 failures
+  void fail(const char* fmt, ...);
+  int  failures() const;
+  // Prints a line prefixed with the test name
+  void info(const char* fmt, ...);
+  // Cycle watchdog: a run past this many cycles fails (one million unless set)
+  void set_watchdog(uint64_t max_cycles);
+  // Prints a summary line, returns the process exit code
+  int finish();
+
+ private:
+  struct Impl;
+  std::unique_ptr<Impl> impl_;
+};
+
+// A test is a function registered by name in a table of its own file
+using TestFn = std::function<void(Harness&)>;
+struct TestEntry {
+  const char* name;
+  TestFn      fn;
+};
+// Each test file defines a table and registers it with this macro's helper
+std::vector<TestEntry>& test_registry();
+// Run once after every selected test has run, before the runner's summary
+std::vector<std::function<void()>>& summary_hooks();
+struct TestRegistrar {
+  TestRegistrar(const char* name, TestFn fn) { test_registry().push_back({name, std::move(fn)}); }
+};
+#define MVP_TEST(name)                                         \
+  static void test_##name(Harness& h);                         \
+  static TestRegistrar registrar_##name(#name, test_##name);   \
+  static void test_##name(Harness& h)

@@ -1,0 +1,403 @@
+// ============================================================================
+// plants.cpp : regulator, clock, core, rail and sensor models
+// ============================================================================
+#include "plants.h"
+
+#include <algorithm>
+#include <cmath>
+
+namespace {
+
+constexpr uint64_t kSensorMask = (1ull << 63) - 1;
+constexpr int      kInterval   = 575;
+
+int draw(std::mt19937_64& rng, int lo, int hi) {
+  if (hi <= lo) return lo;
+  return lo + static_cast<int>(rng() % static_cast<uint64_t>(hi - lo + 1));
+}
+
+double draw_real(std::mt19937_64& rng, double lo, double hi) {
+  return lo + (hi - lo) * (static_cast<double>(rng() >> 11) / 9007199254740992.0);
+}
+
+}  // namespace
+
+uint64_t thermometer(int count) {
+  if (count <= 0) return 0;
+  if (count >= 63) return kSensorMask;
+  return (1ull << count) - 1;
+}
+
+// ============================================================================
+// Regulator
+// ============================================================================
+unsigned Regulator::real_code(bool req, unsigned code) const {
+  unsigned real = present;
+  if (busy) real = std::min(real, target);
+  if (req) real = std::min(real, code);
+  return real;
+}
+
+void Regulator::tick(bool req, unsigned code, std::mt19937_64& rng) {
+  // Slew toward the latched code
+  if (busy && present != target) {
+    if (++slew_count >= slew_cycles) {
+      slew_count = 0;
+      int step   = std::max(1, slew_codes);
+      if (present < target) {
+        present = std::min<unsigned>(target, present + step);
+      } else {
+        present = present > target + step ? present - step : target;
+      }
+    }
+  }
+
+  if (!busy && !ack) {
+    // A request is taken only when idle, so a request raised while an older
+    // one is still served waits behind it
+    if (req) {
+      target     = code;
+      busy       = true;
+      slew_count = 0;
+      wait       = -1;
+    }
+  } else if (busy) {
+    if (present == target && mode != AckMode::kNever) {
+      if (wait < 0) wait = mode == AckMode::kLate ? late_delay : draw(rng, ack_delay_min, ack_delay_max);
+      if (wait == 0) {
+        ack  = true;
+        busy = false;
+        wait = -1;
+        ++handshakes;
+      } else {
+        --wait;
+      }
+    }
+  } else if (!req) {
+    if (wait < 0) wait = draw(rng, fall_delay_min, fall_delay_max);
+    if (wait == 0) {
+      ack  = false;
+      wait = -1;
+    } else {
+      --wait;
+    }
+  }
+}
+
+// ============================================================================
+// Clock generator
+// ============================================================================
+unsigned ClockGen::real_ratio(bool req, unsigned ratio) const {
+  unsigned real = present;
+  if (busy) real = std::max(real, target);
+  if (req) real = std::max(real, ratio);
+  return real;
+}
+
+void ClockGen::tick(bool req, unsigned ratio, std::mt19937_64& rng) {
+  if (!busy && !ack) {
+    if (req) {
+      target = ratio;
+      busy   = true;
+      wait   = -1;
+    }
+  } else if (busy) {
+    if (mode != AckMode::kNever) {
+      if (wait < 0) wait = mode == AckMode::kLate ? late_delay : draw(rng, latency_min, latency_max);
+      if (wait == 0) {
+        present = target;
+        ack     = true;
+        busy    = false;
+        wait    = -1;
+        ++handshakes;
+      } else {
+        --wait;
+      }
+    }
+  } else if (!req) {
+    if (wait < 0) wait = draw(rng, fall_delay_min, fall_delay_max);
+    if (wait == 0) {
+      ack  = false;
+      wait = -1;
+    } else {
+      --wait;
+    }
+  }
+}
+
+// ============================================================================
+// Core power and temperature
+// ============================================================================
+void CorePower::tick(double volts, double hertz) {
+  double v       = std::max(volts, 0.05);
+  double dynamic = c_eff * activity * v * v * hertz;
+  double leakage = leak_ref * std::exp(leak_t * (temperature - t_ref) + leak_v * (v - v_ref));
+  power          = dynamic + leakage;
+  current        = power / v;
+  temperature += (t_ambient + r_th * power - temperature) / tau_th;
+}
+
+// ============================================================================
+// Rail droop
+// ============================================================================
+void RailDroop::tick(const std::vector<double>& core_current) {
+  size_t n     = core_current.size();
+  double total = 0.0;
+  for (double current : core_current) total += current;
+  if (!primed) {
+    i_follow = total;
+    local_follow = core_current;
+    local_mv.assign(n, 0.0);
+    primed = true;
+  }
+
+  // Semi-implicit Euler over substeps of one cycle
+  double w  = 2.0 * M_PI / period;
+  double dt = 1.0 / substeps;
+  double u  = r_pdn * (total - i_follow);
+  for (int k = 0; k < substeps; ++k) {
+    double acc = -2.0 * zeta * w * dy - w * w * (y + u);
+    dy += acc * dt;
+    y += dy * dt;
+  }
+  i_follow += (total - i_follow) / tau_reg;
+
+  for (size_t c = 0; c < n; ++c) {
+    local_mv[c] = -r_local * (core_current[c] - local_follow[c]);
+    local_follow[c] += (core_current[c] - local_follow[c]) / tau_local;
+  }
+}
+
+double RailDroop::core_mv(int core, double rail_mv) const {
+  double local = core < static_cast<int>(local_mv.size()) ? local_mv[core] : 0.0;
+  return rail_mv + y + local;
+}
+
+// ============================================================================
+// Droop sensor
+// ============================================================================
+void DroopSensor::tick(double v_local_mv, double v_rail_mv, std::mt19937_64& rng) {
+  if (v_track < 0.0) v_track = v_rail_mv;
+  v_track += (v_rail_mv - v_track) / tau_track;
+
+  double value = base + (v_local_mv - v_track) / lsb_mv + cal_error;
+  if (noise > 0.0 && draw_real(rng, 0.0, 1.0) < noise) value += (rng() & 1) ? 1.0 : -1.0;
+  count = std::clamp(static_cast<int>(std::lround(value)), 0, 63);
+
+  switch (fault) {
+    case SensorFault::kNone:
+      code = thermometer(count);
+      break;
+    case SensorFault::kBubble: {
+      code = thermometer(count);
+      if (draw_real(rng, 0.0, 1.0) < bubble_rate) {
+        // Isolated flips on either side of the edge, sometimes a pair
+        int  flips = (rng() % 8 == 0) ? 2 : 1;
+        bool below = (rng() & 1) != 0;
+        int  pos;
+        if (below && count >= 3) {
+          pos = draw(rng, std::max(0, count - 5), count - 2);
+        } else if (count <= 60) {
+          pos = draw(rng, count + 1, std::min(62, count + 5));
+        } else {
+          pos = draw(rng, 0, 62);
+        }
+        for (int k = 0; k < flips && pos + k <= 62; ++k) code ^= 1ull << (pos + k);
+      }
+      break;
+    }
+    case SensorFault::kAllOnes:
+      code = kSensorMask;
+      break;
+    case SensorFault::kAllZeros:
+      code = 0;
+      break;
+    case SensorFault::kForce:
+      code = thermometer(force_count);
+      break;
+    case SensorFault::kRaw:
+      code = raw_code & kSensorMask;
+      break;
+    case SensorFault::kRandom:
+      code = rng() & kSensorMask;
+      break;
+  }
+}
+
+// ============================================================================
+// Snapshot responder
+// ============================================================================
+void SnapResponder::tick(bool req, bool ready, double activity, std::mt19937_64& rng) {
+  // Beat handshake at the last edge
+  if (valid && ready_prev) {
+    valid = false;
+    if (last) {
+      serving = false;
+      ++snapshots;
+    } else {
+      ++beat;
+    }
+  }
+
+  // A rising request starts a snapshot, or waits behind the one served
+  if (req && !req_prev) {
+    ++requests;
+    if (serving) {
+      pending = true;
+    } else {
+      serving = true;
+      beat    = 0;
+      stalled = false;
+      wait    = -1;
+    }
+  }
+  if (!serving && pending) {
+    pending = false;
+    serving = true;
+    beat    = 0;
+    stalled = false;
+    wait    = -1;
+  }
+
+  if (serving && !valid) {
+    if (wait < 0 && beat == 0) {
+      // Counts are captured at the request, as a core wrapper would
+      for (int e = 0; e < kBeats; ++e) {
+        double events = activity * rate[e] * kInterval;
+        counts[e]     = mode == SnapMode::kSaturated
+                            ? 0xFFFF
+                            : static_cast<uint16_t>(std::min(65535.0, std::round(events)));
+      }
+      switch (mode) {
+        case SnapMode::kSlow:
+          wait = slow_delay;
+          break;
+        case SnapMode::kSilent:
+          wait = 1 << 30;
+          break;
+        default:
+          wait = draw(rng, 1, 3);
+          break;
+      }
+    } else if (wait < 0) {
+      wait = 0;
+    }
+    if (mode == SnapMode::kStalled && beat == stall_beat && !stalled) {
+      stalled = true;
+      wait    = stall_cycles;
+    }
+    if (wait > 0) {
+      --wait;
+    } else {
+      valid = true;
+      count = counts[beat];
+      last  = beat == kBeats - 1;
+    }
+  }
+  if (!valid) {
+    count = 0;
+    last  = false;
+  }
+
+  req_prev   = req;
+  ready_prev = ready;
+}
+
+// ============================================================================
+// Thermal sensor
+// ============================================================================
+void ThermalSensor::tick(double celsius, uint64_t cycle) {
+  valid = ((cycle + phase) % static_cast<uint64_t>(period)) == 0;
+  if (valid) code = static_cast<uint8_t>(std::clamp(std::lround(celsius + 40.0), 0l, 255l));
+}
+
+// ============================================================================
+// Tile
+// ============================================================================
+Plants::Plants(int cores_in, uint64_t seed)
+    : num_cores(cores_in),
+      rng(seed),
+      clocks(cores_in),
+      cores(cores_in),
+      sensors(cores_in),
+      snaps(cores_in),
+      thermals(cores_in) {
+  // The rail impedance scales with the tile, so a small tile droops alike
+  rail.r_pdn *= 16.0 / std::max(1, num_cores);
+  for (int c = 0; c < num_cores; ++c) {
+    sensors[c].cal_error = draw(rng, -2, 2);
+    cores[c].c_eff *= draw_real(rng, 0.85, 1.15);
+    for (auto& rate : snaps[c].rate) rate = draw_real(rng, 0.05, 1.0);
+    thermals[c].period = 97 + c;
+    thermals[c].phase  = draw(rng, 0, 96);
+  }
+}
+
+int    Plants::uniform(int lo, int hi) { return draw(rng, lo, hi); }
+double Plants::uniform_real(double lo, double hi) { return draw_real(rng, lo, hi); }
+
+unsigned Plants::real_rail(const PlantView& view) const {
+  return regulator.real_code(view.rail_req, view.rail_vcode);
+}
+
+unsigned Plants::real_ratio(const PlantView& view, int core) const {
+  return clocks[core].real_ratio(view.ratio_req[core], view.ratio[core]);
+}
+
+void Plants::set_ack_delays(int reg_slew_cycles, int reg_ack_max, int clk_latency_max) {
+  regulator.slew_cycles   = std::max(1, reg_slew_cycles);
+  regulator.ack_delay_max = std::max(regulator.ack_delay_min, reg_ack_max);
+  for (auto& clock : clocks) clock.latency_max = std::max(clock.latency_min, clk_latency_max);
+}
+
+void Plants::set_activity_all(double activity) {
+  for (auto& core : cores) core.activity = activity;
+}
+
+void Plants::set_fault_all(SensorFault fault) {
+  for (auto& sensor : sensors) sensor.fault = fault;
+}
+
+void Plants::tick(const PlantView& view, PlantDrive& drive) {
+  ++cycle;
+  const int n = num_cores;
+
+  // Handshakes
+  regulator.tick(view.rail_req, view.rail_vcode, rng);
+  for (int c = 0; c < n; ++c) clocks[c].tick(view.ratio_req[c], view.ratio[c], rng);
+
+  // Power from the real operating point, then the rail and the sensors
+  double              volts = regulator.present * 0.005;
+  std::vector<double> current(n);
+  for (int c = 0; c < n; ++c) {
+    cores[c].tick(volts, clocks[c].present * 100e6);
+    current[c] = cores[c].current;
+  }
+  rail.tick(current);
+  double rail = rail_mv();
+  for (int c = 0; c < n; ++c) sensors[c].tick(this->rail.core_mv(c, rail), rail, rng);
+
+  // Thermal codes and snapshots
+  for (int c = 0; c < n; ++c) {
+    thermals[c].tick(cores[c].temperature, cycle);
+    snaps[c].tick(view.snap_req[c] && !view.in_reset, view.snap_ready[c], cores[c].activity, rng);
+  }
+
+  drive.rail_ack = regulator.ack;
+  drive.ratio_ack.resize(n);
+  drive.droop_code.resize(n);
+  drive.temp_code.resize(n);
+  drive.temp_valid.resize(n);
+  drive.snap_valid.resize(n);
+  drive.snap_count.resize(n);
+  drive.snap_last.resize(n);
+  for (int c = 0; c < n; ++c) {
+    drive.ratio_ack[c]  = clocks[c].ack;
+    drive.droop_code[c] = sensors[c].code;
+    drive.temp_code[c]  = thermals[c].code;
+    drive.temp_valid[c] = thermals[c].valid;
+    drive.snap_valid[c] = snaps[c].valid;
+    drive.snap_count[c] = snaps[c].valid ? snaps[c].count : 0;
+    drive.snap_last[c]  = snaps[c].valid && snaps[c].last;
+  }
+}

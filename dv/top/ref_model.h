@@ -1,0 +1,174 @@
+// ============================================================================
+// ref_model.h : transaction-level reference model of mvp_pcu
+// ============================================================================
+#pragma once
+
+#include <array>
+#include <cstdint>
+#include <memory>
+#include <optional>
+#include <vector>
+
+struct BuildConfig;
+
+// Expected outcome of one APB access
+struct ApbExpect {
+  std::optional<uint32_t> data;  // empty where the value is live hardware state
+  uint32_t                mask = 0xFFFFFFFFu;  // bits of data that are predicted
+  bool                    slverr = false;
+};
+
+class RefModel {
+ public:
+  static constexpr int      kMaxCores       = 16;
+  static constexpr int      kRatios         = 64;
+  static constexpr int      kEvents         = 24;
+  static constexpr int      kLimitWords     = 12;
+  static constexpr int      kVfWords        = 16;
+  static constexpr uint64_t kIntervalCycles = 575;
+  static constexpr int      kDroopLatency   = 3;
+  static constexpr unsigned kBootRatio      = 8;
+  static constexpr unsigned kBootVcode      = 120;
+
+  // Shadow group commit bits
+  static constexpr unsigned kGroupVf      = 1u << 0;
+  static constexpr unsigned kGroupWeights = 1u << 1;
+  static constexpr unsigned kGroupLimits  = 1u << 2;
+
+  // STATUS bits
+  enum StatusBit : unsigned {
+    kStVfTableErr   = 0,
+    kStRegFault     = 1,
+    kStClkFault     = 2,
+    kStDroop        = 3,
+    kStSensor       = 4,
+    kStHot          = 5,
+    kStCritical     = 6,
+    kStStale        = 7,
+    kStFloorConflict = 8,
+    kStCurrent      = 9,
+    kStCap          = 10,
+  };
+  static constexpr uint32_t kStatusMask = 0x7FFu;
+
+  explicit RefModel(const BuildConfig& build);
+  ~RefModel();
+  RefModel(const RefModel&)            = delete;
+  RefModel& operator=(const RefModel&) = delete;
+
+  // Reset of the whole block; the model then stands at cycle 0 of interval 0
+  void reset();
+
+  // ---------------------------------------------------------------------------
+  // Time
+  // ---------------------------------------------------------------------------
+  // Moves the model to a cycle (counted from 0, the first cycle after reset).
+  // Every control-period boundary before that cycle is applied. A boundary
+  // at exactly that cycle is applied when the model moves past it, so an
+  // access made at the boundary cycle sees the state before the copy, and a
+  // commit written in it waits for the next boundary. Accesses passed to
+  // write() and read() take place at the current cycle (the access cycle of
+  // a write, the first access cycle of a read). Tests that never call
+  // advance_to() drive boundary() by hand instead.
+  void     advance_to(uint64_t cycle);
+  uint64_t now() const;
+  // Timebase as it would run with PERIOD as now
+  unsigned period_index(uint64_t cycle) const;
+  bool     is_boundary(uint64_t cycle) const;
+  uint64_t next_boundary(uint64_t cycle) const;  // first boundary at or after
+
+  // ---------------------------------------------------------------------------
+  // Registers
+  // ---------------------------------------------------------------------------
+  // Applies an APB access to the model and returns what the design must show.
+  ApbExpect write(uint32_t addr, uint32_t data, uint8_t strb = 0xF);
+  ApbExpect read(uint32_t addr);
+
+  // A control-period boundary has passed (untimed use): the weights and the
+  // limit group are adopted when committed, and a pending V/F group becomes
+  // due for adoption by the sequencer
+  void boundary();
+  // The sequencer adopted the pending V/F group (seen as COMMIT.VF clearing)
+  void vf_adopted();
+  // A V/F commit has passed a boundary, so its adoption time belongs to the
+  // sequencer and COMMIT.VF and the active V/F group are not predicted
+  bool vf_adoption_due() const;
+  // A status bit was set by hardware (fault, trip) as observed at a port
+  void status_set(unsigned bit);
+  // STATUS bits that the test keeps track of through status_set(); the
+  // regulator and clock faults are live state unless named here
+  void track_status(uint32_t bits);
+
+  uint32_t status() const;        // STATUS bits as modelled
+  uint32_t status_known() const;  // STATUS bits predicted now
+  uint32_t irq_en() const;
+  // Expected irq_o level, empty when an enabled bit is not predicted
+  std::optional<bool> irq() const;
+  bool     locked() const;
+  bool     auto_mode() const;
+  unsigned pending() const;
+  unsigned period_m1() const;
+  uint32_t reset_value(uint32_t addr) const;
+  bool     mapped(uint32_t addr) const;
+  bool     writable(uint32_t addr) const;  // RW, W1S, W1C or WO
+  bool     removed(uint32_t addr) const;   // feature left out by a build option
+  uint32_t dwell() const;
+
+  // ---------------------------------------------------------------------------
+  // DVFS outcome, from the active V/F group and the targets
+  // ---------------------------------------------------------------------------
+  unsigned target(int core) const;  // clamped target ratio (RATIO_MIN in automatic mode)
+  unsigned rail_target() const;     // rail target code
+  unsigned rmax() const;            // highest ratio legal at VMAX
+  bool     legal(unsigned ratio, unsigned vcode) const;  // CODE[r] + GUARD <= v
+  unsigned table_code(unsigned ratio) const;             // active table
+  unsigned guard() const;
+  unsigned vmax() const;
+  unsigned ratio_min() const;
+  bool     vf_pending() const;
+  // Shadow V/F group, as a commit would adopt it
+  unsigned shadow_code(unsigned ratio) const;
+  unsigned shadow_guard() const;
+  unsigned shadow_vmax() const;
+  unsigned shadow_ratio_min() const;
+  // Highest ratio at or below ack whose need under both the active and the
+  // shadow group fits under the lower VMAX (table adoption), zero when none
+  unsigned adoption_cap(unsigned ack_ratio) const;
+  // Largest CODE[r] + GUARD of the two groups
+  unsigned adoption_need(unsigned ratio) const;
+  // Register values once the sequencer has settled on the present targets
+  uint32_t dvfs_status_settled(int core) const;
+  uint32_t rail_status_settled() const;
+  // Checks a V/F group as a commit would
+  static bool vf_group_ok(const std::array<uint8_t, kRatios>& codes, unsigned guard,
+                          unsigned vmax, unsigned ratio_min);
+
+  // ---------------------------------------------------------------------------
+  // Droop path, per sample
+  // ---------------------------------------------------------------------------
+  struct DroopOut {
+    bool     stretch;
+    unsigned droop_level;  // droop throttle request
+    bool     l1;
+    bool     l2;
+  };
+  // Feeds one sensor sample of one core, the value at the port in the given
+  // cycle, and returns the droop state after it, which the outputs show
+  // three cycles later. Samples of a core must come in cycle order; a core
+  // fed every cycle since reset also gets its counters, flags and status
+  // predicted. The form without a cycle takes the model's current cycle.
+  DroopOut droop_sample(int core, const std::array<uint64_t, 1>& code63, uint64_t cycle);
+  DroopOut droop_sample(int core, const std::array<uint64_t, 1>& code63);
+
+  // Sensor code helpers
+  static uint64_t bubble_correct(uint64_t raw);
+  static unsigned ones(uint64_t corrected);
+  // Calibrated code of a raw sample under the core's latest DROOP_CAL
+  unsigned calibrated_code(int core, uint64_t raw) const;
+
+  // Model state, opaque outside the model
+  struct State;
+
+ private:
+  std::unique_ptr<State> state_;
+};

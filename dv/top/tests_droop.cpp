@@ -1,0 +1,875 @@
+// ============================================================================
+// tests_droop.cpp : droop latency, release and sensor-code tests
+// ============================================================================
+#include <algorithm>
+#include <climits>
+#include <cstdio>
+#include <deque>
+#include <memory>
+#include <string>
+#include <vector>
+
+#include "Vmvp_pcu.h"
+#include "harness.h"
+#include "plants.h"
+#include "ref_model.h"
+
+namespace {
+
+// ----------------------------------------------------------------------------
+// Register map
+// ----------------------------------------------------------------------------
+constexpr uint32_t kRegStatus       = 0x010;
+constexpr uint32_t kRegCounterClear = 0x018;
+constexpr uint32_t kRegRailStatus   = 0x024;
+constexpr uint32_t kRegThrottleCfg  = 0x028;
+constexpr uint32_t kCoreBase        = 0x800;
+constexpr uint32_t kCoreStride      = 0x080;
+constexpr uint32_t kDroopCfg        = 0x00;
+constexpr uint32_t kDroopCal        = 0x04;
+constexpr uint32_t kCoreReq         = 0x08;
+constexpr uint32_t kSensorStatus    = 0x10;
+constexpr uint32_t kSensorFlags     = 0x14;
+constexpr uint32_t kThrottleStatus  = 0x1C;
+constexpr uint32_t kDroopCount1     = 0x20;
+constexpr uint32_t kDroopCount2     = 0x24;
+constexpr unsigned kStatusDroop     = 1u << 3;
+constexpr unsigned kStatusSensor    = 1u << 4;
+constexpr int      kLatency         = 3;
+constexpr int      kClaimWindow     = 8;
+
+uint32_t core_reg(int core, uint32_t offset) { return kCoreBase + kCoreStride * core + offset; }
+
+uint32_t droop_cfg(unsigned level1, unsigned level2, unsigned hyst, unsigned throttle, bool l1_en,
+                   bool l2_en) {
+  return (level1 & 0x3F) | (level2 & 0x3F) << 8 | (hyst & 0x3F) << 16 | (throttle & 7) << 24 |
+         (l1_en ? 1u << 30 : 0u) | (l2_en ? 1u << 31 : 0u);
+}
+
+uint32_t droop_cal(int offset, unsigned window, unsigned release) {
+  return (static_cast<uint32_t>(offset) & 0x3F) | (window & 7) << 8 | (release & 0xFF) << 16;
+}
+
+uint32_t core_req(unsigned ratio, unsigned floor, unsigned weight) {
+  return (ratio & 0x3F) | (floor & 0x3F) << 8 | (weight & 0xFF) << 16;
+}
+
+// ----------------------------------------------------------------------------
+// Latency figures
+// ----------------------------------------------------------------------------
+struct LatencyStats {
+  uint64_t trips      = 0;  // trip events seen as a rise at the outputs
+  uint64_t onsets     = 0;  // level onsets, per level
+  uint64_t masked     = 0;  // onsets whose response was already on the outputs
+  uint64_t busy_trips = 0;  // trips while a handshake was outstanding
+  uint64_t apb_trips  = 0;  // trips within three cycles of a droop register write
+  int      min        = INT_MAX;
+  int      max        = 0;
+
+  void add(const LatencyStats& other) {
+    trips += other.trips;
+    onsets += other.onsets;
+    masked += other.masked;
+    busy_trips += other.busy_trips;
+    apb_trips += other.apb_trips;
+    min = std::min(min, other.min);
+    max = std::max(max, other.max);
+  }
+};
+
+LatencyStats& run_totals() {
+  static LatencyStats totals;
+  static bool         hooked = false;
+  if (!hooked) {
+    hooked = true;
+    summary_hooks().push_back([] {
+      if (totals.trips == 0) return;
+      printf("droop latency min %d max %d over %llu trips (all droop tests)\n", totals.min,
+             totals.max, static_cast<unsigned long long>(totals.trips));
+    });
+  }
+  return totals;
+}
+
+// ============================================================================
+// Cycle-level droop checker
+// ============================================================================
+// Feeds every core's sample to the reference model each cycle and expects the
+// state after it on stretch_o and throttle_o three cycles later, through the
+// dwell rule of the arbiter (the other throttle sources are idle in these
+// tests). Each rise of an output is matched with the trip that caused it to
+// measure the latency.
+class DroopChecker {
+ public:
+  explicit DroopChecker(Harness& h) : h_(h), model_(h.build()), cores_(h.build().num_cores) {
+    model_.reset();
+    if (h.cycles_since_reset() != 0 || h.in_reset()) h.fail("droop checker attached after cycle 0");
+    restart();
+    h.add_apb_observer([this](Harness&, const ApbTransfer& transfer) { on_apb(transfer); });
+    h.add_checker([this](Harness&) { on_edge(); });
+  }
+
+  const LatencyStats& stats() const { return stats_; }
+  RefModel&           model() { return model_; }
+  uint64_t            onsets1(int core) const { return cores_[core].onsets1; }
+  uint64_t            onsets2(int core) const { return cores_[core].onsets2; }
+  uint64_t            mismatches() const { return mismatches_; }
+
+  // Prints the figure and fails a run that measured fewer trips than needed
+  // (the figure given is for 16 cores and scales with the core count)
+  void report(uint64_t min_trips_16) {
+    uint64_t min_trips = std::max<uint64_t>(1, min_trips_16 * cores_.size() / 16);
+    if (stats_.trips > 0) {
+      h_.info("droop latency min %d max %d over %llu trips", stats_.min, stats_.max,
+              static_cast<unsigned long long>(stats_.trips));
+    } else {
+      h_.info("droop latency: no trip measured");
+    }
+    h_.info("level onsets %llu, masked by an active response %llu, during handshakes %llu, "
+            "near droop register writes %llu, output mismatches %llu",
+            static_cast<unsigned long long>(stats_.onsets),
+            static_cast<unsigned long long>(stats_.masked),
+            static_cast<unsigned long long>(stats_.busy_trips),
+            static_cast<unsigned long long>(stats_.apb_trips),
+            static_cast<unsigned long long>(mismatches_));
+    if (stats_.trips < min_trips)
+      h_.fail("only %llu trips measured, the test needs %llu",
+              static_cast<unsigned long long>(stats_.trips),
+              static_cast<unsigned long long>(min_trips));
+    if (mismatches_ > kDetailed)
+      h_.fail("%llu output mismatches in all", static_cast<unsigned long long>(mismatches_));
+    run_totals().add(stats_);
+  }
+
+ private:
+  static constexpr uint64_t kDetailed = 8;
+  static constexpr size_t   kHistory  = 40;
+
+  struct Expect {
+    bool     stretch;
+    unsigned level;
+  };
+  struct Event {
+    uint64_t sample;
+    bool     trip;
+  };
+  struct Trace {
+    uint64_t sample;
+    uint64_t raw;
+    bool     l1;
+    bool     l2;
+    unsigned applied;
+  };
+  struct CoreState {
+    std::deque<Expect> expect;  // front is the output cycle visible next
+    bool               prev_stretch = false;
+    bool               prev_l1      = false;
+    bool               prev_l2      = false;
+    unsigned           applied      = 0;
+    uint64_t           held         = 1;
+    std::deque<Event>  stretch_events;
+    std::deque<Event>  throttle_events;
+    bool               seen_stretch  = false;
+    unsigned           seen_throttle = 0;
+    uint64_t           onsets1       = 0;
+    uint64_t           onsets2       = 0;
+    uint64_t           last_counted  = UINT64_MAX;
+    bool               traced        = false;
+    uint32_t           cfg           = 0;
+    uint32_t           cal           = 0;
+    std::deque<Trace>  history;
+  };
+
+  void restart() {
+    for (auto& core : cores_) {
+      core = CoreState{};
+      // Outputs of cycles 1 and 2 come from samples taken in reset
+      core.expect.push_back({false, 0});
+      core.expect.push_back({false, 0});
+    }
+  }
+
+  void on_apb(const ApbTransfer& transfer) {
+    if (transfer.write) {
+      model_.advance_to(std::max(model_.now(), transfer.cycle));
+      ApbExpect expect = model_.write(transfer.addr, transfer.data, transfer.strb);
+      if (expect.slverr != transfer.result.slverr)
+        h_.fail("write 0x%03x: PSLVERR %d, model %d", transfer.addr, transfer.result.slverr,
+                expect.slverr);
+      uint32_t offset = transfer.addr >= kCoreBase ? (transfer.addr - kCoreBase) % kCoreStride : 0xFFF;
+      if (transfer.addr >= kCoreBase && (offset == kDroopCfg || offset == kDroopCal)) {
+        last_droop_write_ = transfer.cycle;
+        int core          = static_cast<int>((transfer.addr - kCoreBase) / kCoreStride);
+        if (core < static_cast<int>(cores_.size()) && !expect.slverr) {
+          (offset == kDroopCfg ? cores_[core].cfg : cores_[core].cal) = transfer.data;
+          char line[96];
+          snprintf(line, sizeof(line), "cycle %llu: %s <= 0x%08x",
+                   static_cast<unsigned long long>(transfer.cycle),
+                   offset == kDroopCfg ? "DROOP_CFG" : "DROOP_CAL", transfer.data);
+          writes_[core].push_back(line);
+          if (writes_[core].size() > 6) writes_[core].pop_front();
+        }
+      }
+    } else {
+      uint64_t first = transfer.cycle == 0 ? 0 : transfer.cycle - 1;
+      model_.advance_to(std::max(model_.now(), first));
+      ApbExpect expect = model_.read(transfer.addr);
+      if (expect.slverr != transfer.result.slverr)
+        h_.fail("read 0x%03x: PSLVERR %d, model %d", transfer.addr, transfer.result.slverr,
+                expect.slverr);
+      if (expect.data && ((transfer.data ^ *expect.data) & expect.mask) != 0)
+        h_.fail("read 0x%03x: 0x%08x, model 0x%08x under mask 0x%08x", transfer.addr, transfer.data,
+                *expect.data, expect.mask);
+    }
+  }
+
+  void mismatch(int core, uint64_t cycle, const Expect& expect, bool stretch, unsigned throttle) {
+    ++mismatches_;
+    if (mismatches_ <= kDetailed)
+      h_.fail("core %d output cycle %llu: stretch %d throttle %u, expected stretch %d throttle %u",
+              core, static_cast<unsigned long long>(cycle), stretch, throttle, expect.stretch,
+              expect.level);
+    CoreState& state = cores_[core];
+    if (state.traced) return;
+    state.traced = true;
+    h_.info("core %d trace: DROOP_CFG 0x%08x DROOP_CAL 0x%08x, last writes:", core, state.cfg,
+            state.cal);
+    for (const auto& line : writes_[core]) h_.info("    %s", line.c_str());
+    for (const auto& entry : state.history) {
+      h_.info("    sample %llu raw ones %2u corrected %2u raw 0x%016llx  l1 %d l2 %d level %u",
+              static_cast<unsigned long long>(entry.sample),
+              static_cast<unsigned>(__builtin_popcountll(entry.raw)),
+              RefModel::ones(RefModel::bubble_correct(entry.raw)),
+              static_cast<unsigned long long>(entry.raw), entry.l1, entry.l2, entry.applied);
+    }
+  }
+
+  // A rise seen at the outputs claims the oldest trip waiting for one
+  void claim(std::deque<Event>& events, int core, uint64_t cycle, const char* what) {
+    if (events.empty() || events.front().sample >= cycle) {
+      ++spurious_;
+      if (spurious_ <= kDetailed)
+        h_.fail("core %d: %s rose in cycle %llu with no trip to explain it", core, what,
+                static_cast<unsigned long long>(cycle));
+      return;
+    }
+    Event event = events.front();
+    events.pop_front();
+    int latency = static_cast<int>(cycle - event.sample);
+    if (latency != kLatency)
+      h_.fail("core %d: %s for the sample of cycle %llu rose after %d cycles", core, what,
+              static_cast<unsigned long long>(event.sample), latency);
+    if (event.trip) {
+      // A trip raising both outputs counts once
+      CoreState& state = cores_[core];
+      if (state.last_counted != event.sample) ++stats_.trips;
+      state.last_counted = event.sample;
+      stats_.min         = std::min(stats_.min, latency);
+      stats_.max         = std::max(stats_.max, latency);
+    }
+  }
+
+  void expire(std::deque<Event>& events, int core, uint64_t cycle, const char* what) {
+    while (!events.empty() && cycle - events.front().sample > kClaimWindow) {
+      h_.fail("core %d: sample of cycle %llu never raised %s", core,
+              static_cast<unsigned long long>(events.front().sample), what);
+      events.pop_front();
+    }
+  }
+
+  void on_edge() {
+    if (h_.in_reset()) {
+      was_in_reset_ = true;
+      return;
+    }
+    if (was_in_reset_) {
+      was_in_reset_ = false;
+      model_.reset();
+      restart();
+    }
+    const uint64_t out_cycle = h_.cycles_since_reset();
+    const uint64_t sample    = out_cycle - 1;
+    const unsigned dwell     = model_.dwell();
+    const int      n         = static_cast<int>(cores_.size());
+
+    bool busy = h_.rail_req() || h_.rail_ack();
+    for (int c = 0; c < n && !busy; ++c) busy = h_.ratio_req(c) || h_.ratio_ack(c);
+    bool near_write = sample <= last_droop_write_ + kLatency && sample + kLatency >= last_droop_write_;
+
+    for (int c = 0; c < n; ++c) {
+      CoreState&              core = cores_[c];
+      std::array<uint64_t, 1> code{h_.droop_code(c)};
+      RefModel::DroopOut      out = model_.droop_sample(c, code, sample);
+
+      // Arbiter for the output cycle of this sample
+      unsigned target  = out.droop_level;
+      unsigned applied = core.applied;
+      if (target > applied || (target < applied && core.held >= dwell + 1)) applied = target;
+      bool rise_stretch  = out.stretch && !core.prev_stretch;
+      bool rise_throttle = applied > core.applied;
+      core.held          = applied == core.applied ? core.held + 1 : 1;
+      core.applied       = applied;
+
+      bool on1 = out.l1 && !core.prev_l1;
+      bool on2 = out.l2 && !core.prev_l2;
+      core.onsets1 += on1;
+      core.onsets2 += on2;
+      stats_.onsets += on1 + on2;
+      bool trip = on1 || on2;
+      if (rise_stretch) core.stretch_events.push_back({sample, trip});
+      if (rise_throttle) core.throttle_events.push_back({sample, on2});
+      if (trip && !rise_stretch && !rise_throttle) ++stats_.masked;
+      if (trip && (rise_stretch || rise_throttle)) {
+        if (busy) ++stats_.busy_trips;
+        if (near_write) ++stats_.apb_trips;
+      }
+      core.prev_stretch = out.stretch;
+      core.prev_l1      = out.l1;
+      core.prev_l2      = out.l2;
+      core.expect.push_back({out.stretch, applied});
+      core.history.push_back({sample, code[0], out.l1, out.l2, applied});
+      if (core.history.size() > kHistory) core.history.pop_front();
+
+      // Outputs of this cycle
+      Expect   expect   = core.expect.front();
+      bool     stretch  = h_.stretch(c);
+      unsigned throttle = h_.throttle(c);
+      core.expect.pop_front();
+      if (stretch != expect.stretch || throttle != expect.level)
+        mismatch(c, out_cycle, expect, stretch, throttle);
+      if (stretch && !core.seen_stretch) claim(core.stretch_events, c, out_cycle, "stretch_o");
+      if (throttle > core.seen_throttle) claim(core.throttle_events, c, out_cycle, "throttle_o");
+      core.seen_stretch  = stretch;
+      core.seen_throttle = throttle;
+      expire(core.stretch_events, c, out_cycle, "stretch_o");
+      expire(core.throttle_events, c, out_cycle, "throttle_o");
+    }
+  }
+
+  Harness&               h_;
+  RefModel               model_;
+  std::vector<CoreState> cores_;
+  std::vector<std::deque<std::string>> writes_ = std::vector<std::deque<std::string>>(16);
+  LatencyStats           stats_;
+  bool                   was_in_reset_    = false;
+  uint64_t               last_droop_write_ = UINT64_MAX / 2;
+  uint64_t               mismatches_      = 0;
+  uint64_t               spurious_        = 0;
+};
+
+// ============================================================================
+// Stimulus
+// ============================================================================
+
+// Random activity steps on groups of cores, which the rail turns into droops
+struct ActivitySteps {
+  int      gap_min = 30;
+  int      gap_max = 400;
+  uint64_t next    = 0;
+
+  void tick(Harness& h) {
+    if (h.cycle() < next) return;
+    Plants& p = h.plants();
+    next      = h.cycle() + p.uniform(gap_min, gap_max);
+    int  n    = p.num_cores;
+    int  k    = p.uniform(1, n);
+    bool high = p.uniform(0, 1) == 1;
+    for (int i = 0; i < k; ++i) {
+      int c = p.uniform(0, n - 1);
+      p.cores[c].activity = high ? p.uniform_real(0.75, 1.0) : p.uniform_real(0.02, 0.2);
+    }
+  }
+};
+
+// Background APB accesses issued without blocking the cycle loop
+struct ApbQueue {
+  struct Access {
+    bool     write;
+    uint32_t addr;
+    uint32_t data;
+  };
+  std::deque<Access> queue;
+
+  void push_write(uint32_t addr, uint32_t data) { queue.push_back({true, addr, data}); }
+  void push_read(uint32_t addr) { queue.push_back({false, addr, 0}); }
+  void tick(Harness& h) {
+    if (!h.apb_busy() && !queue.empty()) {
+      Access access = queue.front();
+      queue.pop_front();
+      h.apb_begin(access.write, access.addr, access.data);
+    }
+  }
+  void drain(Harness& h) {
+    while (!queue.empty() || h.apb_busy()) {
+      tick(h);
+      h.step();
+    }
+  }
+};
+
+// All cores to the given ratio, waiting until every clock generator has it
+void set_all_ratios(Harness& h, unsigned ratio) {
+  int n = h.build().num_cores;
+  for (int c = 0; c < n; ++c) h.write(core_reg(c, kCoreReq), core_req(ratio, 8, 1));
+  h.wait_until(
+      [&](Harness& hh) {
+        for (int c = 0; c < n; ++c) {
+          if (hh.plants().clocks[c].present != hh.model().target(c)) return false;
+        }
+        return !hh.rail_req() && hh.plants().regulator.idle();
+      },
+      20000, "cores at their ratio");
+}
+
+bool wait_boot(Harness& h) {
+  return h.wait_until([](Harness& hh) { return hh.boot_done(); }, 20000, "resynchronization");
+}
+
+// Average raw count per core over a quiet stretch
+std::vector<double> measure_counts(Harness& h, int cycles) {
+  int                 n = h.build().num_cores;
+  std::vector<double> sum(n, 0.0);
+  for (int i = 0; i < cycles; ++i) {
+    h.step();
+    for (int c = 0; c < n; ++c) sum[c] += h.plants().sensors[c].count;
+  }
+  for (auto& value : sum) value /= cycles;
+  return sum;
+}
+
+// Random droop settings around a core's quiet count
+struct DroopSetting {
+  uint32_t cfg;
+  uint32_t cal;
+};
+
+DroopSetting random_setting(Plants& p, double quiet_count) {
+  int      offset  = p.uniform(-3, 3);
+  int      level1  = std::clamp(static_cast<int>(quiet_count) + offset - p.uniform(3, 12), 1, 63);
+  int      level2  = std::clamp(level1 - p.uniform(2, 10), 0, 63);
+  unsigned hyst    = p.uniform(0, 6);
+  unsigned release = p.uniform(0, 5) == 0 ? p.uniform(0, 200) : p.uniform(0, 30);
+  unsigned thr     = p.uniform(1, 7);
+  return {droop_cfg(level1, level2, hyst, thr, true, p.uniform(0, 5) != 0),
+          droop_cal(offset, p.uniform(0, 7), release)};
+}
+
+void program_all(Harness& h, const std::vector<double>& quiet) {
+  for (int c = 0; c < h.build().num_cores; ++c) {
+    DroopSetting setting = random_setting(h.plants(), quiet[c]);
+    h.write(core_reg(c, kDroopCal), setting.cal);
+    h.write(core_reg(c, kDroopCfg), setting.cfg);
+  }
+}
+
+// Disables every level, waits for the pipeline and checks the trip counters
+// against the onsets the checker saw
+void quiesce_and_check_counts(Harness& h, DroopChecker& checker) {
+  int n = h.build().num_cores;
+  for (int c = 0; c < n; ++c) {
+    uint32_t cfg = h.read(core_reg(c, kDroopCfg)).data;
+    h.write(core_reg(c, kDroopCfg), cfg & 0x3FFFFFFFu);
+  }
+  h.step(40);
+  bool any = false;
+  for (int c = 0; c < n; ++c) {
+    uint32_t count1 = h.read(core_reg(c, kDroopCount1)).data;
+    uint32_t count2 = h.read(core_reg(c, kDroopCount2)).data;
+    if (count1 != checker.onsets1(c) || count2 != checker.onsets2(c))
+      h.fail("core %d: DROOP_COUNT1/2 %u/%u, onsets seen %llu/%llu", c, count1, count2,
+             static_cast<unsigned long long>(checker.onsets1(c)),
+             static_cast<unsigned long long>(checker.onsets2(c)));
+    any = any || checker.onsets1(c) + checker.onsets2(c) > 0;
+    h.read(core_reg(c, kThrottleStatus));
+    h.read(core_reg(c, kSensorFlags));
+  }
+  uint32_t status = h.read(kRegStatus).data;
+  if (any && !(status & kStatusDroop)) h.fail("STATUS.DROOP clear after trips");
+}
+
+// Brings the cores to a working point with enough current for droops
+std::vector<double> prepare(Harness& h, unsigned ratio, double activity) {
+  wait_boot(h);
+  h.plants().set_activity_all(activity);
+  set_all_ratios(h, ratio);
+  h.step(1500);  // the rail's regulator lag settles
+  return measure_counts(h, 300);
+}
+
+// ============================================================================
+// Tests
+// ============================================================================
+
+// Droops from current steps on the rail, random levels, hysteresis, release
+// times and dwell, with sensor noise
+MVP_TEST(droop_rail) {
+  DroopChecker checker(h);
+  Plants&      p = h.plants();
+  for (auto& sensor : p.sensors) sensor.noise = 0.05;
+  h.write(kRegThrottleCfg, p.uniform(0, 24));
+  std::vector<double> quiet = prepare(h, 34, 0.5);
+  program_all(h, quiet);
+
+  ActivitySteps steps;
+  for (int round = 0; round < 8; ++round) {
+    for (int i = 0; i < 8000; ++i) {
+      steps.tick(h);
+      h.step();
+    }
+    program_all(h, quiet);
+  }
+  quiesce_and_check_counts(h, checker);
+  checker.report(600);
+}
+
+// Trips while the sequencer moves ratios and the rail
+MVP_TEST(droop_dvfs) {
+  DroopChecker checker(h);
+  Plants&      p = h.plants();
+  for (auto& sensor : p.sensors) sensor.noise = 0.03;
+  p.set_ack_delays(6, 20, 40);
+  for (auto& clock : p.clocks) clock.latency_min = 20;
+  h.write(kRegThrottleCfg, p.uniform(0, 16));
+  std::vector<double> quiet = prepare(h, 30, 0.5);
+  program_all(h, quiet);
+
+  ActivitySteps steps;
+  ApbQueue      apb;
+  int           n          = h.build().num_cores;
+  uint64_t      next_write = 0;
+  for (int i = 0; i < 60000; ++i) {
+    if (h.cycle() >= next_write && apb.queue.empty()) {
+      next_write = h.cycle() + p.uniform(50, 300);
+      int writes = p.uniform(1, 4);
+      for (int k = 0; k < writes; ++k)
+        apb.push_write(core_reg(p.uniform(0, n - 1), kCoreReq),
+                       core_req(p.uniform(20, 44), p.uniform(0, 63), p.uniform(0, 255)));
+    }
+    steps.tick(h);
+    apb.tick(h);
+    h.step();
+  }
+  apb.drain(h);
+  quiesce_and_check_counts(h, checker);
+  checker.report(600);
+  if (checker.stats().busy_trips < 150 * static_cast<uint64_t>(n) / 16)
+    h.fail("only %llu trips during handshakes",
+           static_cast<unsigned long long>(checker.stats().busy_trips));
+}
+
+// Back-to-back writes to DROOP_CFG and DROOP_CAL of the tripping core and of
+// other cores while droops come and go
+MVP_TEST(droop_apb) {
+  DroopChecker checker(h);
+  Plants&      p = h.plants();
+  for (auto& sensor : p.sensors) sensor.noise = 0.05;
+  h.write(kRegThrottleCfg, p.uniform(0, 12));
+  std::vector<double> quiet = prepare(h, 34, 0.5);
+  program_all(h, quiet);
+
+  ActivitySteps steps;
+  steps.gap_min = 20;
+  steps.gap_max = 150;
+  ApbQueue apb;
+  int      n     = h.build().num_cores;
+  int      focus = 0;
+  for (int i = 0; i < 60000; ++i) {
+    if (apb.queue.empty()) {
+      // Mostly the core that is tripping, sometimes another one
+      for (int c = 0; c < n; ++c) {
+        if (h.stretch(c)) focus = c;
+      }
+      int          core    = p.uniform(0, 3) == 0 ? p.uniform(0, n - 1) : focus;
+      DroopSetting setting = random_setting(p, quiet[core]);
+      switch (p.uniform(0, 5)) {
+        case 0:
+          apb.push_write(core_reg(core, kDroopCal), setting.cal);
+          break;
+        case 1:
+          apb.push_write(core_reg(core, kDroopCfg), setting.cfg & ~(p.uniform(0, 1) ? 1u << 30 : 0u));
+          break;
+        case 2:
+          apb.push_read(core_reg(core, kSensorStatus));
+          break;
+        default:
+          apb.push_write(core_reg(core, kDroopCfg), setting.cfg);
+          apb.push_write(core_reg(core, kDroopCal), setting.cal);
+          break;
+      }
+    }
+    steps.tick(h);
+    apb.tick(h);
+    h.step();
+  }
+  apb.drain(h);
+  quiesce_and_check_counts(h, checker);
+  checker.report(1000);
+  if (checker.stats().apb_trips < 500 * static_cast<uint64_t>(h.build().num_cores) / 16)
+    h.fail("only %llu trips near droop register writes",
+           static_cast<unsigned long long>(checker.stats().apb_trips));
+}
+
+// Bubbled, all-ones, all-zeros and arbitrary codes against levels that
+// include the saturated positions
+MVP_TEST(droop_codes) {
+  DroopChecker checker(h);
+  Plants&      p = h.plants();
+  int          n = h.build().num_cores;
+  h.write(kRegThrottleCfg, p.uniform(0, 8));
+  std::vector<double> quiet = prepare(h, 30, 0.5);
+
+  std::vector<bool> saw_ones(n, false);
+  std::vector<bool> saw_zeros(n, false);
+  for (int round = 0; round < 20; ++round) {
+    for (int c = 0; c < n; ++c) {
+      DroopSetting setting = random_setting(p, quiet[c]);
+      if (p.uniform(0, 3) == 0) {
+        // Extreme levels and offsets: positions at and past the ends
+        unsigned level1 = p.uniform(0, 1) ? 63 : p.uniform(0, 2);
+        unsigned level2 = p.uniform(0, 63);
+        setting.cfg     = droop_cfg(level1, level2, p.uniform(0, 63), p.uniform(0, 7), true, true);
+        setting.cal     = droop_cal(p.uniform(-32, 31), 0, p.uniform(0, 8));
+      }
+      h.write(core_reg(c, kDroopCal), setting.cal);
+      h.write(core_reg(c, kDroopCfg), setting.cfg);
+    }
+    for (int i = 0; i < 1500; ++i) {
+      if (i % 50 == 0) {
+        for (int c = 0; c < n; ++c) {
+          DroopSensor& sensor = p.sensors[c];
+          switch (p.uniform(0, 7)) {
+            case 0:
+              sensor.fault = SensorFault::kAllOnes;
+              saw_ones[c]  = true;
+              break;
+            case 1:
+              sensor.fault = SensorFault::kAllZeros;
+              saw_zeros[c] = true;
+              break;
+            case 2:
+              sensor.fault = SensorFault::kRandom;
+              break;
+            case 3:
+            case 4:
+              sensor.fault       = SensorFault::kBubble;
+              sensor.bubble_rate = 0.3;
+              break;
+            default:
+              sensor.fault = SensorFault::kNone;
+              break;
+          }
+        }
+        for (int c = 0; c < n; ++c) p.cores[c].activity = p.uniform_real(0.02, 1.0);
+      }
+      h.step();
+    }
+  }
+  p.set_fault_all(SensorFault::kNone);
+  h.step(10);
+
+  // Sticky flags, independent of the model
+  for (int c = 0; c < n; ++c) {
+    uint32_t flags = h.read(core_reg(c, kSensorFlags)).data;
+    if (saw_ones[c] && !(flags & 1)) h.fail("core %d: SENSOR_FLAGS.ALL_ONES clear", c);
+    if (saw_zeros[c] && !(flags & 2)) h.fail("core %d: SENSOR_FLAGS.ALL_ZEROS clear", c);
+    h.write(core_reg(c, kSensorFlags), 3);
+    flags = h.read(core_reg(c, kSensorFlags)).data;
+    if (flags & 3) h.fail("core %d: SENSOR_FLAGS 0x%x after clearing", c, flags);
+  }
+  uint32_t status = h.read(kRegStatus).data;
+  if (!(status & kStatusSensor)) h.fail("STATUS.SENSOR clear after all-ones and all-zeros codes");
+  quiesce_and_check_counts(h, checker);
+  checker.report(800);
+}
+
+// Directed release and dwell, expected cycles worked out from the release
+// and dwell rules by hand
+MVP_TEST(droop_release) {
+  DroopChecker checker(h);
+  Plants&      p = h.plants();
+  wait_boot(h);
+  const int core  = h.build().num_cores - 1;
+  const int other = 0;
+  for (auto& sensor : p.sensors) {
+    sensor.fault       = SensorFault::kForce;
+    sensor.force_count = 50;
+  }
+  // Level one 30, level two 20, hysteresis 4, throttle 5, release 5, dwell 10
+  h.write(kRegThrottleCfg, 10);
+  h.write(core_reg(core, kDroopCal), droop_cal(0, 0, 5));
+  h.write(core_reg(core, kDroopCfg), droop_cfg(30, 20, 4, 5, true, true));
+  h.write(core_reg(other, kDroopCal), droop_cal(-2, 0, 0));
+  h.write(core_reg(other, kDroopCfg), droop_cfg(30, 20, 0, 3, true, true));
+  h.step(10);
+
+  // Sample schedule, relative to t0: count for the focus core
+  struct Span {
+    int from;
+    int to;
+    int count;
+  };
+  const std::vector<Span> schedule = {
+      {0, 9, 40},   {10, 10, 29}, {11, 19, 33}, {20, 24, 34}, {25, 25, 33}, {26, 31, 34},
+      {32, 39, 34}, {40, 40, 19}, {41, 59, 25}, {60, 79, 40},
+  };
+  // Other core, offset -2 and release 0: trips below 32 raw, at the release
+  // point from 32 raw
+  const std::vector<Span> schedule_other = {
+      {0, 4, 40}, {5, 5, 31}, {6, 6, 32}, {7, 7, 31}, {8, 9, 40}, {10, 79, 40},
+  };
+  std::vector<int> stretch(90, 0);
+  std::vector<int> throttle(90, 0);
+  std::vector<int> stretch_other(90, 0);
+  const uint64_t   t0 = h.cycles_since_reset();
+  for (int t = 0; t < 83; ++t) {
+    for (const auto& span : schedule)
+      if (t >= span.from && t <= span.to) p.sensors[core].force_count = span.count;
+    for (const auto& span : schedule_other)
+      if (t >= span.from && t <= span.to) p.sensors[other].force_count = span.count;
+    if (t >= 80) p.sensors[core].force_count = 40;
+    h.step();
+    // Outputs of cycle t0 + t + 1
+    int k = t + 1;
+    if (k < 90) {
+      stretch[k]       = h.stretch(core);
+      throttle[k]      = h.throttle(core);
+      stretch_other[k] = h.stretch(other);
+    }
+  }
+  (void)t0;
+
+  // Level one: trips on the sample at 10 and clears with the sixth
+  // consecutive sample at the release point (26 to 31); level two: trips at
+  // 40, at the release point from 41, clears at 46; level one again from 40
+  // until six samples of 40 at 60 to 65
+  auto expect_stretch = [](int k) {
+    return (k >= 13 && k <= 33) || (k >= 43 && k <= 67);
+  };
+  // Throttle 5 from 43; the request drops from 49 but the level has to stay
+  // for eleven cycles (43 to 53), so it falls at 54
+  auto expect_throttle = [](int k) { return (k >= 43 && k <= 53) ? 5 : 0; };
+  // Other core: trips at 5 and 7, releases at 6 and at 8 (release 0)
+  auto expect_other = [](int k) { return k == 8 || k == 10; };
+  for (int k = 1; k < 84; ++k) {
+    if (stretch[k] != expect_stretch(k))
+      h.fail("release test: core %d stretch %d at t0+%d, expected %d", core, stretch[k], k,
+             expect_stretch(k));
+    if (throttle[k] != expect_throttle(k))
+      h.fail("release test: core %d throttle %d at t0+%d, expected %d", core, throttle[k], k,
+             expect_throttle(k));
+    if (stretch_other[k] != expect_other(k))
+      h.fail("release test: core %d stretch %d at t0+%d, expected %d", other, stretch_other[k], k,
+             expect_other(k));
+  }
+
+  // Dwell 0: the level falls as soon as the request does
+  h.write(kRegThrottleCfg, 0);
+  h.write(core_reg(core, kDroopCal), droop_cal(0, 0, 0));
+  h.step(5);
+  p.sensors[core].force_count = 19;
+  h.step();
+  p.sensors[core].force_count = 40;
+  std::vector<int> thr(8, 0);
+  for (int k = 1; k < 8; ++k) {
+    thr[k] = h.throttle(core);
+    h.step();
+  }
+  // Sample at s trips, the next one releases both levels: one cycle of level 5
+  int on = 0;
+  for (int k = 1; k < 8; ++k) on += thr[k] == 5;
+  if (on != 1) h.fail("dwell 0: throttle level 5 held %d cycles, expected 1", on);
+
+  p.set_fault_all(SensorFault::kNone);
+  quiesce_and_check_counts(h, checker);
+  checker.report(5);
+}
+
+// Reset in the middle of trips, and a droop register write whose setup is the
+// first cycle after reset
+MVP_TEST(droop_reset) {
+  DroopChecker checker(h);
+  Plants&      p = h.plants();
+  int          n = h.build().num_cores;
+  for (auto& sensor : p.sensors) sensor.noise = 0.05;
+  std::vector<double> quiet = prepare(h, 30, 0.5);
+
+  ActivitySteps steps;
+  for (int round = 0; round < 6; ++round) {
+    program_all(h, quiet);
+    for (int i = 0; i < 2000 + p.uniform(0, 400); ++i) {
+      steps.tick(h);
+      h.step();
+    }
+    h.reset(p.uniform(1, 6));
+
+    // First access after reset: level one of core 0 at 63 trips on any code
+    // below all ones
+    p.sensors[0].fault       = SensorFault::kForce;
+    p.sensors[0].force_count = p.uniform(0, 62);
+    h.apb_begin(true, core_reg(0, kDroopCfg), droop_cfg(63, 0, 0, 0, true, false));
+    while (h.apb_busy()) h.step();
+    if (h.apb_last().slverr) h.fail("first write after reset returned PSLVERR");
+    h.step(8);
+    if (!h.stretch(0)) h.fail("level 63 written in the first cycle after reset did not trip");
+    h.write(core_reg(0, kDroopCfg), 0);
+    p.sensors[0].fault = SensorFault::kNone;
+    wait_boot(h);
+    for (int c = 0; c < n; ++c) h.write(core_reg(c, kCoreReq), core_req(30, 8, 1));
+    h.step(2000);
+    quiet = measure_counts(h, 200);
+  }
+  quiesce_and_check_counts(h, checker);
+  checker.report(150);
+}
+
+// A trip in the middle of a frequency transition of the same core, for rises
+// and falls, and during a rail transition
+MVP_TEST(dvfs_trip_mid_transition) {
+  DroopChecker checker(h);
+  Plants&      p = h.plants();
+  int          n = h.build().num_cores;
+  wait_boot(h);
+  p.set_ack_delays(8, 10, 60);
+  for (auto& clock : p.clocks) clock.latency_min = 30;
+  for (auto& sensor : p.sensors) {
+    sensor.fault       = SensorFault::kForce;
+    sensor.force_count = 45;
+  }
+  h.write(kRegThrottleCfg, 4);
+  for (int c = 0; c < n; ++c) {
+    h.write(core_reg(c, kDroopCal), droop_cal(0, 0, 3));
+    h.write(core_reg(c, kDroopCfg), droop_cfg(36, 30, 2, 4, true, true));
+  }
+
+  int mid_ratio = 0;
+  int mid_rail  = 0;
+  for (int round = 0; round < 80; ++round) {
+    int      core  = p.uniform(0, n - 1);
+    unsigned ratio = h.model().target(core) > 20 ? p.uniform(8, 15) : p.uniform(30, 50);
+    h.write(core_reg(core, kCoreReq), core_req(ratio, 8, 1));
+    // Wait for a request of this core or of the rail to be outstanding
+    bool hit = false;
+    for (int i = 0; i < 3000 && !hit; ++i) {
+      h.step();
+      if (h.ratio_req(core) || h.rail_req()) hit = true;
+    }
+    if (!hit) continue;
+    bool ratio_busy = h.ratio_req(core);
+    h.step(p.uniform(0, 5));
+    p.sensors[core].force_count = p.uniform(0, 1) ? 33 : 25;
+    h.step(p.uniform(1, 4));
+    bool still = h.ratio_req(core) || h.rail_req() || p.clocks[core].busy || p.regulator.busy;
+    p.sensors[core].force_count = 45;
+    if (still) ratio_busy ? ++mid_ratio : ++mid_rail;
+    h.wait_until([&](Harness& hh) { return !hh.ratio_req(core) && !hh.rail_req(); }, 5000,
+                 "transition end");
+    h.step(30);
+  }
+  h.info("trips forced inside %d ratio and %d rail transitions", mid_ratio, mid_rail);
+  if (mid_ratio + mid_rail < 40) h.fail("too few trips inside transitions");
+  p.set_fault_all(SensorFault::kNone);
+  quiesce_and_check_counts(h, checker);
+  checker.report(40 * 16 / n);
+}
+
+}  // namespace

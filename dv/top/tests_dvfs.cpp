@@ -1,0 +1,683 @@
+// ============================================================================
+// tests_dvfs.cpp : software DVFS, faults, resynchronization, table update
+// ============================================================================
+#include <algorithm>
+#include <array>
+#include <cmath>
+#include <cstdio>
+#include <string>
+#include <vector>
+
+#include "Vmvp_pcu.h"
+#include "harness.h"
+#include "plants.h"
+#include "ref_model.h"
+
+namespace {
+
+// ----------------------------------------------------------------------------
+// Register map
+// ----------------------------------------------------------------------------
+constexpr uint32_t kRegCommit      = 0x008;
+constexpr uint32_t kRegPeriod      = 0x00C;
+constexpr uint32_t kRegStatus      = 0x010;
+constexpr uint32_t kRegIrqEn       = 0x014;
+constexpr uint32_t kRegDvfsTimeout = 0x020;
+constexpr uint32_t kRegRailStatus  = 0x024;
+constexpr uint32_t kVfShadow       = 0x200;
+constexpr uint32_t kVfCfgShadow    = 0x240;
+constexpr uint32_t kVfActive       = 0x280;
+constexpr uint32_t kVfCfgActive    = 0x2C0;
+constexpr uint32_t kCoreBase       = 0x800;
+constexpr uint32_t kCoreStride     = 0x080;
+constexpr uint32_t kCoreReq        = 0x08;
+constexpr uint32_t kDvfsStatus     = 0x18;
+
+constexpr unsigned kStVfTableErr = 1u << 0;
+constexpr unsigned kStRegFault   = 1u << 1;
+constexpr unsigned kStClkFault   = 1u << 2;
+constexpr unsigned kPendingBit   = 1u << 24;
+constexpr unsigned kTimedOutBit  = 1u << 25;
+constexpr unsigned kBootDoneBit  = 1u << 25;
+
+constexpr unsigned kBootRatio = 8;
+constexpr unsigned kBootVcode = 120;
+
+using Table = std::array<uint8_t, 64>;
+
+uint32_t core_reg(int core, uint32_t offset) { return kCoreBase + kCoreStride * core + offset; }
+
+uint32_t core_req(unsigned ratio, unsigned floor, unsigned weight) {
+  return (ratio & 0x3F) | (floor & 0x3F) << 8 | (weight & 0xFF) << 16;
+}
+
+void request(Harness& h, int core, unsigned ratio) {
+  Plants& p = h.plants();
+  h.write(core_reg(core, kCoreReq), core_req(ratio, p.uniform(0, 63), p.uniform(0, 255)));
+}
+
+// ----------------------------------------------------------------------------
+// Settling and the settled state
+// ----------------------------------------------------------------------------
+bool handshakes_idle(Harness& h) {
+  Plants& p = h.plants();
+  if (h.rail_req() || !p.regulator.idle()) return false;
+  for (int c = 0; c < h.build().num_cores; ++c) {
+    if (h.ratio_req(c) || !p.clocks[c].idle()) return false;
+  }
+  return true;
+}
+
+bool at_targets(Harness& h) {
+  Plants&   p = h.plants();
+  RefModel& m = h.model();
+  if (p.regulator.present != m.rail_target()) return false;
+  for (int c = 0; c < h.build().num_cores; ++c) {
+    if (p.clocks[c].present != m.target(c)) return false;
+  }
+  return true;
+}
+
+int& settle_count() {
+  static int count = 0;
+  return count;
+}
+
+void dump_state(Harness& h) {
+  Plants&   p = h.plants();
+  RefModel& m = h.model();
+  h.info("rail present %u (model target %u), req %d code %u", p.regulator.present, m.rail_target(),
+         h.rail_req(), h.rail_vcode());
+  for (int c = 0; c < h.build().num_cores; ++c) {
+    h.info("  core %2d: ratio %2u, model target %2u, req %d ratio_o %u", c, p.clocks[c].present,
+           m.target(c), h.ratio_req(c), h.ratio(c));
+  }
+}
+
+// Waits until every handshake is idle with the plants at the model's
+// targets, then checks that nothing moves and that the status registers
+// agree with the model
+bool settle(Harness& h, uint64_t max_cycles = 40000) {
+  bool ok = h.wait_until([](Harness& hh) { return handshakes_idle(hh) && at_targets(hh); },
+                         max_cycles, "the sequencer to settle on the model's targets");
+  if (!ok) {
+    dump_state(h);
+    return false;
+  }
+  for (int i = 0; i < 64; ++i) {
+    h.step();
+    if (!handshakes_idle(h)) {
+      h.fail("a handshake started after the targets were reached");
+      dump_state(h);
+      return false;
+    }
+  }
+  RefModel& m = h.model();
+  ++settle_count();
+  std::string ratios;
+  for (int c = 0; c < h.build().num_cores; ++c) ratios += " " + std::to_string(h.plants().clocks[c].present);
+  h.info("settled at rail %u, ratios%s", h.plants().regulator.present, ratios.c_str());
+  for (int c = 0; c < h.build().num_cores; ++c) {
+    uint32_t seen     = h.read(core_reg(c, kDvfsStatus)).data;
+    uint32_t expected = m.dvfs_status_settled(c);
+    if (seen != expected) {
+      h.fail("core %d: DVFS_STATUS 0x%08x, settled model 0x%08x", c, seen, expected);
+      ok = false;
+    }
+  }
+  uint32_t seen     = h.read(kRegRailStatus).data;
+  uint32_t expected = m.rail_status_settled();
+  if (seen != expected) {
+    h.fail("RAIL_STATUS 0x%08x, settled model 0x%08x", seen, expected);
+    ok = false;
+  }
+  return ok;
+}
+
+// Resynchronization seen at the ports, then BOOT_DONE and the boot state
+bool wait_boot(Harness& h) {
+  if (!h.wait_until([](Harness& hh) { return hh.boot_done(); }, 30000, "resynchronization"))
+    return false;
+  Plants& p = h.plants();
+  h.wait_until([](Harness& hh) { return handshakes_idle(hh); }, 2000, "boot handshakes to end");
+  if (p.regulator.present != kBootVcode) h.fail("rail at %u after resynchronization", p.regulator.present);
+  for (int c = 0; c < h.build().num_cores; ++c) {
+    if (p.clocks[c].present != kBootRatio && h.model().target(c) == kBootRatio &&
+        !h.ratio_req(c))
+      h.fail("core %d at ratio %u after resynchronization", c, p.clocks[c].present);
+  }
+  uint32_t rail = h.read(kRegRailStatus).data;
+  if (!(rail & kBootDoneBit)) h.fail("RAIL_STATUS.BOOT_DONE clear after resynchronization");
+  return true;
+}
+
+void randomize_plants(Harness& h) {
+  Plants& p              = h.plants();
+  p.regulator.slew_codes = p.uniform(1, 3);
+  p.regulator.slew_cycles = p.uniform(1, 10);
+  p.regulator.ack_delay_min = p.uniform(0, 3);
+  p.regulator.ack_delay_max = p.regulator.ack_delay_min + p.uniform(0, 40);
+  p.regulator.fall_delay_max = p.uniform(0, 5);
+  for (auto& clock : p.clocks) {
+    clock.latency_min    = p.uniform(1, 10);
+    clock.latency_max    = clock.latency_min + p.uniform(0, 60);
+    clock.fall_delay_max = p.uniform(0, 5);
+  }
+}
+
+// ----------------------------------------------------------------------------
+// V/F groups
+// ----------------------------------------------------------------------------
+struct VfGroup {
+  Table    codes{};
+  unsigned guard     = 4;
+  unsigned vmax      = 240;
+  unsigned ratio_min = 8;
+};
+
+VfGroup reset_group() {
+  VfGroup group;
+  for (unsigned r = 0; r < 64; ++r) group.codes[r] = static_cast<uint8_t>(100 + 2 * r);
+  return group;
+}
+
+// Writes the shadow group and commits it; returns whether the commit was
+// expected to be taken
+bool commit_group(Harness& h, const VfGroup& group) {
+  for (unsigned w = 0; w < 16; ++w) {
+    uint32_t word = 0;
+    for (unsigned k = 0; k < 4; ++k) word |= static_cast<uint32_t>(group.codes[4 * w + k]) << (8 * k);
+    if (h.write(kVfShadow + 4 * w, word).slverr) h.fail("VF_SHADOW[%u] write refused", w);
+  }
+  uint32_t cfg = group.guard | group.vmax << 8 | group.ratio_min << 16;
+  if (h.write(kVfCfgShadow, cfg).slverr) h.fail("VF_CFG_SHADOW write refused");
+  bool good = RefModel::vf_group_ok(group.codes, group.guard, group.vmax, group.ratio_min);
+  h.write(kRegCommit, 1);
+  uint32_t commit = h.read(kRegCommit).data;
+  uint32_t status = h.read(kRegStatus).data;
+  if (good && !(commit & 1)) h.fail("commit of a valid V/F group not pending");
+  if (!good && (commit & 1)) h.fail("commit of an invalid V/F group pending");
+  if (!good && !(status & kStVfTableErr)) h.fail("STATUS.VF_TABLE_ERR clear after a refused commit");
+  if (good && (status & kStVfTableErr)) h.fail("STATUS.VF_TABLE_ERR set after a valid commit");
+  if (status & kStVfTableErr) h.write(kRegStatus, kStVfTableErr);
+  return good;
+}
+
+// Polls COMMIT until the V/F group is adopted, then checks the active copy
+bool wait_adopted(Harness& h, const VfGroup& group, uint64_t max_cycles = 30000) {
+  uint64_t start = h.cycle();
+  while (h.cycle() - start < max_cycles) {
+    h.step(40);
+    uint32_t commit = h.read(kRegCommit).data;
+    if (!(commit & 1)) {
+      if (h.model().vf_pending()) {
+        h.fail("COMMIT.VF cleared before the model's adoption was due");
+        return false;
+      }
+      for (unsigned w = 0; w < 16; ++w) {
+        uint32_t word = h.read(kVfActive + 4 * w).data;
+        for (unsigned k = 0; k < 4; ++k) {
+          unsigned code = (word >> (8 * k)) & 0xFF;
+          if (code != group.codes[4 * w + k])
+            h.fail("VF_ACTIVE code %u is %u, committed %u", 4 * w + k, code, group.codes[4 * w + k]);
+        }
+      }
+      uint32_t cfg = h.read(kVfCfgActive).data;
+      if (cfg != (group.guard | group.vmax << 8 | group.ratio_min << 16))
+        h.fail("VF_CFG_ACTIVE 0x%08x after adoption", cfg);
+      uint32_t rail = h.read(kRegRailStatus).data;
+      if (rail & (1u << 26)) h.fail("RAIL_STATUS.ADOPTING set after adoption");
+      return true;
+    }
+  }
+  h.fail("V/F group not adopted within %llu cycles", static_cast<unsigned long long>(max_cycles));
+  dump_state(h);
+  return false;
+}
+
+VfGroup random_group(Plants& p) {
+  VfGroup group;
+  int     code = p.uniform(90, 130);
+  int     step = p.uniform(1, 3);
+  for (unsigned r = 0; r < 64; ++r) {
+    group.codes[r] = static_cast<uint8_t>(std::min(255, code));
+    if (p.uniform(0, 3) != 0) code += step;
+  }
+  group.guard     = p.uniform(1, 8);
+  group.vmax      = p.uniform(200, 250);
+  group.ratio_min = p.uniform(4, 12);
+  return group;
+}
+
+// ============================================================================
+// Tests
+// ============================================================================
+
+// Per-core software requests, one at a time and all together, with clamping
+MVP_TEST(dvfs_targets) {
+  Plants& p = h.plants();
+  int     n = h.build().num_cores;
+  wait_boot(h);
+  settle(h);
+  for (int c = 0; c < n; ++c) {
+    request(h, c, p.uniform(0, 63));
+    settle(h);
+  }
+  for (int round = 0; round < 3; ++round) {
+    for (int c = 0; c < n; ++c) request(h, c, round == 2 ? p.uniform(0, 7) : p.uniform(0, 63));
+    settle(h);
+  }
+}
+
+// Random targets taken at once in the middle of transitions, with random
+// regulator slew and acknowledge delays on both handshakes
+MVP_TEST(dvfs_random) {
+  Plants& p = h.plants();
+  int     n = h.build().num_cores;
+  wait_boot(h);
+  for (int round = 0; round < 40; ++round) {
+    randomize_plants(h);
+    int writes = p.uniform(1, 12);
+    for (int k = 0; k < writes; ++k) {
+      request(h, p.uniform(0, n - 1), p.uniform(0, 1) ? p.uniform(8, 63) : p.uniform(0, 20));
+      h.step(p.uniform(0, 400));
+    }
+    settle(h);
+  }
+}
+
+// A regulator acknowledge that never comes: REG_FAULT, safe state, fault
+// clear, and the late acknowledge of the old request
+MVP_TEST(dvfs_reg_fault) {
+  Plants&   p = h.plants();
+  RefModel& m = h.model();
+  int       n = h.build().num_cores;
+  if (n < 4) return h.fail("needs four cores");
+  const unsigned timeout = 300;
+  wait_boot(h);
+  h.write(kRegDvfsTimeout, 0x0400u << 16 | timeout);
+  h.write(kRegIrqEn, kStRegFault | kStClkFault);
+  request(h, 3, 30);
+  settle(h);
+
+  // Rise that the regulator never acknowledges
+  p.regulator.mode = AckMode::kNever;
+  request(h, 0, 40);
+  const unsigned hung_code = m.rail_target();
+  if (!h.wait_until([](Harness& hh) { return hh.rail_req(); }, 200, "the rail request")) return;
+  uint64_t rise = h.cycle();
+  if (h.rail_vcode() != hung_code) h.fail("rail requested at %u, target %u", h.rail_vcode(), hung_code);
+  if (!h.wait_until([](Harness& hh) { return hh.irq(); }, timeout + 200, "irq_o after REG_TIMEOUT"))
+    return;
+  uint64_t delay = h.cycle() - rise;
+  if (delay < timeout || delay > timeout + 4)
+    h.fail("REG_FAULT interrupt %llu cycles after the request, REG_TIMEOUT %u",
+           static_cast<unsigned long long>(delay), timeout);
+  if (!(h.read(kRegStatus).data & kStRegFault)) h.fail("STATUS.REG_FAULT clear after the timeout");
+
+  // Safe state: a legal rise is held, a decrease goes through
+  request(h, 1, 20);
+  request(h, 3, 10);
+  bool decreased = false;
+  for (int i = 0; i < 1500; ++i) {
+    h.step();
+    if (!h.rail_req() || h.rail_vcode() != hung_code) {
+      h.fail("rail request changed while REG_FAULT is set (req %d code %u)", h.rail_req(),
+             h.rail_vcode());
+      break;
+    }
+    for (int c = 0; c < n; ++c) {
+      if (h.ratio_req(c) && h.ratio(c) > p.clocks[c].present) {
+        h.fail("core %d: ratio rise to %u requested while REG_FAULT is set", c, h.ratio(c));
+        i = 1500;
+      }
+    }
+    decreased = decreased || p.clocks[3].present == 10;
+  }
+  if (!decreased) h.fail("decrease of core 3 not completed while REG_FAULT is set");
+
+  // Fault clear: the old request stays up, a rise legal at the acknowledged
+  // code may go, and the same request does not fault again
+  h.write(kRegStatus, kStRegFault);
+  if (h.read(kRegStatus).data & kStRegFault) h.fail("STATUS.REG_FAULT not cleared");
+  h.step(4);
+  if (h.irq()) h.fail("irq_o still high after clearing REG_FAULT");
+  h.wait_until([&](Harness& hh) { return hh.plants().clocks[1].present == 20; }, 3000,
+               "core 1 to rise under the acknowledged rail");
+  h.step(2 * timeout);
+  if (h.read(kRegStatus).data & kStRegFault) h.fail("REG_FAULT set again for the same request");
+
+  // A higher target meanwhile; the late acknowledge belongs to the old code
+  request(h, 0, 55);
+  h.step(200);
+  if (!h.rail_req() || h.rail_vcode() != hung_code) h.fail("outstanding rail request lost");
+  int before       = p.regulator.handshakes;
+  p.regulator.mode = AckMode::kNormal;
+  h.wait_until([&](Harness& hh) { return hh.plants().regulator.handshakes > before; }, 3000,
+               "the late acknowledge");
+  if (p.regulator.present != hung_code) h.fail("late acknowledge at %u, expected %u", p.regulator.present, hung_code);
+  settle(h);
+  if (h.read(kRegStatus).data & kStRegFault) h.fail("REG_FAULT set after the late acknowledge");
+}
+
+// A clock acknowledge that never comes: CLK_FAULT and TIMED_OUT, no rail
+// decrease until it arrives; then a late acknowledge past the timeout
+MVP_TEST(dvfs_clk_fault) {
+  Plants& p = h.plants();
+  int     n = h.build().num_cores;
+  if (n < 3) return h.fail("needs three cores");
+  const unsigned timeout = 200;
+  wait_boot(h);
+  h.write(kRegDvfsTimeout, timeout << 16 | 0x2000u);
+  h.write(kRegIrqEn, kStClkFault);
+  request(h, 0, 20);
+  request(h, 1, 40);
+  settle(h);
+  const unsigned high_code = p.regulator.present;
+
+  p.clocks[0].mode = AckMode::kNever;
+  request(h, 0, 10);
+  if (!h.wait_until([](Harness& hh) { return hh.ratio_req(0); }, 200, "the ratio decrease")) return;
+  uint64_t rise = h.cycle();
+  if (!h.wait_until([](Harness& hh) { return hh.irq(); }, timeout + 200, "irq_o after CLK_TIMEOUT"))
+    return;
+  uint64_t delay = h.cycle() - rise;
+  if (delay < timeout || delay > timeout + 4)
+    h.fail("CLK_FAULT interrupt %llu cycles after the request, CLK_TIMEOUT %u",
+           static_cast<unsigned long long>(delay), timeout);
+  if (!(h.read(kRegStatus).data & kStClkFault)) h.fail("STATUS.CLK_FAULT clear after the timeout");
+  uint32_t status0 = h.read(core_reg(0, kDvfsStatus)).data;
+  if (!(status0 & kTimedOutBit) || !(status0 & kPendingBit))
+    h.fail("core 0 DVFS_STATUS 0x%08x, TIMED_OUT and PENDING expected", status0);
+
+  // Core 1 falls; the rail would be free to fall to core 0's acknowledged
+  // need, but a timed-out handshake blocks every rail decrease
+  request(h, 1, kBootRatio);
+  for (int i = 0; i < 1500; ++i) {
+    h.step();
+    if (h.rail_req() && h.rail_vcode() < high_code) {
+      h.fail("rail lowered to %u while core 0 is timed out", h.rail_vcode());
+      break;
+    }
+  }
+  if (p.clocks[1].present != kBootRatio) h.fail("core 1 decrease not completed");
+
+  // The acknowledge arrives: TIMED_OUT clears, the rail may fall
+  p.clocks[0].mode = AckMode::kNormal;
+  h.wait_until([](Harness& hh) { return hh.plants().clocks[0].present == 10; }, 500,
+               "the late clock acknowledge");
+  h.step(4);
+  if (h.read(core_reg(0, kDvfsStatus)).data & kTimedOutBit) h.fail("TIMED_OUT still set after the acknowledge");
+  settle(h);
+  if (!(h.read(kRegStatus).data & kStClkFault)) h.fail("STATUS.CLK_FAULT not sticky");
+  h.write(kRegStatus, kStClkFault);
+  if (h.read(kRegStatus).data & kStClkFault) h.fail("STATUS.CLK_FAULT not cleared");
+
+  // Late mode: a rise acknowledged after the timeout
+  p.clocks[2].mode       = AckMode::kLate;
+  p.clocks[2].late_delay = 3 * timeout;
+  request(h, 2, 30);
+  h.wait_until([](Harness& hh) { return hh.irq(); }, 4000, "CLK_FAULT on the late rise");
+  p.clocks[2].mode = AckMode::kNormal;
+  settle(h);
+  if (h.read(core_reg(2, kDvfsStatus)).data & kTimedOutBit) h.fail("core 2 TIMED_OUT after the late acknowledge");
+  h.write(kRegStatus, kStClkFault);
+}
+
+// Reset in the middle of transitions with the plants left running; the
+// sequencer resynchronizes and the invariant holds after BOOT_DONE
+MVP_TEST(dvfs_reset_mid_transition) {
+  Plants& p = h.plants();
+  int     n = h.build().num_cores;
+  wait_boot(h);
+  for (int round = 0; round < 16; ++round) {
+    randomize_plants(h);
+    for (auto& clock : p.clocks) clock.latency_max = clock.latency_min + p.uniform(10, 80);
+    for (int c = 0; c < n; ++c) request(h, c, p.uniform(8, 55));
+    if (round % 3 != 2) {
+      h.step(p.uniform(0, 600));
+    } else {
+      // Reset while an acknowledge is high
+      h.wait_until(
+          [n](Harness& hh) {
+            bool any = hh.rail_ack();
+            for (int c = 0; c < n; ++c) any = any || hh.ratio_ack(c);
+            return any;
+          },
+          5000, "an acknowledge");
+    }
+    h.reset(p.uniform(1, 8));
+    if (round % 4 == 1) {
+      // Again in the middle of the resynchronization
+      h.step(p.uniform(5, 120));
+      h.reset(p.uniform(1, 4));
+    }
+    if (!wait_boot(h)) return;
+    settle(h);
+    for (int c = 0; c < n; ++c) request(h, c, p.uniform(0, 63));
+    settle(h);
+  }
+}
+
+// V/F group updates through commit: higher and lower tables, the adoption
+// that must raise the rail first, a lower VMAX, refused tables, and a commit
+// in the middle of transitions
+MVP_TEST(dvfs_table_update) {
+  Plants&   p = h.plants();
+  RefModel& m = h.model();
+  int       n = h.build().num_cores;
+  wait_boot(h);
+  h.write(kRegPeriod, 0);
+  for (int c = 0; c < n; ++c) request(h, c, p.uniform(10, 50));
+  settle(h);
+
+  // Random groups, committed at rest
+  for (int round = 0; round < 6; ++round) {
+    VfGroup group = random_group(p);
+    if (commit_group(h, group)) wait_adopted(h, group);
+    settle(h);
+    for (int c = 0; c < n; ++c) request(h, c, p.uniform(0, 63));
+    settle(h);
+  }
+
+  // Flat 140 up to ratio 8 with guard 2, all cores at 8, rail at 142; the new
+  // group needs 152 at ratio 8, so the rail must rise before the switch
+  VfGroup old_group;
+  VfGroup new_group;
+  for (unsigned r = 0; r < 64; ++r) {
+    old_group.codes[r] = static_cast<uint8_t>(r <= 8 ? 140 : std::min(230u, 140 + 2 * (r - 8)));
+    new_group.codes[r] = static_cast<uint8_t>(r <= 8 ? 150 : std::min(230u, 150 + 2 * (r - 8)));
+  }
+  old_group.guard = new_group.guard = 2;
+  for (int c = 0; c < n; ++c) request(h, c, 8);
+  if (commit_group(h, old_group)) wait_adopted(h, old_group);
+  settle(h);
+  if (p.regulator.present != 142) h.fail("rail at %u under the flat group, expected 142", p.regulator.present);
+  if (commit_group(h, new_group)) wait_adopted(h, new_group);
+  settle(h);
+  if (p.regulator.present != 152) h.fail("rail at %u after adoption, expected 152", p.regulator.present);
+
+  // Lower VMAX than the running point: cores are lowered to their caps
+  VfGroup low_cap = reset_group();
+  low_cap.vmax    = 180;
+  for (int c = 0; c < n; ++c) request(h, c, 50);
+  settle(h);
+  if (commit_group(h, low_cap)) wait_adopted(h, low_cap);
+  settle(h);
+  for (int c = 0; c < n; ++c) {
+    if (!m.legal(p.clocks[c].present, low_cap.vmax)) h.fail("core %d above RMAX %u", c, m.rmax());
+  }
+
+  // Refused groups: decreasing, and RATIO_MIN code plus guard above VMAX
+  VfGroup decreasing = reset_group();
+  decreasing.codes[20] = 50;
+  commit_group(h, decreasing);
+  VfGroup over = reset_group();
+  over.guard   = 60;
+  over.vmax    = 150;
+  commit_group(h, over);
+  h.step(1200);
+  if (h.read(kRegCommit).data & 1) h.fail("COMMIT.VF pending after refused commits");
+
+  // Commit with transitions in flight
+  for (int round = 0; round < 6; ++round) {
+    randomize_plants(h);
+    for (int c = 0; c < n; ++c) request(h, c, p.uniform(8, 60));
+    VfGroup group = random_group(p);
+    if (commit_group(h, group)) wait_adopted(h, group);
+    settle(h);
+  }
+  VfGroup back = reset_group();
+  if (commit_group(h, back)) wait_adopted(h, back);
+  settle(h);
+}
+
+// Reset with the rail below the boot code: a group with RATIO_MIN below the
+// boot ratio lets the rail settle under what the boot ratio needs, and the
+// resynchronization must still never run a core above the rail
+MVP_TEST(dvfs_reset_below_boot) {
+  Plants& p = h.plants();
+  int     n = h.build().num_cores;
+  wait_boot(h);
+  h.write(kRegPeriod, 0);
+  VfGroup low;
+  for (unsigned r = 0; r < 64; ++r) low.codes[r] = static_cast<uint8_t>(96 + 2 * r);
+  low.guard     = 4;
+  low.ratio_min = 2;
+  for (int c = 0; c < n; ++c) request(h, c, 2);
+  if (commit_group(h, low)) wait_adopted(h, low);
+  settle(h);
+  if (p.regulator.present != 104) h.fail("rail at %u under the low group, expected 104", p.regulator.present);
+  h.reset(4);
+  if (!wait_boot(h)) return;
+  settle(h);
+}
+
+// Plant models on their own, without the block: handshakes, slew, the rail
+// droop, the sensor code and the snapshot responders
+MVP_TEST(plants_models) {
+  Plants    p(4, h.seed());
+  PlantView view;
+  view.ratio_req.assign(4, false);
+  view.ratio.assign(4, kBootRatio);
+  view.snap_req.assign(4, false);
+  view.snap_ready.assign(4, false);
+  PlantDrive drive;
+
+  // Regulator: slew of one code per two cycles, acknowledge after the slew
+  p.regulator.slew_codes  = 1;
+  p.regulator.slew_cycles = 2;
+  view.rail_req           = true;
+  view.rail_vcode         = 150;
+  int acked_at            = -1;
+  for (int i = 0; i < 200 && acked_at < 0; ++i) {
+    unsigned before = p.regulator.present;
+    p.tick(view, drive);
+    if (p.regulator.present < before || p.regulator.present > before + 1)
+      h.fail("regulator slew step from %u to %u", before, p.regulator.present);
+    if (drive.rail_ack) acked_at = i;
+  }
+  if (acked_at < 60 || p.regulator.present != 150)
+    h.fail("regulator acknowledged at cycle %d with code %u", acked_at, p.regulator.present);
+  view.rail_req = false;
+  for (int i = 0; i < 10; ++i) p.tick(view, drive);
+  if (drive.rail_ack) h.fail("regulator acknowledge held after the request fell");
+
+  // Never mode, then a late acknowledge of the same request
+  p.regulator.mode = AckMode::kNever;
+  view.rail_req    = true;
+  view.rail_vcode  = 130;
+  for (int i = 0; i < 600; ++i) {
+    p.tick(view, drive);
+    if (drive.rail_ack) h.fail("regulator acknowledged in never mode");
+  }
+  if (p.regulator.real_code(true, 130) != 130) h.fail("real rail above a lower request");
+  p.regulator.mode = AckMode::kNormal;
+  view.rail_vcode  = 200;  // a changed code is not taken while busy
+  for (int i = 0; i < 20 && !drive.rail_ack; ++i) p.tick(view, drive);
+  if (!drive.rail_ack || p.regulator.present != 130) h.fail("late acknowledge missing or not at 130");
+  view.rail_req = false;
+  for (int i = 0; i < 10; ++i) p.tick(view, drive);
+
+  // Clock generator: the ratio changes at the acknowledge, real ratio is the
+  // higher of the two before it
+  view.ratio_req[1] = true;
+  view.ratio[1]     = 30;
+  p.tick(view, drive);
+  if (p.real_ratio(view, 1) != 30) h.fail("real ratio below the requested rise");
+  int ack_cycle = -1;
+  for (int i = 0; i < 100 && ack_cycle < 0; ++i) {
+    p.tick(view, drive);
+    if (drive.ratio_ack[1]) ack_cycle = i;
+  }
+  if (ack_cycle < 0 || p.clocks[1].present != 30) h.fail("clock acknowledge missing");
+  view.ratio_req[1] = false;
+  for (int i = 0; i < 10; ++i) p.tick(view, drive);
+
+  // Rail droop: a current step droops the cores and recovers
+  double base_count = p.sensors[0].count;
+  double lowest     = base_count;
+  p.set_activity_all(1.0);
+  for (int i = 0; i < 600; ++i) {
+    p.tick(view, drive);
+    lowest = std::min<double>(lowest, p.sensors[0].count);
+    if (drive.droop_code[0] != thermometer(p.sensors[0].count))
+      h.fail("sensor code is not the thermometer of its count");
+  }
+  if (lowest > base_count - 3) h.fail("current step gave no droop (count %g to %g)", base_count, lowest);
+  if (std::abs(p.rail.y) > 2.0) h.fail("rail deviation %g mV did not recover", p.rail.y);
+
+  // Sensor faults
+  p.sensors[2].fault = SensorFault::kAllOnes;
+  p.sensors[3].fault = SensorFault::kAllZeros;
+  p.tick(view, drive);
+  if (drive.droop_code[2] != thermometer(63) || drive.droop_code[3] != 0) h.fail("fault codes wrong");
+  p.set_fault_all(SensorFault::kNone);
+
+  // Snapshot responders in every mode: 24 beats, last on the 24th, nothing
+  // without a request
+  const SnapMode modes[] = {SnapMode::kPrompt, SnapMode::kSlow, SnapMode::kStalled,
+                            SnapMode::kSaturated, SnapMode::kSilent};
+  for (SnapMode mode : modes) {
+    p.snaps[0].mode = mode;
+    for (int i = 0; i < 50; ++i) {
+      p.tick(view, drive);
+      if (drive.snap_valid[0]) h.fail("snapshot beat without a request");
+    }
+    view.snap_req[0] = true;
+    p.tick(view, drive);
+    view.snap_req[0]   = false;
+    int  beats         = 0;
+    int  first         = -1;
+    int  longest_gap   = 0;
+    int  gap           = 0;
+    bool last_seen     = false;
+    bool saturated_all = true;
+    for (int i = 0; i < 400 && !last_seen; ++i) {
+      view.snap_ready[0] = (p.uniform(0, 3) != 0);
+      p.tick(view, drive);
+      bool taken = drive.snap_valid[0] && view.snap_ready[0];
+      if (drive.snap_valid[0] && first < 0) first = i;
+      gap = drive.snap_valid[0] ? 0 : gap + 1;
+      if (first >= 0) longest_gap = std::max(longest_gap, gap);
+      if (taken) {
+        ++beats;
+        saturated_all = saturated_all && drive.snap_count[0] == 0xFFFF;
+        if (drive.snap_last[0]) last_seen = true;
+        if (drive.snap_last[0] != (beats == 24)) h.fail("snap_last on beat %d", beats);
+      }
+    }
+    view.snap_ready[0] = false;
+    p.tick(view, drive);
+    if (mode == SnapMode::kSilent) {
+      if (first >= 0) h.fail("silent responder answered");
+      continue;
+    }
+    if (beats != 24) h.fail("snapshot mode %d: %d beats", static_cast<int>(mode), beats);
+    if (mode == SnapMode::kSlow && first + 1 < p.snaps[0].slow_delay) h.fail("slow responder answered at %d", first);
+    if (mode == SnapMode::kStalled && longest_gap < p.snaps[0].stall_cycles) h.fail("no stall in the snapshot");
+    if (mode == SnapMode::kSaturated && !saturated_all) h.fail("saturated responder sent a count below 0xFFFF");
+  }
+}
+
+}  // namespace

@@ -1,0 +1,1341 @@
+// ============================================================================
+// tests_regs.cpp : register, APB, shadow group and reset tests
+// ============================================================================
+#include <algorithm>
+#include <array>
+#include <cstdint>
+#include <functional>
+#include <random>
+#include <vector>
+
+#include "harness.h"
+#include "plants.h"
+#include "ref_model.h"
+
+namespace {
+
+// ============================================================================
+// Register offsets
+// ============================================================================
+constexpr uint32_t kId            = 0x000;
+constexpr uint32_t kCtrl          = 0x004;
+constexpr uint32_t kCommit        = 0x008;
+constexpr uint32_t kPeriod        = 0x00C;
+constexpr uint32_t kStatus        = 0x010;
+constexpr uint32_t kIrqEn         = 0x014;
+constexpr uint32_t kCounterClear  = 0x018;
+constexpr uint32_t kTime          = 0x01C;
+constexpr uint32_t kDvfsTimeout   = 0x020;
+constexpr uint32_t kRailStatus    = 0x024;
+constexpr uint32_t kLimitShadow   = 0x100;
+constexpr uint32_t kLimitActive   = 0x140;
+constexpr uint32_t kVfShadow      = 0x200;
+constexpr uint32_t kVfCfgShadow   = 0x240;
+constexpr uint32_t kVfActive      = 0x280;
+constexpr uint32_t kVfCfgActive   = 0x2C0;
+constexpr uint32_t kWeightShadow  = 0x300;
+constexpr uint32_t kWeightActive  = 0x380;
+constexpr uint32_t kCoreBase      = 0x800;
+constexpr uint32_t kCoreStride    = 0x080;
+
+constexpr uint32_t kDroopCfg       = 0x00;
+constexpr uint32_t kDroopCal       = 0x04;
+constexpr uint32_t kCoreReq        = 0x08;
+constexpr uint32_t kSensorStatus   = 0x10;
+constexpr uint32_t kSensorFlags    = 0x14;
+constexpr uint32_t kDvfsStatus     = 0x18;
+constexpr uint32_t kThrottleStatus = 0x1C;
+constexpr uint32_t kDroopCount1    = 0x20;
+constexpr uint32_t kDroopCount2    = 0x24;
+constexpr uint32_t kResDroop       = 0x28;
+
+constexpr unsigned kCommitVf      = 1u << 0;
+constexpr unsigned kCommitWeights = 1u << 1;
+constexpr unsigned kCommitLimits  = 1u << 2;
+
+constexpr uint32_t kRailBootDone  = 1u << 25;
+constexpr uint32_t kRailAdopting  = 1u << 26;
+constexpr uint32_t kFaultBits     = (1u << RefModel::kStRegFault) | (1u << RefModel::kStClkFault);
+constexpr uint64_t kInterval      = RefModel::kIntervalCycles;
+constexpr uint64_t kBootTimeout   = 20000;
+
+uint32_t core_addr(int core, uint32_t offset) { return kCoreBase + kCoreStride * core + offset; }
+
+// ============================================================================
+// Bench: a model of its own, fed with every access and every sensor sample
+// ============================================================================
+class Bench {
+ public:
+  explicit Bench(Harness& harness) : h(harness), m(harness.build()) {
+    m.reset();
+    m.track_status(kFaultBits);
+    h.add_apb_observer([this](Harness&, const ApbTransfer& t) { observe(t); });
+    h.add_checker([this](Harness& hh) { feed(hh); });
+  }
+
+  Harness& h;
+  RefModel m;
+  uint64_t compared     = 0;      // accesses compared with the model
+  uint64_t reads_full   = 0;      // reads predicted in every bit
+  uint64_t reads_part   = 0;      // reads predicted in some bits
+  uint64_t vf_adoptions = 0;
+  bool     held_access  = false;  // an access was held through reset
+
+  void report(const char* what) {
+    h.info("%s: %llu accesses compared, reads predicted fully %llu, partly %llu, V/F adoptions %llu",
+           what, static_cast<unsigned long long>(compared),
+           static_cast<unsigned long long>(reads_full), static_cast<unsigned long long>(reads_part),
+           static_cast<unsigned long long>(vf_adoptions));
+  }
+
+  int      cores() const { return h.build().num_cores; }
+  uint64_t now() const { return h.cycles_since_reset(); }
+
+  // Reset with the plants left running; the model follows
+  void reset(int cycles) {
+    h.reset(cycles);
+    m.reset();
+    m.track_status(kFaultBits);
+  }
+
+  ApbResult wr(uint32_t addr, uint32_t data, uint8_t strb = 0xF) {
+    if ((addr & 0xFFFu) == kPeriod) keep_period_write_clear();
+    return h.write(addr, data, strb);
+  }
+  ApbResult rd(uint32_t addr) { return h.read(addr); }
+
+  // Accesses placed at an exact cycle: the access cycle of a write, the first
+  // access cycle of a read
+  ApbResult write_at(uint64_t cycle, uint32_t addr, uint32_t data, uint8_t strb = 0xF) {
+    step_to(cycle - 1);
+    h.apb_begin(true, addr, data, strb);
+    while (h.apb_busy()) h.step();
+    return h.apb_last();
+  }
+  ApbResult read_at(uint64_t cycle, uint32_t addr) {
+    step_to(cycle - 1);
+    h.apb_begin(false, addr, 0, 0);
+    while (h.apb_busy()) h.step();
+    return h.apb_last();
+  }
+
+  void step_to(uint64_t cycle) {
+    if (now() > cycle) {
+      h.fail("test placement: cycle %llu already passed (now %llu)",
+             static_cast<unsigned long long>(cycle), static_cast<unsigned long long>(now()));
+      return;
+    }
+    while (now() < cycle) h.step();
+  }
+
+  // Next boundary at least `margin` cycles ahead
+  uint64_t boundary_after(uint64_t margin) { return m.next_boundary(now() + margin); }
+
+  // Waits for the resynchronization at the ports and in RAIL_STATUS
+  bool wait_boot() {
+    if (!h.wait_until([](Harness& hh) { return hh.boot_done(); }, kBootTimeout, "boot handshakes"))
+      return false;
+    for (int i = 0; i < 200; ++i) {
+      if (rd(kRailStatus).data & kRailBootDone) return true;
+    }
+    h.fail("RAIL_STATUS.BOOT_DONE not set after the boot handshakes completed");
+    return false;
+  }
+
+  // Polls COMMIT until the sequencer has adopted a pending V/F group
+  bool sync_vf(uint64_t max_cycles = 60000) {
+    uint64_t start = now();
+    while (m.vf_pending()) {
+      if (now() - start > max_cycles) {
+        h.fail("V/F group not adopted within %llu cycles", static_cast<unsigned long long>(max_cycles));
+        return false;
+      }
+      rd(kCommit);
+      if (m.vf_pending()) h.step(8);
+    }
+    return true;
+  }
+
+  // Waits until the sequencer has settled, then checks the DVFS status
+  // registers and ports against the targets
+  void check_settled(const char* where) {
+    bool settled = h.wait_until(
+        [this](Harness& hh) {
+          if (hh.rail_req() || hh.rail_vcode() != m.rail_target()) return false;
+          for (int c = 0; c < cores(); ++c) {
+            if (hh.ratio_req(c) || hh.ratio(c) != m.target(c)) return false;
+          }
+          return true;
+        },
+        20000, "DVFS outputs to settle on the targets");
+    if (!settled) {
+      h.info("%s: rail %u (target %u)", where, h.rail_vcode(), m.rail_target());
+      for (int c = 0; c < cores(); ++c) {
+        if (h.ratio(c) != m.target(c) || h.ratio_req(c))
+          h.info("%s: core %d ratio %u request %d (target %u)", where, c, h.ratio(c), h.ratio_req(c),
+                 m.target(c));
+      }
+      return;
+    }
+    h.step(8);
+    uint32_t rail = rd(kRailStatus).data;
+    if (rail != m.rail_status_settled())
+      h.fail("%s: RAIL_STATUS 0x%08x, expected 0x%08x", where, rail, m.rail_status_settled());
+    for (int c = 0; c < cores(); ++c) {
+      uint32_t dvfs = rd(core_addr(c, kDvfsStatus)).data;
+      if (dvfs != m.dvfs_status_settled(c))
+        h.fail("%s: core %d DVFS_STATUS 0x%08x, expected 0x%08x", where, c, dvfs,
+               m.dvfs_status_settled(c));
+    }
+  }
+
+  // irq_o against the model, a few cycles after the last register change.
+  // Sensor flags set by the plants move STATUS at any time, so the check
+  // waits for a cycle in which the model predicts the level.
+  void check_irq(const char* where) {
+    h.step(4);
+    for (int wait = 0; wait < 64; ++wait) {
+      m.advance_to(now());
+      auto expected = m.irq();
+      if (expected) {
+        if (h.irq() != *expected) h.fail("%s: irq_o %d, expected %d", where, h.irq(), *expected);
+        return;
+      }
+      h.step();
+    }
+    h.fail("%s: irq not predicted by the model for 64 cycles", where);
+  }
+
+  void expect(bool ok, const char* fmt, unsigned long long a = 0, unsigned long long b = 0) {
+    if (!ok) h.fail(fmt, a, b);
+  }
+
+ private:
+  // Every completed access against the model
+  void observe(const ApbTransfer& t) {
+    if (h.in_reset()) return;
+    ++compared;
+    if (held_access) {
+      // Its length includes the reset cycles
+      held_access = false;
+      if (t.write) {
+        h.fail("held write reached the observer");
+        return;
+      }
+      m.advance_to(t.cycle > 0 ? t.cycle - 1 : 0);
+      ApbExpect e = m.read(t.addr);
+      if (t.result.slverr != e.slverr || (e.data && ((t.result.data ^ *e.data) & e.mask)))
+        h.fail("read held through reset: 0x%08x slverr %d, expected 0x%08x slverr %d",
+               t.result.data, t.result.slverr, e.data.value_or(0), e.slverr);
+      return;
+    }
+    if (t.write) {
+      m.advance_to(t.cycle);
+      ApbExpect e = m.write(t.addr, t.data, t.strb);
+      if (t.result.cycles != 2)
+        h.fail("write 0x%03x took %d cycles, expected 2", t.addr, t.result.cycles);
+      if (t.result.slverr != e.slverr)
+        h.fail("write 0x%03x data 0x%08x strb 0x%x at cycle %llu: pslverr %d, expected %d", t.addr,
+               t.data, t.strb, static_cast<unsigned long long>(t.cycle), t.result.slverr, e.slverr);
+      return;
+    }
+    m.advance_to(t.cycle - 1);
+    ApbExpect e = m.read(t.addr);
+    if (t.result.cycles != 3)
+      h.fail("read 0x%03x took %d cycles, expected 3", t.addr, t.result.cycles);
+    if (t.result.slverr != e.slverr)
+      h.fail("read 0x%03x at cycle %llu: pslverr %d, expected %d", t.addr,
+             static_cast<unsigned long long>(t.cycle - 1), t.result.slverr, e.slverr);
+    if (e.data && e.mask == 0xFFFFFFFFu) {
+      ++reads_full;
+    } else if (e.data && e.mask != 0) {
+      ++reads_part;
+    }
+    if (e.data && ((t.result.data ^ *e.data) & e.mask))
+      h.fail("read 0x%03x at cycle %llu: 0x%08x, expected 0x%08x under mask 0x%08x", t.addr,
+             static_cast<unsigned long long>(t.cycle - 1), t.result.data, *e.data, e.mask);
+    if ((t.addr & 0xFFFu) == kCommit && !t.result.slverr && !(t.result.data & kCommitVf) &&
+        m.vf_pending() && m.vf_adoption_due()) {
+      m.vf_adopted();
+      ++vf_adoptions;
+    }
+  }
+
+  // Sensor samples of the cycle that just ended
+  void feed(Harness& hh) {
+    if (hh.in_reset() || hh.cycles_since_reset() == 0) return;
+    uint64_t sample = hh.cycles_since_reset() - 1;
+    for (int c = 0; c < cores(); ++c) m.droop_sample(c, {hh.droop_code(c)}, sample);
+  }
+
+  // Keeps a PERIOD write at least four cycles away from an interval start
+  void keep_period_write_clear() {
+    for (;;) {
+      uint64_t access = now() + 1;
+      uint64_t phase  = access % kInterval;
+      if (phase >= 4 && phase <= kInterval - 5) return;
+      h.step();
+    }
+  }
+};
+
+// Every word address of the map
+std::vector<uint32_t> all_addresses() {
+  std::vector<uint32_t> list;
+  for (uint32_t a = 0; a < 0x1000; a += 4) list.push_back(a);
+  return list;
+}
+
+// A non-decreasing V/F group that a commit accepts
+struct VfGroup {
+  std::array<uint8_t, 64> code{};
+  unsigned guard = 4, vmax = 240, ratio_min = 8;
+
+  uint32_t word(int i) const {
+    return code[4 * i] | code[4 * i + 1] << 8 | code[4 * i + 2] << 16 |
+           static_cast<uint32_t>(code[4 * i + 3]) << 24;
+  }
+  uint32_t cfg() const { return guard | vmax << 8 | ratio_min << 16; }
+};
+
+VfGroup random_vf_group(std::mt19937_64& rng) {
+  VfGroup g;
+  unsigned base = 70 + rng() % 60;
+  unsigned step = 1 + rng() % 3;
+  unsigned code = base;
+  for (int r = 0; r < 64; ++r) {
+    g.code[r] = static_cast<uint8_t>(std::min(code, 250u));
+    if (rng() % 4 != 0) code += step;
+  }
+  g.guard     = rng() % 9;
+  g.ratio_min = 1 + rng() % 16;
+  unsigned low  = g.code[g.ratio_min] + g.guard;
+  g.vmax        = std::min(255u, low + static_cast<unsigned>(rng() % 120));
+  return g;
+}
+
+void write_vf_group(Bench& b, const VfGroup& g) {
+  for (int i = 0; i < 16; ++i) b.wr(kVfShadow + 4 * i, g.word(i));
+  b.wr(kVfCfgShadow, g.cfg());
+}
+
+// ============================================================================
+// Random register traffic
+// ============================================================================
+struct TrafficOptions {
+  int  accesses   = 2000;
+  bool allow_lock = false;
+};
+
+uint32_t constrained_data(uint32_t addr, std::mt19937_64& rng, bool allow_lock) {
+  uint32_t data = static_cast<uint32_t>(rng());
+  switch (addr) {
+    case kCtrl:
+      return allow_lock ? (data & 3u) : (data & 2u);
+    case kPeriod: return data % 4;
+    case kDvfsTimeout: {
+      // Timeouts long enough for the plants, or disabled
+      uint32_t reg = rng() % 8 == 0 ? 0 : 0x1000u + (data & 0xEFFFu);
+      uint32_t clk = rng() % 8 == 0 ? 0 : 0x1000u + ((data >> 16) & 0xEFFFu);
+      return reg | clk << 16;
+    }
+    default: break;
+  }
+  if (addr >= kCoreBase && ((addr - kCoreBase) % kCoreStride) == kDroopCal) {
+    // Short release times keep the trips moving
+    return (data & ~0x00FF0000u) | ((rng() % 24) << 16);
+  }
+  return data;
+}
+
+void random_traffic(Bench& b, const TrafficOptions& options) {
+  Harness&         h   = b.h;
+  std::mt19937_64& rng = h.rng();
+  auto             all = all_addresses();
+  std::vector<uint32_t> mapped, writable, unmapped;
+  for (uint32_t a : all) {
+    if (b.m.mapped(a)) {
+      mapped.push_back(a);
+      if (b.m.writable(a)) writable.push_back(a);
+    } else {
+      unmapped.push_back(a);
+    }
+  }
+
+  for (int i = 0; i < options.accesses && h.failures() < 20; ++i) {
+    unsigned pick = rng() % 100;
+    if (pick < 45) {
+      b.rd(mapped[rng() % mapped.size()]);
+    } else if (pick < 80) {
+      uint32_t addr = writable[rng() % writable.size()];
+      bool     vf   = (addr >= kVfShadow && addr <= kVfCfgShadow) || addr == kCommit;
+      if (vf && b.m.vf_adoption_due()) b.sync_vf();
+      b.wr(addr, constrained_data(addr, rng, options.allow_lock));
+    } else if (pick < 85) {
+      uint32_t addr = all[rng() % all.size()];
+      if (addr == kCtrl && !options.allow_lock) continue;
+      bool vf = (addr >= kVfShadow && addr <= kVfCfgShadow) || addr == kCommit;
+      if (vf && b.m.vf_adoption_due()) b.sync_vf();
+      uint8_t strb = rng() % 15;  // never 4'hF
+      b.wr(addr, static_cast<uint32_t>(rng()), strb);
+    } else if (pick < 90) {
+      uint32_t addr = unmapped[rng() % unmapped.size()];
+      if (rng() & 1) {
+        b.rd(addr);
+      } else {
+        b.wr(addr, static_cast<uint32_t>(rng()));
+      }
+    } else if (pick < 93) {
+      // A whole valid V/F group, then its commit
+      if (b.m.vf_adoption_due()) b.sync_vf();
+      if (!b.m.vf_pending()) {
+        write_vf_group(b, random_vf_group(rng));
+        b.wr(kCommit, kCommitVf);
+      }
+    } else if (pick < 97) {
+      if (b.m.vf_adoption_due()) b.sync_vf();
+      b.wr(kCommit, rng() % 8);
+    } else {
+      b.rd(kTime);
+    }
+    unsigned gap = rng() % 6;
+    if (gap >= 3) h.step(static_cast<int>(gap - 2));
+  }
+}
+
+// Reads every address and compares it with the model
+void sweep_read(Bench& b) {
+  for (uint32_t a : all_addresses()) b.rd(a);
+}
+
+}  // namespace
+
+// ============================================================================
+// Reset values and access types
+// ============================================================================
+MVP_TEST(regs_reset_values) {
+  Bench b(h);
+  const BuildConfig& build = h.build();
+
+  // The first access starts in the first cycle after the power-on reset
+  ApbResult id = b.rd(kId);
+  uint32_t  expected_id = 0x4D560000u | 1u << 12 | (build.residency_en ? 1u << 9 : 0u) |
+                         (build.current_limit_en ? 1u << 8 : 0u) |
+                         static_cast<uint32_t>(build.num_cores);
+  b.expect(id.data == expected_id, "ID 0x%08llx, expected 0x%08llx", id.data, expected_id);
+
+  // Every word of the map
+  sweep_read(b);
+
+  // Live status registers still at their reset fields during the boot
+  for (int c = 0; c < b.cores(); ++c) {
+    uint32_t dvfs = b.rd(core_addr(c, kDvfsStatus)).data;
+    b.expect((dvfs & 0x00FFFFFFu) == 0x00080808u, "DVFS_STATUS fields 0x%08llx during boot",
+             dvfs & 0x00FFFFFFu);
+  }
+  uint32_t rail = b.rd(kRailStatus).data;
+  b.expect((rail & 0x00FFFFFFu) == 0x00787878u, "RAIL_STATUS codes 0x%08llx, expected 0x00787878",
+           rail & 0x00FFFFFFu);
+  int mapped = 0;
+  for (uint32_t a : all_addresses()) mapped += b.m.mapped(a);
+  h.info("%d mapped words of 1024", mapped);
+  b.report("reset values");
+}
+
+MVP_TEST(regs_access_types) {
+  Bench b(h);
+  const uint32_t patterns[] = {0xFFFFFFFFu, 0x00000000u, 0xA5A5A5A5u, 0x5A5A5A5Au};
+  for (uint32_t pattern : patterns) {
+    for (uint32_t a : all_addresses()) {
+      if (a == kCtrl || a == kCommit) continue;
+      b.wr(a, pattern);
+      b.rd(a);
+    }
+  }
+  // CTRL: AUTO_MODE is RW, LOCK is not written here
+  b.wr(kCtrl, 0xFFFFFFFEu);
+  b.rd(kCtrl);
+  b.wr(kCtrl, 0);
+  b.rd(kCtrl);
+  // COMMIT: W1S of the reset groups, reads pending
+  b.wr(kCommit, 0xFFFFFFF8u);
+  b.expect(b.rd(kCommit).data == 0, "COMMIT reserved bits set a group: 0x%08llx");
+  b.report("access types");
+}
+
+// ============================================================================
+// PSLVERR cases
+// ============================================================================
+MVP_TEST(regs_strobe_errors) {
+  Bench b(h);
+  std::mt19937_64& rng = h.rng();
+  const uint8_t strobes[] = {0x0, 0x1, 0x2, 0x4, 0x8, 0x3, 0x7, 0xE, 0xC};
+  for (uint32_t a : all_addresses()) {
+    if (!b.m.mapped(a)) continue;
+    uint8_t   strb = strobes[rng() % (sizeof(strobes))];
+    ApbResult r    = b.wr(a, static_cast<uint32_t>(rng()) | 1u, strb);
+    b.expect(r.slverr, "partial strobe write to 0x%03llx not refused", a);
+    b.rd(a);
+  }
+  // A locking write with a partial strobe must not lock
+  b.wr(kCtrl, 1, 0x1);
+  b.expect(b.rd(kCtrl).data == 0, "CTRL 0x%08llx after a partial-strobe lock write");
+  b.expect(!b.wr(kPeriod, 3).slverr, "write refused after a refused lock");
+}
+
+MVP_TEST(regs_unmapped) {
+  Bench b(h);
+  std::mt19937_64& rng = h.rng();
+  int checked = 0;
+  for (uint32_t a : all_addresses()) {
+    if (b.m.mapped(a)) continue;
+    ApbResult w = b.wr(a, static_cast<uint32_t>(rng()));
+    ApbResult r = b.rd(a);
+    b.expect(w.slverr && r.slverr && r.data == 0, "unmapped 0x%03llx not refused", a);
+    ++checked;
+  }
+  // Per-core blocks above NUM_CORES
+  for (int c = b.cores(); c < RefModel::kMaxCores; ++c) {
+    b.expect(b.rd(core_addr(c, kDroopCfg)).slverr, "core block %llu read not refused", c);
+  }
+  // Writes to read-only registers change nothing
+  for (uint32_t a : all_addresses()) {
+    if (!b.m.mapped(a) || b.m.writable(a)) continue;
+    ApbResult w = b.wr(a, 0xFFFFFFFFu);
+    b.expect(w.slverr || b.m.removed(a), "write to read-only 0x%03llx not refused", a);
+    b.rd(a);
+  }
+  h.info("%d unmapped words checked", checked);
+}
+
+MVP_TEST(regs_unaligned_address) {
+  // Reading of the datasheet: no register sits at an unaligned byte address
+  Bench b(h);
+  const uint32_t targets[] = {kCtrl, kPeriod, kIrqEn, kLimitShadow, core_addr(0, kCoreReq)};
+  for (uint32_t a : targets) {
+    for (uint32_t low = 1; low < 4; ++low) {
+      ApbResult w = b.wr(a + low, 0x3u);
+      ApbResult r = b.rd(a + low);
+      b.expect(w.slverr && r.slverr && r.data == 0, "unaligned access 0x%03llx not refused",
+               a + low);
+      b.rd(a);
+    }
+  }
+}
+
+// ============================================================================
+// Lock
+// ============================================================================
+MVP_TEST(regs_lock) {
+  Bench b(h);
+  std::mt19937_64& rng = h.rng();
+  b.wait_boot();
+
+  // Some RW content, a refused V/F commit and a pending limit commit
+  for (uint32_t a : all_addresses()) {
+    if (a == kCtrl || a == kCommit || a == kCounterClear || a == kStatus) continue;
+    if (!b.m.writable(a)) continue;
+    uint32_t data = constrained_data(a, rng, false);
+    if (a >= kCoreBase && (a - kCoreBase) % kCoreStride == kDroopCfg) data &= ~0xC0000000u;
+    b.wr(a, data);
+  }
+  b.wr(kPeriod, 1);
+  b.wr(kVfShadow, 0x00FF0000u);  // decreasing
+  b.wr(kCommit, kCommitVf);
+  b.expect(b.rd(kStatus).data & 1u, "VF_TABLE_ERR not set by a refused commit");
+  b.wr(kLimitShadow, 0x1234);
+  b.wr(kCommit, kCommitLimits);
+
+  // Lock
+  b.expect(!b.wr(kCtrl, 1).slverr, "lock write refused");
+  b.expect(b.rd(kCtrl).data == 1, "CTRL 0x%08llx after lock, expected 1", b.rd(kCtrl).data);
+
+  // Every RW register, CTRL and COMMIT now refuse writes
+  for (uint32_t a : all_addresses()) {
+    if (!b.m.writable(a) || a == kStatus) continue;
+    b.wr(a, static_cast<uint32_t>(rng()));
+    b.rd(a);
+  }
+  b.expect(b.wr(kCtrl, 0).slverr, "CTRL write accepted under lock");
+  b.expect(b.rd(kCtrl).data == 1, "lock cleared by a write: CTRL 0x%08llx", b.rd(kCtrl).data);
+  b.expect(b.wr(kCommit, kCommitWeights).slverr, "COMMIT write accepted under lock");
+
+  // W1C and COUNTER_CLEAR still accepted
+  b.expect(!b.wr(kStatus, 1).slverr, "STATUS W1C refused under lock");
+  b.expect((b.rd(kStatus).data & 1u) == 0, "VF_TABLE_ERR not cleared under lock");
+  b.expect(!b.wr(kCounterClear, 3).slverr, "COUNTER_CLEAR refused under lock");
+  b.expect(!b.wr(core_addr(0, kSensorFlags), 3).slverr, "SENSOR_FLAGS W1C refused under lock");
+
+  // A commit made before the lock is still adopted
+  uint64_t boundary = b.boundary_after(4);
+  b.read_at(boundary + 1, kLimitActive);
+  b.expect(b.rd(kCommit).data == 0, "limit commit still pending after the boundary");
+
+  // The lock holds until reset
+  h.step(3000);
+  b.expect(b.wr(kPeriod, 2).slverr, "PERIOD write accepted under lock");
+  b.reset(3);
+  b.expect(b.rd(kCtrl).data == 0, "CTRL 0x%08llx after reset, expected 0", b.rd(kCtrl).data);
+  b.expect(!b.wr(kPeriod, 2).slverr, "PERIOD write refused after reset");
+  b.rd(kPeriod);
+}
+
+// ============================================================================
+// Shadow groups
+// ============================================================================
+MVP_TEST(regs_commit_timing) {
+  Bench b(h);
+  std::mt19937_64& rng = h.rng();
+  auto limits = [&](uint32_t seed) {
+    std::array<uint32_t, 12> v{};
+    for (auto& w : v) w = (seed = seed * 1103515245u + 12345u) & 0xFFu;
+    return v;
+  };
+  auto write_limits = [&](const std::array<uint32_t, 12>& v, int first, int last) {
+    for (int i = first; i <= last; ++i) b.wr(kLimitShadow + 4 * i, v[i]);
+  };
+  auto active0 = [&]() { return b.rd(kLimitActive).data; };
+
+  // Boundaries every two intervals
+  b.wr(kPeriod, 1);
+
+  // Commit in the last cycle before a boundary: adopted there
+  auto a = limits(static_cast<uint32_t>(rng()));
+  write_limits(a, 0, 11);
+  uint64_t boundary = b.boundary_after(40);
+  b.write_at(boundary - 1, kCommit, kCommitLimits);
+  ApbResult r = b.read_at(boundary + 1, kLimitActive);
+  b.expect(r.data == a[0], "commit at boundary-1: LIMIT_ACTIVE 0x%llx, expected 0x%llx", r.data, a[0]);
+  b.expect(b.rd(kCommit).data == 0, "commit at boundary-1 still pending after the boundary");
+  for (int i = 0; i < 12; ++i) b.rd(kLimitActive + 4 * i);
+
+  // At the boundary cycle itself the old group and the pending bit are seen
+  auto c = limits(static_cast<uint32_t>(rng()));
+  write_limits(c, 0, 11);
+  boundary = b.boundary_after(40);
+  b.write_at(boundary - 20, kCommit, kCommitLimits);
+  r = b.read_at(boundary, kLimitActive);
+  b.expect(r.data == a[0], "LIMIT_ACTIVE in the boundary cycle 0x%llx, expected old 0x%llx", r.data, a[0]);
+  r = b.read_at(boundary + 3, kLimitActive);
+  b.expect(r.data == c[0], "LIMIT_ACTIVE after the boundary 0x%llx, expected 0x%llx", r.data, c[0]);
+
+  auto d = limits(static_cast<uint32_t>(rng()));
+  write_limits(d, 0, 11);
+  boundary = b.boundary_after(40);
+  b.write_at(boundary - 20, kCommit, kCommitLimits);
+  r = b.read_at(boundary, kCommit);
+  b.expect(r.data == kCommitLimits, "COMMIT in the boundary cycle 0x%llx, expected pending", r.data);
+  r = b.read_at(boundary + 3, kCommit);
+  b.expect(r.data == 0, "COMMIT after the boundary cycle 0x%llx, expected clear", r.data);
+
+  // Commit in the cycle of a boundary: adopted at the next one
+  auto e = limits(static_cast<uint32_t>(rng()));
+  write_limits(e, 0, 11);
+  boundary = b.boundary_after(40);
+  b.write_at(boundary, kCommit, kCommitLimits);
+  r = b.rd(kCommit);
+  b.expect(r.data == kCommitLimits, "commit in the boundary cycle not pending: 0x%llx", r.data);
+  b.expect(active0() == d[0], "commit in the boundary cycle adopted at once: 0x%llx", active0());
+  b.expect(b.wr(kLimitShadow, 0x55).slverr, "shadow write accepted while pending");
+  uint64_t next = b.m.next_boundary(boundary + 1);
+  r = b.read_at(next, kLimitActive);
+  b.expect(r.data == d[0], "LIMIT_ACTIVE 0x%llx before the next boundary, expected 0x%llx", r.data, d[0]);
+  r = b.read_at(next + 3, kLimitActive);
+  b.expect(r.data == e[0], "LIMIT_ACTIVE 0x%llx after the next boundary, expected 0x%llx", r.data, e[0]);
+  for (int i = 0; i < 12; ++i) b.rd(kLimitActive + 4 * i);
+
+  // A group written across a boundary without a commit is not adopted
+  auto f = limits(static_cast<uint32_t>(rng()));
+  boundary = b.boundary_after(200);
+  b.step_to(boundary - 60);
+  write_limits(f, 0, 5);
+  b.step_to(boundary + 2);
+  write_limits(f, 6, 11);
+  for (int i = 0; i < 12; ++i) b.rd(kLimitActive + 4 * i);
+  b.expect(active0() == e[0], "uncommitted group adopted: 0x%llx", active0());
+  b.step_to(b.m.next_boundary(b.now()) + 4);
+  b.expect(active0() == e[0], "uncommitted group adopted at a later boundary: 0x%llx", active0());
+  b.wr(kCommit, kCommitLimits);
+  b.step_to(b.m.next_boundary(b.now()) + 2);
+  for (int i = 0; i < 12; ++i) b.rd(kLimitActive + 4 * i);
+  b.expect(active0() == f[0], "committed group not adopted: 0x%llx", active0());
+
+  // Shadow write in the boundary cycle is still refused, one cycle later accepted
+  boundary = b.boundary_after(40);
+  b.write_at(boundary - 20, kCommit, kCommitLimits);
+  r = b.write_at(boundary, kLimitShadow + 4, 0x77);
+  b.expect(r.slverr, "shadow write in the boundary cycle accepted while pending");
+  boundary = b.boundary_after(40);
+  b.write_at(boundary - 20, kCommit, kCommitLimits);
+  r = b.write_at(boundary + 1, kLimitShadow + 4, 0x66);
+  b.expect(!r.slverr, "shadow write refused in the cycle after adoption");
+  b.rd(kLimitShadow + 4);
+
+  // A second commit while pending has no effect and no error
+  write_limits(a, 0, 11);
+  b.wr(kCommit, kCommitLimits);
+  b.expect(!b.wr(kCommit, kCommitLimits).slverr, "commit while pending refused");
+  b.step_to(b.m.next_boundary(b.now()) + 2);
+  b.expect(b.rd(kCommit).data == 0, "second commit left the group pending");
+
+  // Weights: commit in the boundary cycle and in the cycle before
+  std::array<uint32_t, 24> w{};
+  for (auto& x : w) x = static_cast<uint32_t>(rng()) & 0xFFFu;
+  for (int i = 0; i < 24; ++i) b.wr(kWeightShadow + 4 * i, w[i]);
+  boundary = b.boundary_after(40);
+  b.write_at(boundary, kCommit, kCommitWeights);
+  r = b.read_at(boundary + 2, kWeightActive);
+  b.expect(r.data == 1, "weights adopted in their commit's boundary cycle: 0x%llx", r.data);
+  next = b.m.next_boundary(boundary + 1);
+  r = b.read_at(next + 1, kWeightActive);
+  b.expect(r.data == w[0], "WEIGHT_ACTIVE 0x%llx, expected 0x%llx", r.data, w[0]);
+  for (int i = 0; i < 24; ++i) b.rd(kWeightActive + 4 * i);
+  for (int i = 0; i < 24; ++i) b.wr(kWeightShadow + 4 * i, w[23 - i]);
+  boundary = b.boundary_after(40);
+  b.write_at(boundary - 1, kCommit, kCommitWeights | kCommitLimits);
+  r = b.read_at(boundary + 1, kWeightActive);
+  b.expect(r.data == w[23], "weights committed at boundary-1: 0x%llx, expected 0x%llx", r.data, w[23]);
+  b.expect(b.rd(kCommit).data == 0, "COMMIT 0x%llx after adopting weights and limits", b.rd(kCommit).data);
+}
+
+MVP_TEST(regs_pending_refused) {
+  Bench b(h);
+  std::mt19937_64& rng = h.rng();
+  b.wait_boot();
+  b.wr(kPeriod, 3);
+
+  struct Group {
+    unsigned bit;
+    uint32_t first;
+    int      words;
+  };
+  const Group groups[] = {{kCommitLimits, kLimitShadow, 12},
+                          {kCommitWeights, kWeightShadow, 24},
+                          {kCommitVf, kVfShadow, 17}};  // 16 table words and VF_CFG
+  for (const Group& g : groups) {
+    b.step_to(b.boundary_after(0) + 10);
+    b.expect(!b.wr(kCommit, g.bit).slverr, "commit 0x%llx refused", g.bit);
+    b.expect(b.rd(kCommit).data & g.bit, "commit 0x%llx not pending", g.bit);
+    for (int i = 0; i < g.words; ++i) {
+      uint32_t  addr = g.bit == kCommitVf && i == 16 ? kVfCfgShadow : g.first + 4 * i;
+      ApbResult r    = b.wr(addr, static_cast<uint32_t>(rng()));
+      b.expect(r.slverr || b.m.removed(addr), "write to pending shadow 0x%03llx accepted", addr);
+      b.rd(addr);
+    }
+    // Other groups' shadows stay writable
+    for (const Group& other : groups) {
+      if (other.bit == g.bit) continue;
+      b.expect(!b.wr(other.first, other.bit == kCommitVf ? 0x69676563u : 5u).slverr,
+               "shadow 0x%03llx of a group not pending refused", other.first);
+    }
+    if (g.bit == kCommitVf) {
+      b.sync_vf();
+    } else {
+      b.step_to(b.m.next_boundary(b.now()) + 2);
+      b.expect((b.rd(kCommit).data & g.bit) == 0, "group 0x%llx still pending", g.bit);
+    }
+    b.expect(!b.wr(g.first, 0x69676563u).slverr, "shadow 0x%03llx refused after adoption", g.first);
+    b.rd(g.first);
+  }
+}
+
+MVP_TEST(regs_vf_commit) {
+  Bench b(h);
+  std::mt19937_64& rng = h.rng();
+  b.wait_boot();
+  b.wr(kPeriod, 1);
+  b.wr(kIrqEn, 1);
+
+  // A valid table: pending until the sequencer adopts it after a boundary
+  VfGroup g = random_vf_group(rng);
+  write_vf_group(b, g);
+  uint64_t  commit_cycle = b.now() + 1;
+  b.wr(kCommit, kCommitVf);
+  uint64_t  boundary     = b.m.next_boundary(commit_cycle + 1);
+  while (b.now() + 4 < boundary) {
+    b.expect(b.rd(kCommit).data & kCommitVf, "COMMIT.VF cleared before the boundary");
+    h.step(static_cast<int>(rng() % 64));
+  }
+  b.sync_vf();
+  for (int i = 0; i < 16; ++i) {
+    uint32_t v = b.rd(kVfActive + 4 * i).data;
+    b.expect(v == g.word(i), "VF_ACTIVE 0x%08llx, expected 0x%08llx", v, g.word(i));
+  }
+  b.expect(b.rd(kVfCfgActive).data == g.cfg(), "VF_CFG_ACTIVE 0x%08llx, expected 0x%08llx",
+           b.rd(kVfCfgActive).data, g.cfg());
+  b.expect((b.rd(kRailStatus).data & kRailAdopting) == 0, "ADOPTING still set after adoption");
+  b.expect((b.rd(kStatus).data & 1u) == 0, "VF_TABLE_ERR set by a valid commit");
+  b.check_irq("after a valid V/F commit");
+  b.check_settled("after adoption");
+
+  // Refused tables leave the active group and set VF_TABLE_ERR
+  auto refuse = [&](const VfGroup& bad, const char* what) {
+    write_vf_group(b, bad);
+    ApbResult r = b.wr(kCommit, kCommitVf);
+    b.expect(!r.slverr, "refused V/F commit returned PSLVERR");
+    b.expect((b.rd(kCommit).data & kCommitVf) == 0, "refused V/F commit left COMMIT.VF set");
+    uint32_t status = b.rd(kStatus).data;
+    if (!(status & 1u)) h.fail("%s: VF_TABLE_ERR not set (STATUS 0x%08x)", what, status);
+    b.check_irq(what);
+    b.wr(kStatus, 0xFFFFFFFEu);  // zero in bit 0 leaves it set
+    b.expect(b.rd(kStatus).data & 1u, "VF_TABLE_ERR cleared by a zero bit");
+    b.wr(kStatus, 1);
+    b.expect((b.rd(kStatus).data & 1u) == 0, "VF_TABLE_ERR not cleared by W1C");
+    b.check_irq("after W1C");
+    for (int i = 0; i < 16; ++i) b.rd(kVfActive + 4 * i);
+    b.rd(kVfCfgActive);
+  };
+  VfGroup dec = g;
+  int     r   = 1 + static_cast<int>(rng() % 62);
+  dec.code[r] = static_cast<uint8_t>(dec.code[r - 1] > 0 ? dec.code[r - 1] - 1 : 0);
+  dec.code[r + 1] = std::max(dec.code[r + 1], dec.code[r - 1]);
+  refuse(dec, "decreasing entry");
+  VfGroup top = g;
+  top.vmax    = std::min(255u, top.code[top.ratio_min] + top.guard - 1);
+  refuse(top, "CODE[RATIO_MIN] + GUARD above VMAX");
+  VfGroup wrap;
+  for (int i = 0; i < 64; ++i) wrap.code[i] = 250;
+  wrap.guard = 10;
+  wrap.vmax = 255;
+  wrap.ratio_min = 8;
+  refuse(wrap, "sum past 8 bits");
+
+  // Exactly at VMAX, with equal neighbours: accepted
+  VfGroup edge = g;
+  for (int i = 1; i < 64; i += 5) edge.code[i] = edge.code[i - 1];
+  edge.guard = std::min(edge.guard, 255u - edge.code[edge.ratio_min]);
+  edge.vmax  = edge.code[edge.ratio_min] + edge.guard;
+  write_vf_group(b, edge);
+  b.wr(kCommit, kCommitVf);
+  b.expect(b.rd(kCommit).data & kCommitVf, "table at exactly VMAX refused");
+  b.sync_vf();
+  b.rd(kVfCfgActive);
+  b.expect((b.rd(kStatus).data & 1u) == 0, "VF_TABLE_ERR set by a table at VMAX");
+  b.check_settled("after the table at VMAX");
+}
+
+// ============================================================================
+// Status, interrupt and counters
+// ============================================================================
+MVP_TEST(regs_status_irq) {
+  Bench b(h);
+  // Clean sensor codes keep STATUS.SENSOR out of the interrupt
+  h.plants().set_fault_all(SensorFault::kForce);
+  b.wr(kIrqEn, 0);
+  b.wr(kVfShadow, 0x0000FF00u);
+  b.wr(kCommit, kCommitVf);
+  b.check_irq("status set, interrupt disabled");
+  b.wr(kIrqEn, 0x7FE);
+  b.check_irq("other enables");
+  b.wr(kIrqEn, 0x7FF);
+  b.check_irq("enabled");
+  b.rd(kIrqEn);
+  b.wr(kStatus, 0);
+  b.check_irq("zero W1C");
+  b.wr(kStatus, 1);
+  b.check_irq("W1C");
+  b.rd(kStatus);
+  b.wr(kCommit, kCommitVf);
+  b.check_irq("set again");
+  b.wr(kIrqEn, 0);
+  b.check_irq("disabled again");
+  b.rd(kStatus);
+}
+
+MVP_TEST(regs_counter_clear) {
+  Bench b(h);
+  const BuildConfig& build = h.build();
+  b.wait_boot();
+
+  // Level 63 with offset -32 puts both trip positions at 62, so every code
+  // short of all ones trips and nothing releases
+  const uint32_t tripped = 63u | 63u << 8 | 5u << 24 | 1u << 30 | 1u << 31;
+  for (int c = 0; c < b.cores(); ++c) b.wr(core_addr(c, kDroopCal), 0x20);
+  for (int c = 0; c < b.cores(); ++c) b.wr(core_addr(c, kDroopCfg), tripped);
+  h.step(400);
+  for (int c = 0; c < b.cores(); ++c) {
+    uint32_t count1 = b.rd(core_addr(c, kDroopCount1)).data;
+    b.expect(count1 == 1, "core %llu DROOP_COUNT1 %llu, expected 1", c, count1);
+    b.rd(core_addr(c, kDroopCount2));
+    uint32_t status = b.rd(core_addr(c, kThrottleStatus)).data;
+    b.expect(status == (5u | 1u << 4 | 1u << 8), "THROTTLE_STATUS 0x%llx", status);
+    b.expect(h.stretch(c) && h.throttle(c) == 5, "core %llu outputs not tripped", c);
+    b.rd(core_addr(c, kResDroop));
+    b.rd(core_addr(c, kSensorStatus));
+  }
+  b.expect(b.rd(kStatus).data & (1u << RefModel::kStDroop), "STATUS.DROOP not set");
+
+  // The clear reaches the counters in the cycle after the write, which still
+  // counts, so a read right after it sees one cycle
+  b.wr(kCounterClear, 2);
+  uint32_t res = b.rd(core_addr(0, kResDroop)).data;
+  if (build.residency_en) b.expect(res == 1, "RES_DROOP %llu right after a clear, expected 1", res);
+  b.rd(core_addr(0, kDroopCount1));
+  b.wr(kCounterClear, 1);
+  h.step(30);
+  for (int c = 0; c < b.cores(); ++c) {
+    b.rd(core_addr(c, kDroopCount1));
+    b.rd(core_addr(c, kDroopCount2));
+    b.rd(core_addr(c, kResDroop));
+  }
+
+  // New onsets count again
+  for (int round = 0; round < 3; ++round) {
+    b.wr(core_addr(1, kDroopCfg), tripped & ~(3u << 30));
+    h.step(40);
+    b.wr(core_addr(1, kDroopCfg), tripped);
+    h.step(40);
+  }
+  b.expect(b.rd(core_addr(1, kDroopCount1)).data == 3, "core 1 DROOP_COUNT1 after three onsets");
+  b.rd(core_addr(1, kDroopCount2));
+  b.rd(core_addr(1, kResDroop));
+  b.wr(kCounterClear, 3);
+  h.step(30);
+  for (int c = 0; c < b.cores(); ++c) {
+    b.rd(core_addr(c, kDroopCount1));
+    b.rd(core_addr(c, kResDroop));
+  }
+
+  // Levels off: the outputs fall after the dwell, counts hold
+  for (int c = 0; c < b.cores(); ++c) b.wr(core_addr(c, kDroopCfg), 0);
+  h.step(400);
+  for (int c = 0; c < b.cores(); ++c) {
+    b.expect(b.rd(core_addr(c, kThrottleStatus)).data == 0, "THROTTLE_STATUS after release");
+    b.rd(core_addr(c, kDroopCount1));
+    b.rd(core_addr(c, kResDroop));
+    b.rd(core_addr(c, kSensorStatus));
+  }
+  b.wr(kStatus, 1u << RefModel::kStDroop);
+  b.expect((b.rd(kStatus).data & (1u << RefModel::kStDroop)) == 0, "STATUS.DROOP not cleared");
+}
+
+// Cycle-exact latencies of the droop registers, with forced sensor codes on
+// core 0 and a clean code of 40 on the others
+MVP_TEST(regs_droop_timing) {
+  Bench b(h);
+  Plants& p = h.plants();
+  const BuildConfig& build = h.build();
+  constexpr int kBase = 40;
+
+  // Sensor script: the code of each sample cycle of core 0
+  int                          base = kBase;
+  std::vector<std::pair<uint64_t, int>> counts;  // sample cycle, ones count (-1 all ones)
+  auto code_of = [&](uint64_t sample) {
+    for (const auto& entry : counts)
+      if (entry.first == sample) return entry.second;
+    return base;
+  };
+  auto drive = [&](Harness& hh) {
+    uint64_t sample = hh.cycles_since_reset();
+    for (int c = 0; c < b.cores(); ++c) {
+      int count = c == 0 ? code_of(sample) : kBase;
+      p.sensors[c].fault       = count < 0 ? SensorFault::kAllOnes : SensorFault::kForce;
+      p.sensors[c].force_count = std::max(count, 0);
+    }
+  };
+  h.add_checker(drive);
+  drive(h);
+
+  // Level one at 35 on core 0: a sample of 30 trips it and the next sample of
+  // 40 releases it (RELEASE 0)
+  const uint32_t level1 = 35u | 1u << 30;
+  b.wr(core_addr(0, kDroopCal), 0);
+  b.wr(core_addr(0, kDroopCfg), level1);
+  b.step_to(100);
+
+  auto sensor_code = [&](uint64_t t) { return b.read_at(t, core_addr(0, kSensorStatus)).data & 0x3Fu; };
+  auto next = [&](uint64_t gap = 12) { return b.now() + gap; };
+
+  // SENSOR_STATUS.CODE shows the sample of three cycles before
+  for (int lag = 2; lag <= 4; ++lag) {
+    uint64_t n = next();
+    counts.push_back({n, 30});
+    unsigned code     = sensor_code(n + static_cast<uint64_t>(lag));
+    unsigned expected = lag == 3 ? 30u : 40u;
+    if (code != expected) h.fail("CODE %u at sample+%d, expected %u", code, lag, expected);
+  }
+
+  // A DROOP_CAL write applies to CODE from the sample of the cycle before its
+  // access cycle
+  for (int round = 0; round < 2; ++round) {
+    uint64_t w = next(20);
+    for (uint64_t s = w - 8; s <= w + 8; ++s) counts.push_back({s, 41 + static_cast<int>(s - (w - 8))});
+    int offset = round == 0 ? 5 : 0;
+    b.write_at(w, core_addr(0, kDroopCal), static_cast<uint32_t>(offset) & 0x3Fu);
+    uint64_t t        = w + 2 + static_cast<uint64_t>(round);
+    unsigned code     = sensor_code(t);
+    unsigned expected = static_cast<unsigned>(code_of(t - 3) + offset);
+    if (code != expected)
+      h.fail("CODE %u in cycle w+%llu after a DROOP_CAL write (offset %d), expected %u", code,
+             static_cast<unsigned long long>(t - w), offset, expected);
+  }
+
+  // SENSOR_FLAGS.ALL_ONES reads set from sample+2, and a W1C in the cycle the
+  // set lands (sample+1) loses to it
+  const uint32_t flags = core_addr(0, kSensorFlags);
+  for (int lag = 1; lag <= 2; ++lag) {
+    uint64_t n = next();
+    counts.push_back({n, -1});
+    uint32_t value = b.read_at(n + static_cast<uint64_t>(lag), flags).data & 1u;
+    if (value != (lag == 2 ? 1u : 0u)) h.fail("ALL_ONES %u at sample+%d", value, lag);
+    b.step_to(n + 8);
+    b.wr(flags, 3);
+  }
+  for (int lag = 1; lag <= 2; ++lag) {
+    uint64_t n = next();
+    counts.push_back({n, -1});
+    b.write_at(n + static_cast<uint64_t>(lag), flags, 1);
+    uint32_t value = b.rd(flags).data & 1u;
+    if (value != (lag == 1 ? 1u : 0u))
+      h.fail("ALL_ONES %u after a W1C at sample+%d, expected %u", value, lag, lag == 1 ? 1 : 0);
+    b.wr(flags, 3);
+  }
+
+  // STATUS.SENSOR with the same latency
+  const uint32_t sensor_bit = 1u << RefModel::kStSensor;
+  b.wr(kStatus, sensor_bit);
+  for (int lag = 1; lag <= 2; ++lag) {
+    uint64_t n = next();
+    counts.push_back({n, -1});
+    uint32_t value = b.read_at(n + static_cast<uint64_t>(lag), kStatus).data & sensor_bit;
+    if ((value != 0) != (lag == 2)) h.fail("STATUS.SENSOR %u at sample+%d", value != 0, lag);
+    b.step_to(n + 8);
+    b.wr(kStatus, sensor_bit);
+  }
+  for (int lag = 1; lag <= 2; ++lag) {
+    uint64_t n = next();
+    counts.push_back({n, -1});
+    b.write_at(n + static_cast<uint64_t>(lag), kStatus, sensor_bit);
+    uint32_t value = b.rd(kStatus).data & sensor_bit;
+    if ((value != 0) != (lag == 1))
+      h.fail("STATUS.SENSOR %u after a W1C at sample+%d", value != 0, lag);
+    b.wr(kStatus, sensor_bit);
+    b.wr(flags, 3);
+  }
+
+  // DROOP_COUNT1 changes in sample+3
+  const uint32_t count1 = core_addr(0, kDroopCount1);
+  for (int lag = 2; lag <= 3; ++lag) {
+    uint32_t before = b.rd(count1).data;
+    uint64_t n      = next();
+    counts.push_back({n, 30});
+    uint32_t value    = b.read_at(n + static_cast<uint64_t>(lag), count1).data;
+    uint32_t expected = before + (lag == 3 ? 1u : 0u);
+    if (value != expected)
+      h.fail("DROOP_COUNT1 %u at sample+%d, expected %u", value, lag, expected);
+  }
+  // The onset lands at the end of sample+2; a clear written in sample+1
+  // reaches the counter in that cycle, which still counts
+  for (int lag = 0; lag <= 3; ++lag) {
+    uint64_t n = next();
+    counts.push_back({n, 30});
+    b.write_at(n + static_cast<uint64_t>(lag), kCounterClear, 1);
+    uint32_t value    = b.read_at(n + 8, count1).data;
+    uint32_t expected = lag <= 1 ? 1u : 0u;
+    if (value != expected)
+      h.fail("DROOP_COUNT1 %u after COUNTER_CLEAR at sample+%d, expected %u", value, lag, expected);
+  }
+
+  // STATUS.DROOP changes in sample+3, a W1C in sample+2 loses to the set
+  const uint32_t droop_bit = 1u << RefModel::kStDroop;
+  b.wr(kStatus, droop_bit);
+  for (int lag = 2; lag <= 3; ++lag) {
+    uint64_t n = next();
+    counts.push_back({n, 30});
+    uint32_t value = b.read_at(n + static_cast<uint64_t>(lag), kStatus).data & droop_bit;
+    if ((value != 0) != (lag == 3)) h.fail("STATUS.DROOP %u at sample+%d", value != 0, lag);
+    b.step_to(n + 8);
+    b.wr(kStatus, droop_bit);
+  }
+  for (int lag = 2; lag <= 3; ++lag) {
+    uint64_t n = next();
+    counts.push_back({n, 30});
+    b.write_at(n + static_cast<uint64_t>(lag), kStatus, droop_bit);
+    uint32_t value = b.rd(kStatus).data & droop_bit;
+    if ((value != 0) != (lag == 2))
+      h.fail("STATUS.DROOP %u after a W1C at sample+%d", value != 0, lag);
+    b.wr(kStatus, droop_bit);
+  }
+
+  // RES_DROOP: one trip makes droop the cause in cycle sample+3 only
+  if (build.residency_en) {
+    const uint32_t res = core_addr(0, kResDroop);
+    for (int lag = 3; lag <= 4; ++lag) {
+      uint32_t before = b.rd(res).data;
+      uint64_t n      = next();
+      counts.push_back({n, 30});
+      uint32_t value    = b.read_at(n + static_cast<uint64_t>(lag), res).data;
+      uint32_t expected = before + (lag == 4 ? 1u : 0u);
+      if (value != expected) h.fail("RES_DROOP %u at sample+%d, expected %u", value, lag, expected);
+    }
+    for (int lag = 2; lag <= 3; ++lag) {
+      uint64_t n = next();
+      counts.push_back({n, 30});
+      b.write_at(n + static_cast<uint64_t>(lag), kCounterClear, 2);
+      uint32_t value    = b.read_at(n + 8, res).data;
+      uint32_t expected = lag == 2 ? 1u : 0u;
+      if (value != expected)
+        h.fail("RES_DROOP %u after COUNTER_CLEAR at sample+%d, expected %u", value, lag, expected);
+    }
+  }
+
+  // WINMIN over one-interval windows: the value shown in the last cycle of
+  // an interval belongs to it, the one shown in its first cycle to the next
+  auto winmin = [&](uint64_t t) {
+    return (b.read_at(t, core_addr(0, kSensorStatus)).data >> 8) & 0x3Fu;
+  };
+  uint64_t k = b.now() / kInterval + 2;
+  counts.push_back({(k + 1) * kInterval - 4, 25});
+  counts.push_back({(k + 2) * kInterval - 3, 26});
+  unsigned value = winmin((k + 1) * kInterval + 20);
+  if (value != 25) h.fail("WINMIN %u with a dip shown in the window's last cycle, expected 25", value);
+  value = winmin((k + 2) * kInterval + 20);
+  if (value != kBase) h.fail("WINMIN %u, expected %d (dip shown after the window)", value, kBase);
+  value = winmin((k + 3) * kInterval + 20);
+  if (value != 26) h.fail("WINMIN %u with a dip shown in the window's first cycle, expected 26", value);
+
+  // WINDOW lowered from 2 to 0 in mid-window ends the window at the next
+  // interval start
+  k = (b.now() / kInterval + 4) / 4 * 4 + 4;
+  b.wr(core_addr(0, kDroopCal), 2u << 8);
+  counts.push_back({(k - 2) * kInterval + 50, 33});
+  counts.push_back({(k + 1) * kInterval + 50, 31});
+  value = winmin(k * kInterval + 30);
+  if (value != 33) h.fail("WINMIN %u of a four-interval window, expected 33", value);
+  b.step_to((k + 1) * kInterval + 100);
+  b.wr(core_addr(0, kDroopCal), 0);
+  value = winmin((k + 2) * kInterval + 20);
+  if (value != 31) h.fail("WINMIN %u after WINDOW 2 -> 0 in mid-window, expected 31", value);
+  value = winmin((k + 3) * kInterval + 20);
+  if (value != kBase) h.fail("WINMIN %u one interval later, expected %d", value, kBase);
+
+  // After reset the values CODE shows in the first three cycles are left out
+  base = 10;
+  counts.clear();
+  b.reset(4);
+  base = kBase;
+  drive(h);
+  value = sensor_code(3);
+  if (value != kBase) h.fail("CODE %u in cycle 3 after reset, expected %d", value, kBase);
+  value = winmin(kInterval + 20);
+  if (value != kBase) h.fail("WINMIN %u of the first window, expected %d", value, kBase);
+  b.report("droop timing");
+}
+
+MVP_TEST(regs_status_settled) {
+  Bench b(h);
+  std::mt19937_64& rng = h.rng();
+  b.wait_boot();
+  b.check_settled("after boot");
+  for (int c = 0; c < b.cores(); ++c) {
+    b.expect(b.rd(core_addr(c, kThrottleStatus)).data == 0, "THROTTLE_STATUS 0x%llx idle",
+             b.rd(core_addr(c, kThrottleStatus)).data);
+    b.rd(core_addr(c, kSensorStatus));
+    b.rd(core_addr(c, kSensorFlags));
+  }
+
+  // Software targets, including requests below RATIO_MIN and above RMAX
+  for (int round = 0; round < 3; ++round) {
+    for (int c = 0; c < b.cores(); ++c) {
+      uint32_t ratio = rng() % 64;
+      if (c == 0) ratio = 2;
+      if (c == 1) ratio = 63;
+      b.wr(core_addr(c, kCoreReq), ratio | 0x0108u << 8);
+    }
+    b.check_settled("software targets");
+  }
+
+  // A table with a lower RMAX clamps the targets
+  VfGroup g;
+  for (int r = 0; r < 64; ++r) g.code[r] = static_cast<uint8_t>(std::min(90 + 3 * r, 255));
+  g.guard = 6;
+  g.vmax  = 200;
+  g.ratio_min = 5;
+  write_vf_group(b, g);
+  b.wr(kCommit, kCommitVf);
+  b.sync_vf();
+  h.info("RMAX %u, rail target %u", b.m.rmax(), b.m.rail_target());
+  b.check_settled("clamped by the new table");
+}
+
+// Automatic mode with no allocator built: every core targets the boot ratio
+MVP_TEST(regs_auto_mode) {
+  Bench b(h);
+  std::mt19937_64& rng = h.rng();
+  b.wait_boot();
+  for (int c = 0; c < b.cores(); ++c) {
+    b.wr(core_addr(c, kCoreReq), static_cast<uint32_t>(10 + rng() % 30) | 0x0108u << 8);
+  }
+  b.check_settled("software targets");
+  b.wr(kCtrl, 2);
+  b.expect(b.rd(kCtrl).data == 2, "CTRL 0x%08llx, expected AUTO_MODE only", b.rd(kCtrl).data);
+  for (int c = 0; c < b.cores(); ++c) {
+    b.expect(b.m.target(c) == 8, "model target %llu in automatic mode, expected the boot ratio",
+             b.m.target(c));
+  }
+  b.check_settled("automatic mode, reset group");
+
+  // A group with a lower RATIO_MIN leaves the boot-ratio targets in place
+  VfGroup g;
+  for (int r = 0; r < 64; ++r) g.code[r] = static_cast<uint8_t>(std::min(96 + 2 * r, 255));
+  g.ratio_min = 4;
+  write_vf_group(b, g);
+  b.wr(kCommit, kCommitVf);
+  b.sync_vf();
+  h.step(200);
+  for (int c = 0; c < b.cores(); ++c) {
+    uint32_t target = (b.rd(core_addr(c, kDvfsStatus)).data >> 16) & 0x3Fu;
+    if (target != b.m.target(c))
+      h.fail("core %d DVFS_STATUS.TARGET %u in automatic mode, expected %u", c, target,
+             b.m.target(c));
+  }
+  b.check_settled("automatic mode, RATIO_MIN 4");
+
+  // CORE_REQ written in automatic mode is stored and taken once it ends
+  for (int c = 0; c < b.cores(); ++c) b.wr(core_addr(c, kCoreReq), 12u | 0x0108u << 8);
+  b.check_settled("automatic mode after CORE_REQ writes");
+  b.wr(kCtrl, 0);
+  b.check_settled("software mode again");
+}
+
+// ============================================================================
+// Timebase
+// ============================================================================
+MVP_TEST(regs_time) {
+  Bench b(h);
+  // Interval edges under the reset period
+  for (uint64_t k = 1; k < 3; ++k) {
+    b.read_at(k * kInterval - 1, kTime);
+    b.read_at(k * kInterval + 2, kTime);
+  }
+  b.read_at(8 * kInterval - 2, kTime);
+  ApbResult r = b.read_at(8 * kInterval + 1, kTime);
+  b.expect(r.data == (8u << 16), "TIME 0x%08llx at the second boundary, expected 0x00080000", r.data);
+
+  // A shorter period wraps an index already past it
+  b.step_to(11 * kInterval + 100);
+  b.wr(kPeriod, 1);
+  r = b.read_at(12 * kInterval + 5, kTime);
+  b.expect((r.data & 0xFFu) == 0, "index %llu after lowering PERIOD, expected 0", r.data & 0xFFu);
+  for (uint64_t k = 13; k < 17; ++k) b.read_at(k * kInterval, kTime);
+
+  // Every interval a boundary
+  b.wr(kPeriod, 0);
+  for (uint64_t k = 18; k < 21; ++k) b.read_at(k * kInterval + 1, kTime);
+  b.wr(kPeriod, 0xFF);
+  b.step_to(30 * kInterval);
+  b.rd(kTime);
+}
+
+// ============================================================================
+// Random traffic
+// ============================================================================
+MVP_TEST(regs_random_traffic) {
+  Bench b(h);
+  b.wait_boot();
+  TrafficOptions options;
+  options.accesses = 6000;
+  random_traffic(b, options);
+  sweep_read(b);
+
+  // Under lock for the last stretch
+  b.wr(kCtrl, 1);
+  options.accesses   = 1500;
+  options.allow_lock = true;
+  random_traffic(b, options);
+  b.report("random traffic");
+}
+
+// ============================================================================
+// Reset
+// ============================================================================
+MVP_TEST(regs_access_after_reset) {
+  Bench b(h);
+  // Cycle 0 was a boundary, so a commit just after it waits for the next one
+  b.expect(!b.wr(kWeightShadow, 7).slverr, "write in cycle 1 refused");
+  b.expect(!b.wr(kCommit, kCommitWeights).slverr, "commit in cycle 3 refused");
+  b.expect(b.wr(kWeightShadow + 4, 9).slverr, "weight shadow written while pending");
+  b.expect(b.rd(kWeightActive).data == 1, "weights adopted before the second boundary");
+  uint64_t boundary = b.m.next_boundary(1);
+  b.expect(boundary == 8 * kInterval, "second boundary at %llu, expected %llu", boundary, 8 * kInterval);
+  b.expect(b.read_at(boundary, kCommit).data == kCommitWeights, "COMMIT not pending at the boundary");
+  b.expect(b.read_at(boundary + 3, kWeightActive).data == 7, "weights not adopted at the second boundary");
+  b.rd(kCommit);
+
+  // Write and read with their setup cycles in the first cycle after reset
+  for (int round = 0; round < 3; ++round) {
+    b.wr(kPeriod, 5);
+    b.wr(kLimitShadow, 0x99);
+    b.reset(2 + round);
+    if (b.now() != 0) h.fail("not at cycle 0 after reset");
+    ApbResult w = b.wr(kPeriod, 2u + static_cast<uint32_t>(round));
+    b.expect(!w.slverr && w.cycles == 2, "first write after reset: slverr %llu cycles %llu", w.slverr,
+             w.cycles);
+    b.rd(kPeriod);
+    b.rd(kLimitShadow);
+    b.reset(1);
+    ApbResult r = b.rd(kId);
+    b.expect(!r.slverr && r.cycles == 3 && (r.data >> 16) == 0x4D56u,
+             "first read after reset: 0x%08llx", r.data);
+    b.rd(kPeriod);
+  }
+}
+
+MVP_TEST(regs_reset_mid_access) {
+  Bench b(h);
+  std::mt19937_64& rng = h.rng();
+  b.wait_boot();
+  for (int round = 0; round < 6; ++round) {
+    bool write = round % 2 == 0;
+    b.wr(kPeriod, 3);
+    b.wr(kLimitShadow, 0x42);
+    if (round == 2) b.wr(kCommit, kCommitLimits | kCommitWeights);
+    // Reset in the access phase: a write's only access cycle, a read's first
+    // or second
+    h.apb_begin(write, write ? kPeriod : kLimitShadow, 6);
+    h.step(write ? 1 : 1 + static_cast<int>(rng() % 2));
+    b.reset(1 + static_cast<int>(rng() % 4));
+    if (h.apb_busy()) {
+      h.fail("access still in progress after reset");
+      return;
+    }
+    b.expect(h.apb_last().aborted, "access cut by reset not reported as aborted");
+    for (uint32_t a : {kPeriod, kLimitShadow, kLimitActive, kCommit, kCtrl, kStatus}) b.rd(a);
+  }
+  sweep_read(b);
+
+  // A read held through reset: pready stays low in reset (checked by the
+  // harness every reset cycle) and the read completes afterwards
+  for (uint32_t a : {kId, kPeriod}) {
+    h.apb_begin(false, a, 0, 0);
+    h.step(1);
+    b.held_access = true;
+    h.reset_holding_apb(3);
+    b.m.reset();
+    b.m.track_status(kFaultBits);
+    while (h.apb_busy()) h.step();
+    b.expect(!h.apb_last().aborted && !b.held_access, "held read at 0x%03llx did not complete", a);
+    b.rd(kPeriod);
+  }
+}
+
+MVP_TEST(regs_reset_mid_traffic) {
+  Bench b(h);
+  std::mt19937_64& rng = h.rng();
+  for (int round = 0; round < 4; ++round) {
+    b.wait_boot();
+    TrafficOptions options;
+    options.accesses = 300 + static_cast<int>(rng() % 600);
+    random_traffic(b, options);
+
+    // Targets moving and trips active when the reset comes
+    for (int c = 0; c < b.cores(); ++c) {
+      b.wr(core_addr(c, kCoreReq), static_cast<uint32_t>(rng() % 64));
+    }
+    h.step(static_cast<int>(rng() % 40));
+    b.reset(1 + static_cast<int>(rng() % 8));
+    sweep_read(b);
+    b.wait_boot();
+    b.check_settled("after reset in mid-traffic");
+  }
+}

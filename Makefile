@@ -82,3 +82,11 @@ gls:
 
 clean:
 	rm -rf $(BUILD)
+
+# ----------------------------------------------------------------------------
+# Mutants: each row of dv/mutants/mutants.tsv on its own copy
+# ----------------------------------------------------------------------------
+.PHONY: mutants
+
+mutants:
+	python3 $(MVP_ROOT)/dv/mutants/run.py -j $(JOBS)

@@ -8,7 +8,8 @@ Each mutant is applied to its own copy of rtl/ and dv/ under build/mutants,
 and the row's make target is run there. A mutant is killed when the test
 fails at run time, the testbench's cycle watchdog included. A build error or
 a wall-clock time-out is no kill. Rows named in waivers.tsv are reported and
-not counted against the result.
+not counted against the result. Rows named in dropped.tsv did not build and are
+not run.
 
 usage: run.py [-j JOBS] [ID ...]
 """
@@ -25,6 +26,7 @@ import sys
 ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", ".."))
 TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
 WAIVERS = os.path.join(ROOT, "dv", "mutants", "waivers.tsv")
+DROPPED = os.path.join(ROOT, "dv", "mutants", "dropped.tsv")
 WORK = os.path.join(ROOT, "build", "mutants")
 TIMEOUT_S = 600
 BUILD_ERROR = re.compile(r"Exiting due to \d+ error|: error:|No rule to make target")
@@ -74,6 +76,12 @@ def main():
 
     with open(TABLE) as handle:
         rows = list(csv.DictReader((line for line in handle if not line.startswith("#")), delimiter="\t"))
+    # A dropped row keeps its line out of later draws but is not run
+    dropped = set()
+    if os.path.exists(DROPPED):
+        with open(DROPPED) as handle:
+            dropped = {row["id"] for row in csv.DictReader(handle, delimiter="\t")}
+    rows = [row for row in rows if row["id"] not in dropped]
     if args.ids:
         rows = [row for row in rows if row["id"] in args.ids]
     if not rows:

@@ -34,7 +34,8 @@ Ports
 
 Every port is synchronous to ``clk_i``. Inputs are sampled at the rising edge,
 and every output is driven from a register unless the table says otherwise.
-Per-core ports are unpacked arrays indexed by core, ``[NUM_CORES]``.
+Per-core ports are packed arrays indexed by core, ``[NUM_CORES-1:0]``, and the
+width column gives the width of one element times N, the core count.
 
 ================== ===== ========= ===========================================
 Port               Dir   Width     Description
@@ -108,7 +109,8 @@ Timebase
 An interval is 575 cycles. Cycle 0 of interval 0 is the first cycle after
 ``rst_ni`` rises. A control period is ``PERIOD.PERIOD_M1 + 1`` intervals. The
 period index advances at each interval start and wraps to zero at the interval
-start that follows an index equal to or above ``PERIOD_M1``. A control-period
+start that follows an index equal to or above ``PERIOD_M1``, using the
+value of ``PERIOD_M1`` in the last cycle of the ending interval. A control-period
 boundary is cycle 0 of an interval whose period index is zero, so the first
 cycle after reset is a boundary.
 
@@ -137,9 +139,26 @@ these cases:
 * a write to a register that the lock blocks (see *Lock*),
 * a write to a shadow register of a group whose commit is pending (see *Shadow Groups*).
 
-A write to a register of a feature removed by a build option is accepted
-without error and ignored, and the register reads zero. Reserved bits read
-zero and ignore writes. A write-one-to-clear register ignores zero bits.
+An address whose two low bits are not zero is unmapped. A write to a
+register or field of a feature removed by a build option is accepted without
+error and ignored, and it reads zero. This rule takes precedence over the
+read-only, lock and pending rules above, but a write with a partial strobe is
+refused everywhere. Reserved bits read zero and ignore writes. A
+write-one-to-clear register ignores zero bits.
+
+Build options
+-------------
+
+The build options remove these registers and fields.
+
+==================== ==========================================================
+Option at zero       Removed registers and fields
+==================== ==========================================================
+``CURRENT_LIMIT_EN`` PKG_CURRENT, PEAK_CURRENT and CURRENT_HYST of the limit
+                     group (shadow and active), STATUS.CURRENT,
+                     IRQ_EN.CURRENT, CAP_STATUS.CURRENT_THROTTLE, RES_CURRENT
+``RESIDENCY_EN``     RES_DROOP, RES_CURRENT, RES_THERMAL, RES_CAP
+==================== ==========================================================
 
 Lock
 ----
@@ -416,7 +435,9 @@ The V/F group (VF_SHADOW and VF_CFG_SHADOW), the weights and the limit group
 are shadowed. Software writes a group's shadow registers and then writes one
 to its COMMIT bit. The bit then reads one (pending). The group is copied to
 its active registers at the first control-period boundary after the cycle of
-the commit write, and the bit clears in the cycle after that boundary. The
+the commit write. In the boundary cycle itself the active registers and the
+COMMIT bit still read the old state, and both change for reads whose first
+access cycle follows the boundary. The
 weights and the limit group are copied at that boundary. The V/F group is
 copied by the sequencer, at the first such boundary at which its adoption can
 start, after the rail is made safe for both tables (see *Table adoption*).
@@ -457,7 +478,8 @@ code. An all-zeros code trips every enabled level whose trip position is zero
 or more.
 
 A write to DROOP_CFG or DROOP_CAL applies to samples presented from the second
-cycle after the write's access cycle.
+cycle after the write's access cycle. This holds for every field that acts on
+the trip path, the enables, RELEASE and THROTTLE included.
 
 Trip state and release time
 ---------------------------
@@ -466,7 +488,8 @@ Each level has a trip state. For a sample that trips an enabled level, the
 state is set. For any other sample the state stays set until the level has
 seen ``RELEASE + 1`` consecutive samples at the release point, and it clears
 with the last of them. A sample that is not at the release point restarts the
-count. Clearing the level's enable clears its state for the next sample.
+count, and so does a sample that trips, even when its release bit is one
+(a double bubble can do that). Clearing the level's enable clears its state for the next sample.
 
 Outputs and latency
 -------------------
@@ -499,20 +522,33 @@ Counters and flags
 DROOP_COUNT1 and DROOP_COUNT2 count the samples at which a level's state
 becomes set. RES_DROOP, RES_CURRENT, RES_THERMAL and RES_CAP count the cycles
 in which the source is the CAUSE. Every counter saturates at 2^32 - 1, and
-COUNTER_CLEAR clears them across all cores. STATUS.DROOP is set when any
-level of any core becomes set.
+COUNTER_CLEAR clears them across all cores. STATUS.DROOP is set when a level
+of any core becomes set. The clear reaches the counters in
+the cycle after the write's access cycle, and a counter that counts in that
+cycle reads 1 afterwards. For a sample presented in cycle n, DROOP_COUNT1,
+DROOP_COUNT2 and STATUS.DROOP change in cycle n+3, with the outputs.
 
 A raw code of all ones sets SENSOR_FLAGS.ALL_ONES, a raw code of all zeros sets
-SENSOR_FLAGS.ALL_ZEROS, and either sets STATUS.SENSOR.
+SENSOR_FLAGS.ALL_ZEROS, and either sets STATUS.SENSOR. For a sample presented
+in cycle n the bits read set from cycle n+2.
 
 Software side path
-------------------
+-------------------
 
-SENSOR_STATUS.CODE holds the calibrated code of a sample presented at most six
-cycles earlier. SENSOR_STATUS.WINMIN holds the minimum of CODE over the last
-complete window. A window is ``2^WINDOW`` intervals and starts at an interval
-whose INTERVAL_COUNT is a multiple of ``2^WINDOW``. Until the first window
-completes it reads 63. L1_TRIP and L2_TRIP show the levels' states.
+SENSOR_STATUS.CODE in cycle t holds the calibrated code of the sample
+presented in cycle t-3. The offset is added two cycles after the sample, with
+the OFFSET value of that cycle, so a DROOP_CAL write applies to CODE from the
+sample presented in the cycle before the write's access cycle. The trip path
+is not affected by this, and follows the rule under *Trip and release
+points*.
+
+SENSOR_STATUS.WINMIN holds the minimum of the values CODE shows during the
+cycles of the last complete window. A window is ``2^WINDOW`` intervals and
+starts at an interval whose INTERVAL_COUNT is a multiple of ``2^WINDOW``.
+WINDOW is read at every interval start, so a change ends the running window
+at the next aligned start. The values CODE shows in the first three cycles
+after reset are left out. Until the first window completes WINMIN reads 63.
+L1_TRIP and L2_TRIP show the levels' states.
 
 DVFS Sequencing
 ===============
@@ -531,7 +567,10 @@ Targets
 -------
 
 In software mode the targets come from CORE_REQ.RATIO. In automatic mode they
-come from the allocator at each control period. Every target is clamped to
+are the last target set the allocator published. Until the first one, the set
+holds the boot ratio (8) for every core, which is clamped like any other
+target. DVFS_STATUS.TARGET and RAIL_STATUS.TARGET_CODE are
+defined from BOOT_DONE on. Every target is clamped to
 at least RATIO_MIN and at most RMAX, the highest ratio that is legal at VMAX.
 New targets are taken at once, including in the middle of a transition.
 
@@ -565,7 +604,10 @@ Timeouts and faults
 -------------------
 
 A rail request not acknowledged within REG_TIMEOUT cycles of its rise sets
-STATUS.REG_FAULT once. While REG_FAULT is set, no rail request and no ratio
+STATUS.REG_FAULT once. The timeout is reached when the request has been up
+without an acknowledge for REG_TIMEOUT consecutive cycles, and an acknowledge
+seen in the last of them is in time. Timeouts also apply to the handshakes of
+the resynchronization after reset. While REG_FAULT is set, no rail request and no ratio
 increase is issued, and decreases are still requested. The outstanding request
 stays up, and a late acknowledge updates the acknowledged code. Software
 clears the fault by writing one to STATUS.REG_FAULT.
@@ -573,6 +615,13 @@ clears the fault by writing one to STATUS.REG_FAULT.
 A ratio request not acknowledged within CLK_TIMEOUT cycles sets
 STATUS.CLK_FAULT and the core's DVFS_STATUS.TIMED_OUT. TIMED_OUT clears when
 the acknowledge arrives. While any core is TIMED_OUT, the rail is not lowered.
+
+A handshake is outstanding while its request or its acknowledge is high.
+Decisions pause for eight cycles after BOOT_DONE is set and after an adoption
+starts and ends, while the table-derived registers settle. A new target
+reaches the ratio rules two cycles after it is written and the rail target
+four cycles after. The rail is lowered only to a code that also covers every
+core's present target.
 
 Table adoption
 --------------
@@ -585,19 +634,31 @@ need is at most the lower of the two VMAX values (zero when none is). While
 RAIL_STATUS.ADOPTING is set, each core is lowered to its cap where needed, no
 ratio rises, the rail is raised under the old table to the largest need of
 the cores' caps, and the rail is never lowered. When every core is at or
-below its cap and the acknowledged rail covers every need, the new group
-becomes active, COMMIT.VF clears and ADOPTING clears. The normal rules then
+below its cap, every handshake is idle and the acknowledged rail covers every
+need, the new group becomes active, COMMIT.VF clears and ADOPTING clears.
+While ADOPTING is set, DVFS_STATUS.TARGET shows the capped target and
+RAIL_STATUS.TARGET_CODE the adoption need, and a regulator fault stalls the
+adoption. Where no ratio fits both tables under the lower VMAX, the cap is
+ratio 0 and the rail is raised to ratio 0's need, which can exceed that VMAX. The normal rules then
 apply with the new group.
 
 Resynchronization after reset
 -----------------------------
 
-After reset the sequencer waits until every acknowledge is low. It then
-requests the boot ratio (8) on every core twice, in two complete handshakes,
-and ignores the first acknowledge, which may belong to a request made before
-the reset. When every core has completed its second handshake it requests the
-boot code (120) on the rail twice in the same way. BOOT_DONE is then set, the
-acknowledged state is the boot state, and targets are taken.
+After reset the sequencer knows neither the rail code nor the ratios, so it
+first makes the rail safe for any ratio and only then moves the ratios. It
+waits until every acknowledge is low and then completes three steps, each as
+two full handshakes of which only the second acknowledge is trusted, because
+the first may belong to a request made before the reset.
+
+#. The rail is requested at the reset VMAX (240), at which every ratio of the
+   reset table is legal.
+#. Every core is requested at the boot ratio (8). The second handshakes of all
+   cores must complete before the next step.
+#. The rail is requested at the boot code (120).
+
+BOOT_DONE is then set, the acknowledged state is the boot state, and targets
+are taken.
 
 Interval and Control Paths
 ==========================

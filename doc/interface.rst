@@ -447,8 +447,9 @@ PSLVERR and leave them unchanged. A shadow group therefore cannot change
 between its check and its adoption.
 
 A VF commit is checked when it is written. The table must be non-decreasing
-(entry r+1 at or above entry r for every r) and ``CODE[RATIO_MIN] + GUARD``
-must not exceed ``VMAX``. A failing table is refused: COMMIT.VF stays zero,
+(entry r+1 at or above entry r for every r), ``CODE[RATIO_MIN] + GUARD``
+must not exceed ``VMAX``, and VMAX must not exceed the reset VMAX (240),
+which is the highest code the block ever requests. A failing table is refused: COMMIT.VF stays zero,
 STATUS.VF_TABLE_ERR is set, and the write completes without PSLVERR.
 
 Droop Path
@@ -651,8 +652,9 @@ waits until every acknowledge is low and then completes three steps, each as
 two full handshakes of which only the second acknowledge is trusted, because
 the first may belong to a request made before the reset.
 
-#. The rail is requested at the reset VMAX (240), at which every ratio of the
-   reset table is legal.
+#. The rail is requested at the reset VMAX (240). No accepted V/F group has a
+   higher VMAX, so every ratio the block can have set before the reset is
+   legal there.
 #. Every core is requested at the boot ratio (8). The second handshakes of all
    cores must complete before the next step.
 #. The rail is requested at the boot code (120).

@@ -138,6 +138,11 @@ module mvp_regfile
     if (need > {1'b0, group.vmax}) begin
       ok = 1'b0;
     end
+    // The resynchronization after reset raises the rail to the reset VMAX
+    // before any ratio moves, so no group may allow a higher rail
+    if (group.vmax > VmaxReset) begin
+      ok = 1'b0;
+    end
     return ok;
   endfunction
 

@@ -743,7 +743,7 @@ module tb_regfile;
     for (int r = 1; r < 64; r++) code[r] = code[r-1] + 8'($urandom_range(0, 2));
     for (int i = 0; i < 16; i++)
       wr(AVfShadow + 4 * i, {code[4*i+3], code[4*i+2], code[4*i+1], code[4*i]});
-    wr(AVfCfgShadow, {10'($urandom()), 6'($urandom_range(0, 63)), 8'hFF, 8'($urandom_range(0, 8))});
+    wr(AVfCfgShadow, {10'($urandom()), 6'($urandom_range(0, 63)), 8'd240, 8'($urandom_range(0, 8))});
   endtask
 
   task automatic test_commit_timing();
@@ -910,9 +910,11 @@ module tb_regfile;
     try_vf_commit(0, "CODE + GUARD above VMAX");
     wr(AVfCfgShadow, {10'b0, 6'd21, 8'd110, 8'd10});
     try_vf_commit(0, "RATIO_MIN moved up");
-    wr(AVfCfgShadow, {10'b0, 6'd63, 8'hFF, 8'd26});
-    try_vf_commit(1, "CODE[63] 229 + 26 = 255");
-    wr(AVfCfgShadow, {10'b0, 6'd63, 8'hFF, 8'd27});
+    wr(AVfCfgShadow, {10'b0, 6'd63, 8'd240, 8'd11});
+    try_vf_commit(1, "CODE[63] 229 + 11 = VMAX 240");
+    wr(AVfCfgShadow, {10'b0, 6'd20, 8'd241, 8'd10});
+    try_vf_commit(0, "VMAX above the reset VMAX");
+    wr(AVfCfgShadow, {10'b0, 6'd63, 8'd240, 8'd27});
     try_vf_commit(0, "CODE[63] 229 + 27 wraps past eight bits");
     wr(AVfCfgShadow, {10'b0, 6'd0, 8'd40, 8'd0});
     try_vf_commit(1, "RATIO_MIN 0, no guard");

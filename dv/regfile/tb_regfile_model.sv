@@ -309,6 +309,7 @@ package tb_regfile_model_pkg;
       guard = 32'(mval[AVfCfgShadow/4][7:0]);
       vmax  = 32'(mval[AVfCfgShadow/4][15:8]);
       rmin  = 32'(mval[AVfCfgShadow/4][21:16]);
+      if (vmax > 240) return 0;
       return 32'(vf_code(AVfShadow, rmin)) + guard <= vmax;
     endfunction
 

@@ -650,6 +650,7 @@ bool RefModel::vf_group_ok(const std::array<uint8_t, kRatios>& codes, unsigned g
   for (int r = 0; r + 1 < kRatios; ++r) {
     if (codes[r + 1] < codes[r]) return false;
   }
+  if (vmax > kVmaxReset) return false;
   return static_cast<unsigned>(codes[ratio_min & 0x3Fu]) + guard <= vmax;
 }
 

@@ -244,7 +244,7 @@ VfGroup random_group(Plants& p) {
     if (p.uniform(0, 3) != 0) code += step;
   }
   group.guard     = p.uniform(1, 8);
-  group.vmax      = p.uniform(200, 250);
+  group.vmax      = p.uniform(200, 240);
   group.ratio_min = p.uniform(4, 12);
   return group;
 }

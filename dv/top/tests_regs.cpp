@@ -310,7 +310,7 @@ VfGroup random_vf_group(std::mt19937_64& rng) {
   g.guard     = rng() % 9;
   g.ratio_min = 1 + rng() % 16;
   unsigned low  = g.code[g.ratio_min] + g.guard;
-  g.vmax        = std::min(255u, low + static_cast<unsigned>(rng() % 120));
+  g.vmax        = std::min(240u, low + static_cast<unsigned>(rng() % 120));
   return g;
 }
 
@@ -796,7 +796,7 @@ MVP_TEST(regs_vf_commit) {
   VfGroup wrap;
   for (int i = 0; i < 64; ++i) wrap.code[i] = 250;
   wrap.guard = 10;
-  wrap.vmax = 255;
+  wrap.vmax = 240;
   wrap.ratio_min = 8;
   refuse(wrap, "sum past 8 bits");
 

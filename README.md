@@ -107,11 +107,6 @@ These are open. Each line gives the reason.
   expected for all twelve units, with only the first-release units present
   (see Measured Results). Most of it is the sequencer's per-core table
   lookups and legality compares and the register file's read multiplexer.
-- After a reset, the sequencer raises the rail to the reset VMAX (240) before
-  moving any ratio. A V/F group committed before the reset with a VMAX above
-  240 can have left a core at a ratio that needs more than 240, and the rail
-  is then lowered under it until the boot ratio is acknowledged. Commits are
-  not limited to VMAX 240 yet.
 - When no ratio fits both the old and the new V/F table under the lower
   VMAX, adoption lowers the cores to ratio 0 and raises the rail to ratio 0's
   need, which can exceed that VMAX.

@@ -69,6 +69,12 @@ make -j"$(nproc)" --output-sync=target lint test elab && make mutants
 ```
 
 `make synth`, `make pnr` and `make gls` run the reference flow outside CI.
+`make synth` synthesizes and times the full design at 16 cores. `make pnr`
+takes the stock OpenROAD flow through layout at `NUM_CORES = 4`, from the one
+config (`syn/config.mk`) and SDC (`syn/constraint.sdc`), because the full
+design is past 40,000 cells. `make gls` starts the synthesized 4-core netlist
+from unknown state in Icarus and checks that every control output is known
+after reset.
 
 ## Measured Results
 
@@ -78,13 +84,13 @@ The figures below were printed by the make targets named, on seed 1.
 |---|---|---|
 | Droop latency, sample to `stretch_o` and `throttle_o`, 16 cores | min 3, max 3 cycles over 10,321 trips | `make test-top-default` |
 | Droop latency, 4 cores, options left out | min 3, max 3 cycles over 3,681 trips | `make test-top-minimal` |
-| Frequency and voltage invariant, 16 cores | held over 8,947,296 core-cycles, 8,377,232 of them with the guard band | `make test-top-default` |
-| Frequency and voltage invariant, 4 cores | held over 2,137,104 core-cycles, 1,992,828 with the guard band | `make test-top-minimal` |
+| Frequency and voltage invariant, 16 cores | held over 8,957,808 core-cycles, 8,387,744 of them with the guard band | `make test-top-default` |
+| Frequency and voltage invariant, 4 cores | held over 2,141,908 core-cycles, 1,997,632 with the guard band | `make test-top-minimal` |
 | 2^x, all 65,536 inputs | 0 not faithful, 16.73% rounded to next-nearest, max error 0.960 ulp | `make test-func-eval` |
 | 1/x, all 65,536 inputs | 0 not faithful, 15.80% rounded to next-nearest, max error 0.978 ulp | `make test-func-eval` |
 | Function evaluator latency | 3 cycles, one result per cycle | `make test-func-eval` |
 | Mutants of the built units | 14 killed, 1 waived as equivalent, 1 dropped (does not build) | `make mutants` |
-SYNTH_ROW
+| Full design at 16 cores, ASAP7, slow corner, before placement | 85,934 cells, worst setup slack +124.4 ps at 1,739 ps | `make synth` |
 
 ## Known Issues
 
@@ -105,8 +111,10 @@ These are open. Each line gives the reason.
   units and releases not built yet and have not been run.
 - Size: the full design synthesizes to more cells than the 50,000 to 60,000
   expected for all twelve units, with only the first-release units present
-  (see Measured Results). Most of it is the sequencer's per-core table
-  lookups and legality compares and the register file's read multiplexer.
+  (85,934 cells, see Measured Results). The sequencer alone came to about
+  33,600 generic two-input gates at 16 cores in a unit-level Yosys run, most
+  of it per-core table lookups and legality compares. No per-unit breakdown
+  of the full netlist has been made.
 - When no ratio fits both the old and the new V/F table under the lower
   VMAX, adoption lowers the cores to ratio 0 and raises the rail to ratio 0's
   need, which can exceed that VMAX.
@@ -114,6 +122,10 @@ These are open. Each line gives the reason.
   because write errors are decoded in the access cycle with no wait state.
 - Mutant M15 is waived as equivalent (a widened slice truncated to the same
   bits), without an eqy proof. M09 does not build and is dropped.
-- CI runs every unit testbench in all its builds and every mutant, and may
-  take longer than ten minutes on a two-core machine.
-PNR_ROW
+- CI runs every unit testbench in all its builds and every mutant. On an
+  8-core machine `.ci/run` took 5 minutes 52 seconds; a two-core machine may
+  take longer than the ten minutes aimed at.
+- `make pnr` (stock flow at 4 cores) has been started on a copy of the tree
+  and had not finished routing at the time of writing, so the layout targets
+  (every net routed, no DRC violation, no negative slack at both corners) are
+  not yet shown. `make gls` has been run once, on an earlier 4-core netlist.

@@ -123,7 +123,7 @@ These are open. Each line gives the reason.
 - Mutant M15 is waived as equivalent (a widened slice truncated to the same
   bits), without an eqy proof. M09 does not build and is dropped.
 - CI runs every unit testbench in all its builds and every mutant. On an
-  8-core machine `.ci/run` took 5 minutes 52 seconds; a two-core machine may
+  8-core machine `.ci/run` took 5 minutes 3 seconds; a two-core machine may
   take longer than the ten minutes aimed at.
 - `make pnr` (stock flow at 4 cores) has been started on a copy of the tree
   and had not finished routing at the time of writing, so the layout targets

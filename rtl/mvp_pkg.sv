@@ -134,9 +134,10 @@ package mvp_pkg;
   } telem_cfg_t;
 
   typedef struct packed {
-    temp_t     hot;
-    temp_t     critical;
-    throttle_t hot_throttle;
+    temp_t      hot;
+    temp_t      critical;
+    throttle_t  hot_throttle;
+    logic [3:0] hot_hyst;
   } thermal_cfg_t;
 
   typedef struct packed {
@@ -160,6 +161,7 @@ package mvp_pkg;
     logic [15:0] reg_timeout;
     logic [15:0] clk_timeout;
     logic [7:0]  dwell;
+    throttle_t   current_level;
     logic        clear_droop_counts;
     logic        clear_residency;
     telem_cfg_t   telem;
@@ -260,6 +262,11 @@ package mvp_pkg;
   // --------------------------------------------------------------------------
   // Interval path
   // --------------------------------------------------------------------------
+  // Fixed points of the interval schedule
+  localparam cycle_t DrainDeadline = 10'd520;
+  localparam cycle_t WindowCycle   = 10'd560;
+
+  // Drained beat; last marks the 24th beat of a complete snapshot
   typedef struct packed {
     logic [CoreIdxW-1:0]  core;
     logic [EventIdxW-1:0] event_idx;
@@ -271,12 +278,27 @@ package mvp_pkg;
     temp_filt_t temp;
     logic       hot;
     logic       critical;
+    logic [7:0] invalid_count;
   } core_thermal_t;
 
   typedef struct packed {
     logic       stale;
     logic [7:0] stale_count;
   } snap_status_t;
+
+  // Estimator result of one core
+  typedef struct packed {
+    act_sum_t act_sum;
+    power_t   dyn_power;
+    logic     stale;
+    ratio_t   ratio;
+  } core_est_t;
+
+  // Dynamic power of one core, streamed to leakage and current
+  typedef struct packed {
+    logic [CoreIdxW-1:0] core;
+    power_t              power;
+  } core_power_t;
 
   typedef struct packed {
     act_sum_t act_sum;
@@ -310,6 +332,7 @@ package mvp_pkg;
     logic [1:0] limiting_loop;
     logic       current_throttle;
     temp_filt_t max_temp;
+    cycle_t     busy_end;
   } pkg_result_t;
 
   // --------------------------------------------------------------------------
@@ -389,6 +412,7 @@ package mvp_pkg;
   localparam addr_t RegMinFeasible  = 12'h0A0;
   localparam addr_t RegCapStatus    = 12'h0A4;
   localparam addr_t RegMaxTemp      = 12'h0A8;
+  localparam addr_t RegIntervalStatus = 12'h0AC;
 
   // Limit group: shadow at 0x100, active copy at 0x140
   localparam addr_t RegLimitShadow  = 12'h100;

@@ -84,10 +84,25 @@ module mvp_regfile
   localparam int unsigned NumGroups = 3;
   localparam int unsigned WordIdxW = 4;
   localparam int unsigned WeightIdxW = 5;
+  localparam int unsigned NeedW = VcodeW + 1;
 
   typedef logic [NumGroups-1:0] group_set_t;
   typedef logic [WordIdxW-1:0] word_idx_t;
   typedef logic [WeightIdxW-1:0] weight_idx_t;
+  typedef logic [NeedW-1:0] need_t;
+
+  // Configuration registers behind their own clock gate
+  localparam int unsigned CfgPeriod = 0;
+  localparam int unsigned CfgIrqEn = 1;
+  localparam int unsigned CfgDvfsTimeout = 2;
+  localparam int unsigned CfgThrottle = 3;
+  localparam int unsigned CfgTelem = 4;
+  localparam int unsigned CfgThermal = 5;
+  localparam int unsigned CfgLeakL0 = 6;
+  localparam int unsigned CfgLeakCoef = 7;
+  localparam int unsigned CfgLeakRef = 8;
+  localparam int unsigned CfgWindow = 9;
+  localparam int unsigned NumCfgRegs = 10;
 
   // STATUS and IRQ_EN bits present in this build
   localparam status_t StatusMask = CURRENT_LIMIT_EN ? '1 : ~(status_t'(1) << StCurrent);
@@ -99,43 +114,28 @@ module mvp_regfile
       reg_timeout: 16'h2000,
       clk_timeout: 16'h0400,
       dwell: 8'h10,
+      current_level: CURRENT_LIMIT_EN ? 3'd4 : 3'd0,
       clear_droop_counts: 1'b0,
       clear_residency: 1'b0,
       telem: '{first_beat_timeout: 6'h30, stall_limit: 6'h08, temp_filter_shift: 3'd2},
-      thermal: '{hot: 8'h8C, critical: 8'h9B, hot_throttle: 3'd4},
+      thermal: '{hot: 8'h8C, critical: 8'h9B, hot_throttle: 3'd4, hot_hyst: 4'd2},
       leak: '{l0: 20'h00200, coef_t: 16'h0000, coef_v: 16'h0000, t0: 8'h41, v0: 8'hB4},
       window: '{short_shift: 5'h08, long_shift: 5'h0E, power_scale: 16'h0100}
   };
 
-  localparam limit_group_t LimitReset = '{
-      short_limit: 20'h0C800,
-      long_limit: 20'h0AF00,
-      thermal_limit: 8'h87,
-      peak_current: CURRENT_LIMIT_EN ? 20'h19000 : 20'h0,
-      current_hyst: CURRENT_LIMIT_EN ? 20'h00A00 : 20'h0,
-      budget_max: 20'h19000,
-      short_gain: '{kp: 16'h001F, ki: 16'h0000},
-      long_gain: '{kp: 16'h001F, ki: 16'h0000},
-      thermal_gain: '{kp: 16'h0100, ki: 16'h0000},
-      short_margin: 20'h00100,
-      long_margin: 20'h00100,
-      thermal_margin: 8'h02
-  };
-
-  localparam weight_t WeightReset = weight_t'(1);
-
-  // Commit check: non-decreasing table and headroom of the minimum ratio
-  function automatic logic vf_group_ok(vf_group_t group);
-    logic ok;
-    logic [VcodeW:0] need;
+  // Table check of the shadow alone: non-decreasing table and headroom of
+  // the minimum ratio
+  function automatic logic vf_table_ok(vf_group_t group);
+    logic  ok;
+    need_t need;
     ok = 1'b1;
     for (int r = 0; r < NumRatios - 1; r++) begin
       if (group.codes[r+1] < group.codes[r]) begin
         ok = 1'b0;
       end
     end
-    need = {1'b0, group.codes[group.ratio_min]} + {1'b0, group.guard};
-    if (need > {1'b0, group.vmax}) begin
+    need = need_t'(group.codes[group.ratio_min]) + need_t'(group.guard);
+    if (need > need_t'(group.vmax)) begin
       ok = 1'b0;
     end
     // The resynchronization after reset raises the rail to the reset VMAX
@@ -146,316 +146,486 @@ module mvp_regfile
     return ok;
   endfunction
 
-  localparam vf_group_t VfReset = vf_reset_group();
-  localparam logic VfResetOk = vf_group_ok(VfReset);
+  localparam logic VfResetOk = vf_table_ok(vf_reset_group());
 
-  // Limit group word of a word index
-  function automatic logic [31:0] limit_word(limit_group_t group, word_idx_t index);
-    logic [31:0] word;
-    word = '0;
-    unique case (index)
-      LimShortLimit[5:2]:    word = 32'(group.short_limit);
-      LimLongLimit[5:2]:     word = 32'(group.long_limit);
-      LimThermalLimit[5:2]:  word = 32'(group.thermal_limit);
-      LimPeakCurrent[5:2]:   word = 32'(group.peak_current);
-      LimCurrentHyst[5:2]:   word = 32'(group.current_hyst);
-      LimBudgetMax[5:2]:     word = 32'(group.budget_max);
-      LimShortGain[5:2]:     word = group.short_gain;
-      LimLongGain[5:2]:      word = group.long_gain;
-      LimThermalGain[5:2]:   word = group.thermal_gain;
-      LimShortMargin[5:2]:   word = 32'(group.short_margin);
-      LimLongMargin[5:2]:    word = 32'(group.long_margin);
-      LimThermalMargin[5:2]: word = 32'(group.thermal_margin);
-      default:               word = '0;
-    endcase
-    return word;
+  // Access types that the lock blocks
+  function automatic logic locked_type(access_e access);
+    return access == AccRw || access == AccW1s;
+  endfunction
+
+  // Access type of a byte address
+  function automatic decode_t decode(addr_t addr);
+    decode_t     result;
+    addr_t       offset;
+    word_idx_t   word;
+    weight_idx_t weight;
+    logic        limit_word_ok;
+    logic        weight_word_ok;
+
+    result         = '{access : AccNone, removed: 1'b0, shadow: 1'b0, group: GroupVf};
+    offset         = {5'b0, addr[6:0]};
+    word           = addr[5:2];
+    weight         = addr[6:2];
+    limit_word_ok  = 32'(word) < LimitWords;
+    weight_word_ok = 32'(weight) < NumEvents;
+
+    if (addr[1:0] != 2'b00) begin
+      result.access = AccNone;
+    end else if (addr[11]) begin
+      if (32'(addr[10:7]) < NUM_CORES) begin
+        unique case (offset)
+          CoreDroopCfg, CoreDroopCal, CoreReq: result.access = AccRw;
+          CoreSensorFlags: result.access = AccW1c;
+          CoreSensorStatus, CoreDvfsStatus, CoreThrottleStatus, CoreDroopCount1, CoreDroopCount2,
+          CoreTempStatus, CoreSnapStatus, CoreActSumLo, CoreActSumHi, CoreDynPower,
+          CoreLeakPower, CoreAllocStatus:
+          result.access = AccRo;
+          CoreResDroop, CoreResThermal, CoreResCap: begin
+            result.access  = AccRo;
+            result.removed = !RESIDENCY_EN;
+          end
+          CoreResCurrent: begin
+            result.access  = AccRo;
+            result.removed = !(RESIDENCY_EN && CURRENT_LIMIT_EN);
+          end
+          default: result.access = AccNone;
+        endcase
+      end
+    end else if (addr[11:6] == RegLimitShadow[11:6] && limit_word_ok) begin
+      result.access = AccRw;
+      result.shadow = 1'b1;
+      result.group = GroupLimits;
+      result.removed = !CURRENT_LIMIT_EN && (word == LimPeakCurrent[5:2] ||
+                                             word == LimCurrentHyst[5:2]);
+    end else if (addr[11:6] == RegLimitActive[11:6] && limit_word_ok) begin
+      result.access = AccRo;
+      result.group = GroupLimits;
+      result.removed = !CURRENT_LIMIT_EN && (word == LimPeakCurrent[5:2] ||
+                                             word == LimCurrentHyst[5:2]);
+    end else if (addr[11:6] == RegVfShadow[11:6] || addr == RegVfCfgShadow) begin
+      result.access = AccRw;
+      result.shadow = 1'b1;
+      result.group  = GroupVf;
+    end else if (addr[11:6] == RegVfActive[11:6] || addr == RegVfCfgActive) begin
+      result.access = AccRo;
+    end else if (addr[11:7] == RegWeightShadow[11:7] && weight_word_ok) begin
+      result.access = AccRw;
+      result.shadow = 1'b1;
+      result.group  = GroupWeights;
+    end else if (addr[11:7] == RegWeightActive[11:7] && weight_word_ok) begin
+      result.access = AccRo;
+    end else begin
+      unique case (addr)
+        RegCtrl, RegPeriod, RegIrqEn, RegDvfsTimeout, RegThrottleCfg, RegTelemCfg, RegThermalCfg,
+        RegLeakL0, RegLeakCoef, RegLeakRef, RegWindowCfg:
+        result.access = AccRw;
+        RegCommit: result.access = AccW1s;
+        RegStatus: result.access = AccW1c;
+        RegCounterClear: result.access = AccWo;
+        RegId, RegTime, RegRailStatus, RegPkgPower, RegShortAvg, RegLongAvg, RegEnergyLo,
+        RegEnergyHi, RegBudget, RegGrantedSum, RegMinFeasible, RegCapStatus, RegMaxTemp,
+        RegIntervalStatus:
+        result.access = AccRo;
+        RegPkgCurrent: begin
+          result.access  = AccRo;
+          result.removed = !CURRENT_LIMIT_EN;
+        end
+        default: result.access = AccNone;
+      endcase
+    end
+    return result;
   endfunction
 
   // ==========================================================================
   // Signals
   // ==========================================================================
-  logic                               apb_live_q;
-  logic                               read_wait_q;
-  logic         [         31:0]       rdata_q;
-  logic                               rerr_q;
+  logic                                setup;
+  decode_t                             setup_dec;
+  logic                                setup_err;
+  group_set_t                          pending_kept;
+  logic                                request_clk;
+  logic                                access_q;
+  logic                                write_q;
+  addr_t                               addr_q;
+  decode_t                             dec_q;
+  logic                                wr_err_q;
+  logic                                pready_q;
+  logic                                pslverr_q;
 
-  logic                               access;
-  logic                               wr_access;
-  logic                               rd_first;
-  decode_t                            dec;
-  logic                               wr_err;
-  logic                               wr_ok;
-  logic         [         31:0]       rdata;
-  logic         [         31:0]       rdata_raw;
+  logic                                wr_ok;
+  logic                                rd_first;
+  logic                                rdata_clk;
+  logic         [          31:0]       rdata_q;
+  logic         [          31:0]       rdata;
+  logic                                read_zero;
+  logic         [          31:0]       rdata_raw;
 
-  logic         [ CoreIdxW-1:0]       core_sel;
-  addr_t                              core_offset;
-  logic                               core_mapped;
-  logic         [NUM_CORES-1:0]       core_wr;
-  logic         [NUM_CORES-1:0][31:0] core_rdata;
-  logic         [         31:0]       core_word;
+  logic         [  CoreIdxW-1:0]       core_sel;
+  addr_t                               core_offset;
+  logic                                core_mapped;
+  logic         [ NUM_CORES-1:0]       core_wr;
+  logic         [ NUM_CORES-1:0][31:0] core_rdata;
+  logic         [          31:0]       core_word;
 
-  word_idx_t                          word_idx;
-  weight_idx_t                        weight_idx;
-  logic                               in_limit_shadow;
-  logic                               in_limit_active;
-  logic                               in_vf_shadow;
-  logic                               in_vf_active;
-  logic                               in_weight_shadow;
-  logic                               in_weight_active;
 
-  pcu_cfg_t                           cfg_q;
-  logic         [          1:0]       clear_d;
-  logic                               clear_we;
-  status_t                            status_q;
-  status_t                            status_d;
-  logic                               status_en;
-  status_t                            irq_en_q;
-  logic                               irq_q;
-  logic         [         31:0]       energy_hi_q;
+  logic         [NumCfgRegs-1:0]       cfg_load;
+  logic         [NumCfgRegs-1:0]       cfg_clk;
+  logic                                lock_q;
+  logic                                auto_mode_q;
+  logic         [           7:0]       period_m1_q;
+  logic         [          15:0]       reg_timeout_q;
+  logic         [          15:0]       clk_timeout_q;
+  logic         [           7:0]       dwell_q;
+  throttle_t                           current_level;
+  telem_cfg_t                          telem_q;
+  thermal_cfg_t                        thermal_q;
+  power_t                              leak_l0_q;
+  logic         [          15:0]       coef_t_q;
+  logic         [          15:0]       coef_v_q;
+  temp_t                               leak_t0_q;
+  vcode_t                              leak_v0_q;
+  window_cfg_t                         window_q;
+  logic                                clear_droop_q;
+  logic                                clear_residency_q;
+  pcu_cfg_t                            cfg_q;
+  logic         [           1:0]       clear_d;
+  logic                                clear_we;
 
-  group_set_t                         pending_q;
-  group_set_t                         pending_d;
-  group_set_t                         commit_set;
-  logic                               commit_we;
-  logic                               vf_refuse;
-  logic                               adopt_weights;
-  logic                               adopt_limits;
-  logic                               vf_recheck_q;
-  logic                               vf_ok_q;
+  status_t                             status_q;
+  status_t                             status_d;
+  logic                                status_en;
+  status_t                             irq_en_q;
+  logic                                irq_q;
+  logic                                energy_load;
+  logic                                energy_clk;
+  logic         [          31:0]       energy_hi_q;
 
-  vf_group_t                          vf_shadow_q;
-  vf_group_t                          vf_active_q;
-  weights_t                           weight_shadow_q;
-  weights_t                           weight_active_q;
-  limit_group_t                       limit_shadow_q;
-  limit_group_t                       limit_active_q;
+  group_set_t                          pending_q;
+  group_set_t                          pending_d;
+  group_set_t                          commit_set;
+  logic                                commit_we;
+  need_t                               need_active;
+  need_t                               need_shadow;
+  need_t                               pair_need;
+  vcode_t                              pair_vmax;
+  logic                                vf_pair_ok;
+  logic                                vf_ok;
+  logic                                vf_refuse;
+  logic                                adopt_weights;
+  logic                                adopt_limits;
+  logic                                vf_recheck_q;
+  logic                                vf_table_ok_q;
+
+  logic         [          31:0]       group_rdata;
+  vf_group_t                           vf_shadow;
+  vf_group_t                           vf_active;
 
   // ==========================================================================
   // APB handshake
   // ==========================================================================
-  // Writes complete in the first access cycle; reads take one wait state for
-  // the registered read mux
-  assign access    = apb_psel_i && apb_penable_i && apb_live_q;
-  assign wr_access = access && apb_pwrite_i;
-  assign rd_first  = access && !apb_pwrite_i && !read_wait_q;
-  assign wr_ok     = wr_access && !wr_err;
+  // The request is decoded in the setup cycle and both handshake outputs come
+  // straight from registers, so no port input reaches them in the same cycle.
+  // A write error is decided at setup from the state that the access cycle
+  // will see: the only change that can land in between is an adoption, which
+  // clears pending at the end of the setup cycle. An access that was held
+  // through reset has no setup cycle after it, so its first cycle out of
+  // reset is taken as one and the access completes a cycle later.
+  assign setup        = apb_psel_i && (!apb_penable_i || !(access_q || pready_q));
+  assign pending_kept = pending_q & ~{adopt_limits, adopt_weights, vf_adopt_i};
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      apb_live_q  <= '0;
-      read_wait_q <= '0;
-    end else begin
-      apb_live_q  <= 1'b1;
-      read_wait_q <= rd_first;
+  always_comb begin
+    setup_dec = decode(apb_paddr_i);
+    setup_err = 1'b0;
+    if (setup_dec.access == AccNone || apb_pstrb_i != 4'hF) begin
+      setup_err = 1'b1;
+    end else if (!setup_dec.removed) begin
+      // Removed registers accept any full-word write
+      if (setup_dec.access == AccRo) begin
+        setup_err = 1'b1;
+      end else if (lock_q && locked_type(setup_dec.access)) begin
+        setup_err = 1'b1;
+      end else if (setup_dec.shadow && pending_kept[setup_dec.group]) begin
+        setup_err = 1'b1;
+      end
     end
   end
 
+  mvp_clock_gate u_request_gate (
+      .clk_i    (clk_i),
+      .en_i     (setup),
+      .test_en_i(1'b0),
+      .clk_o    (request_clk)
+  );
+
+  always_ff @(posedge request_clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      write_q  <= 1'b0;
+      addr_q   <= '0;
+      dec_q    <= '{access : AccNone, removed: 1'b0, shadow: 1'b0, group: GroupVf};
+      wr_err_q <= 1'b0;
+    end else begin
+      write_q  <= apb_pwrite_i;
+      addr_q   <= apb_paddr_i;
+      dec_q    <= setup_dec;
+      wr_err_q <= setup_err;
+    end
+  end
+
+  // Writes complete in the first access cycle, reads in the second
+  assign wr_ok    = access_q && write_q && !wr_err_q;
+  assign rd_first = access_q && !write_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      access_q  <= 1'b0;
+      pready_q  <= 1'b0;
+      pslverr_q <= 1'b0;
+    end else begin
+      access_q  <= setup;
+      pready_q  <= (setup && apb_pwrite_i) || rd_first;
+      pslverr_q <= (setup && apb_pwrite_i && setup_err) || (rd_first && dec_q.access == AccNone);
+    end
+  end
+
+  mvp_clock_gate u_rdata_gate (
+      .clk_i    (clk_i),
+      .en_i     (rd_first),
+      .test_en_i(1'b0),
+      .clk_o    (rdata_clk)
+  );
+
+  always_ff @(posedge rdata_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       rdata_q <= '0;
-      rerr_q  <= '0;
-    end else if (rd_first) begin
+    end else begin
       rdata_q <= rdata;
-      rerr_q  <= (dec.access == AccNone);
     end
   end
 
-  assign apb_pready_o = access && (apb_pwrite_i || read_wait_q);
-  assign apb_pslverr_o = apb_pwrite_i ? wr_access && wr_err : access && read_wait_q && rerr_q;
+  assign apb_pready_o = pready_q;
+  assign apb_pslverr_o = pslverr_q;
   assign apb_prdata_o = rdata_q;
 
   // ==========================================================================
-  // Address decode
+  // Registered address
   // ==========================================================================
-  assign core_sel = apb_paddr_i[10:7];
-  assign core_offset = {5'b0, apb_paddr_i[6:0]};
-  assign core_mapped = apb_paddr_i[11] && (32'(core_sel) < NUM_CORES);
-  assign word_idx = apb_paddr_i[5:2];
-  assign weight_idx = apb_paddr_i[6:2];
-
-  assign in_limit_shadow  = (apb_paddr_i[11:6] == RegLimitShadow[11:6]) && (32'(word_idx) < LimitWords);
-  assign in_limit_active  = (apb_paddr_i[11:6] == RegLimitActive[11:6]) && (32'(word_idx) < LimitWords);
-  assign in_vf_shadow = (apb_paddr_i[11:6] == RegVfShadow[11:6]);
-  assign in_vf_active = (apb_paddr_i[11:6] == RegVfActive[11:6]);
-  assign in_weight_shadow = (apb_paddr_i[11:7] == RegWeightShadow[11:7]) && (32'(weight_idx) < NumEvents);
-  assign in_weight_active = (apb_paddr_i[11:7] == RegWeightActive[11:7]) && (32'(weight_idx) < NumEvents);
-
-  always_comb begin
-    dec = '{access : AccNone, removed: 1'b0, shadow: 1'b0, group: GroupVf};
-    if (apb_paddr_i[1:0] != 2'b00) begin
-      dec.access = AccNone;
-    end else if (apb_paddr_i[11]) begin
-      if (core_mapped) begin
-        unique case (core_offset)
-          CoreDroopCfg, CoreDroopCal, CoreReq: dec.access = AccRw;
-          CoreSensorFlags: dec.access = AccW1c;
-          CoreSensorStatus, CoreDvfsStatus, CoreThrottleStatus, CoreDroopCount1, CoreDroopCount2,
-          CoreTempStatus, CoreSnapStatus, CoreActSumLo, CoreActSumHi, CoreDynPower,
-          CoreLeakPower, CoreAllocStatus:
-          dec.access = AccRo;
-          CoreResDroop, CoreResThermal, CoreResCap: begin
-            dec.access  = AccRo;
-            dec.removed = !RESIDENCY_EN;
-          end
-          CoreResCurrent: begin
-            dec.access  = AccRo;
-            dec.removed = !(RESIDENCY_EN && CURRENT_LIMIT_EN);
-          end
-          default: dec.access = AccNone;
-        endcase
-      end
-    end else if (in_limit_shadow || in_limit_active) begin
-      dec.access = in_limit_shadow ? AccRw : AccRo;
-      dec.shadow = in_limit_shadow;
-      dec.group = GroupLimits;
-      dec.removed = !CURRENT_LIMIT_EN && (word_idx == LimPeakCurrent[5:2] ||
-                                          word_idx == LimCurrentHyst[5:2]);
-    end else if (in_vf_shadow || apb_paddr_i == RegVfCfgShadow) begin
-      dec.access = AccRw;
-      dec.shadow = 1'b1;
-      dec.group  = GroupVf;
-    end else if (in_vf_active || apb_paddr_i == RegVfCfgActive) begin
-      dec.access = AccRo;
-    end else if (in_weight_shadow) begin
-      dec.access = AccRw;
-      dec.shadow = 1'b1;
-      dec.group  = GroupWeights;
-    end else if (in_weight_active) begin
-      dec.access = AccRo;
-    end else begin
-      unique case (apb_paddr_i)
-        RegCtrl, RegPeriod, RegIrqEn, RegDvfsTimeout, RegThrottleCfg, RegTelemCfg, RegThermalCfg,
-        RegLeakL0, RegLeakCoef, RegLeakRef, RegWindowCfg:
-        dec.access = AccRw;
-        RegCommit: dec.access = AccW1s;
-        RegStatus: dec.access = AccW1c;
-        RegCounterClear: dec.access = AccWo;
-        RegId, RegTime, RegRailStatus, RegPkgPower, RegShortAvg, RegLongAvg, RegEnergyLo,
-        RegEnergyHi, RegBudget, RegGrantedSum, RegMinFeasible, RegCapStatus, RegMaxTemp:
-        dec.access = AccRo;
-        RegPkgCurrent: begin
-          dec.access  = AccRo;
-          dec.removed = !CURRENT_LIMIT_EN;
-        end
-        default: dec.access = AccNone;
-      endcase
-    end
-  end
-
-  // Removed registers accept any full-word write; partial strobes still fail
-  always_comb begin
-    wr_err = 1'b0;
-    if (dec.access == AccNone || apb_pstrb_i != 4'hF) begin
-      wr_err = 1'b1;
-    end else if (!dec.removed) begin
-      if (dec.access == AccRo) begin
-        wr_err = 1'b1;
-      end else if (cfg_q.lock && (dec.access == AccRw || dec.access == AccW1s)) begin
-        wr_err = 1'b1;
-      end else if (dec.shadow && pending_q[dec.group]) begin
-        wr_err = 1'b1;
-      end
-    end
-  end
+  assign core_sel = addr_q[10:7];
+  assign core_offset = {5'b0, addr_q[6:0]};
+  assign core_mapped = addr_q[11] && (32'(core_sel) < NUM_CORES);
 
   // ==========================================================================
   // Global configuration
   // ==========================================================================
+  assign cfg_load[CfgPeriod] = wr_ok && addr_q == RegPeriod;
+  assign cfg_load[CfgIrqEn] = wr_ok && addr_q == RegIrqEn;
+  assign cfg_load[CfgDvfsTimeout] = wr_ok && addr_q == RegDvfsTimeout;
+  assign cfg_load[CfgThrottle] = wr_ok && addr_q == RegThrottleCfg;
+  assign cfg_load[CfgTelem] = wr_ok && addr_q == RegTelemCfg;
+  assign cfg_load[CfgThermal] = wr_ok && addr_q == RegThermalCfg;
+  assign cfg_load[CfgLeakL0] = wr_ok && addr_q == RegLeakL0;
+  assign cfg_load[CfgLeakCoef] = wr_ok && addr_q == RegLeakCoef;
+  assign cfg_load[CfgLeakRef] = wr_ok && addr_q == RegLeakRef;
+  assign cfg_load[CfgWindow] = wr_ok && addr_q == RegWindowCfg;
+
+  for (genvar index = 0; index < NumCfgRegs; index++) begin : g_cfg_gate
+    mvp_clock_gate u_gate (
+        .clk_i    (clk_i),
+        .en_i     (cfg_load[index]),
+        .test_en_i(1'b0),
+        .clk_o    (cfg_clk[index])
+    );
+  end
+
+  // Lock and mode, two bits on a plain enable
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      cfg_q <= CfgReset;
+      lock_q      <= CfgReset.lock;
+      auto_mode_q <= CfgReset.auto_mode;
+    end else if (wr_ok && addr_q == RegCtrl) begin
+      lock_q      <= lock_q || apb_pwdata_i[0];
+      auto_mode_q <= apb_pwdata_i[1];
+    end
+  end
+
+  always_ff @(posedge cfg_clk[CfgPeriod] or negedge rst_ni) begin
+    if (!rst_ni) begin
+      period_m1_q <= CfgReset.period_m1;
     end else begin
-      if (wr_ok && apb_paddr_i == RegCtrl) begin
-        cfg_q.lock      <= cfg_q.lock || apb_pwdata_i[0];
-        cfg_q.auto_mode <= apb_pwdata_i[1];
+      period_m1_q <= apb_pwdata_i[7:0];
+    end
+  end
+
+  always_ff @(posedge cfg_clk[CfgIrqEn] or negedge rst_ni) begin
+    if (!rst_ni) begin
+      irq_en_q <= '0;
+    end else begin
+      irq_en_q <= status_t'(apb_pwdata_i) & StatusMask;
+    end
+  end
+
+  always_ff @(posedge cfg_clk[CfgDvfsTimeout] or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reg_timeout_q <= CfgReset.reg_timeout;
+      clk_timeout_q <= CfgReset.clk_timeout;
+    end else begin
+      reg_timeout_q <= apb_pwdata_i[15:0];
+      clk_timeout_q <= apb_pwdata_i[31:16];
+    end
+  end
+
+  always_ff @(posedge cfg_clk[CfgThrottle] or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dwell_q <= CfgReset.dwell;
+    end else begin
+      dwell_q <= apb_pwdata_i[7:0];
+    end
+  end
+
+  // CURRENT_LEVEL belongs to the current limit and reads zero without it
+  if (CURRENT_LIMIT_EN) begin : g_current_level
+    throttle_t current_level_q;
+
+    always_ff @(posedge cfg_clk[CfgThrottle] or negedge rst_ni) begin
+      if (!rst_ni) begin
+        current_level_q <= CfgReset.current_level;
+      end else begin
+        current_level_q <= apb_pwdata_i[10:8];
       end
-      if (wr_ok && apb_paddr_i == RegPeriod) begin
-        cfg_q.period_m1 <= apb_pwdata_i[7:0];
-      end
-      if (wr_ok && apb_paddr_i == RegDvfsTimeout) begin
-        cfg_q.reg_timeout <= apb_pwdata_i[15:0];
-        cfg_q.clk_timeout <= apb_pwdata_i[31:16];
-      end
-      if (wr_ok && apb_paddr_i == RegThrottleCfg) begin
-        cfg_q.dwell <= apb_pwdata_i[7:0];
-      end
-      if (wr_ok && apb_paddr_i == RegTelemCfg) begin
-        cfg_q.telem.first_beat_timeout <= apb_pwdata_i[5:0];
-        cfg_q.telem.stall_limit        <= apb_pwdata_i[13:8];
-        cfg_q.telem.temp_filter_shift  <= apb_pwdata_i[18:16];
-      end
-      if (wr_ok && apb_paddr_i == RegThermalCfg) begin
-        cfg_q.thermal.hot          <= apb_pwdata_i[7:0];
-        cfg_q.thermal.critical     <= apb_pwdata_i[15:8];
-        cfg_q.thermal.hot_throttle <= apb_pwdata_i[18:16];
-      end
-      if (wr_ok && apb_paddr_i == RegLeakL0) begin
-        cfg_q.leak.l0 <= power_t'(apb_pwdata_i);
-      end
-      if (wr_ok && apb_paddr_i == RegLeakCoef) begin
-        cfg_q.leak.coef_t <= apb_pwdata_i[15:0];
-        cfg_q.leak.coef_v <= apb_pwdata_i[31:16];
-      end
-      if (wr_ok && apb_paddr_i == RegLeakRef) begin
-        cfg_q.leak.t0 <= apb_pwdata_i[7:0];
-        cfg_q.leak.v0 <= apb_pwdata_i[15:8];
-      end
-      if (wr_ok && apb_paddr_i == RegWindowCfg) begin
-        cfg_q.window.short_shift <= apb_pwdata_i[4:0];
-        cfg_q.window.long_shift  <= apb_pwdata_i[12:8];
-        cfg_q.window.power_scale <= apb_pwdata_i[31:16];
-      end
-      if (clear_we) begin
-        cfg_q.clear_droop_counts <= clear_d[0];
-        cfg_q.clear_residency    <= clear_d[1];
-      end
+    end
+
+    assign current_level = current_level_q;
+  end else begin : g_no_current_level
+    assign current_level = '0;
+  end
+
+  always_ff @(posedge cfg_clk[CfgTelem] or negedge rst_ni) begin
+    if (!rst_ni) begin
+      telem_q <= CfgReset.telem;
+    end else begin
+      telem_q.first_beat_timeout <= apb_pwdata_i[5:0];
+      telem_q.stall_limit        <= apb_pwdata_i[13:8];
+      telem_q.temp_filter_shift  <= apb_pwdata_i[18:16];
+    end
+  end
+
+  always_ff @(posedge cfg_clk[CfgThermal] or negedge rst_ni) begin
+    if (!rst_ni) begin
+      thermal_q <= CfgReset.thermal;
+    end else begin
+      thermal_q.hot          <= apb_pwdata_i[7:0];
+      thermal_q.critical     <= apb_pwdata_i[15:8];
+      thermal_q.hot_throttle <= apb_pwdata_i[18:16];
+      thermal_q.hot_hyst     <= apb_pwdata_i[27:24];
+    end
+  end
+
+  always_ff @(posedge cfg_clk[CfgLeakL0] or negedge rst_ni) begin
+    if (!rst_ni) begin
+      leak_l0_q <= CfgReset.leak.l0;
+    end else begin
+      leak_l0_q <= power_t'(apb_pwdata_i);
+    end
+  end
+
+  always_ff @(posedge cfg_clk[CfgLeakCoef] or negedge rst_ni) begin
+    if (!rst_ni) begin
+      coef_t_q <= CfgReset.leak.coef_t;
+      coef_v_q <= CfgReset.leak.coef_v;
+    end else begin
+      coef_t_q <= apb_pwdata_i[15:0];
+      coef_v_q <= apb_pwdata_i[31:16];
+    end
+  end
+
+  always_ff @(posedge cfg_clk[CfgLeakRef] or negedge rst_ni) begin
+    if (!rst_ni) begin
+      leak_t0_q <= CfgReset.leak.t0;
+      leak_v0_q <= CfgReset.leak.v0;
+    end else begin
+      leak_t0_q <= apb_pwdata_i[7:0];
+      leak_v0_q <= apb_pwdata_i[15:8];
+    end
+  end
+
+  always_ff @(posedge cfg_clk[CfgWindow] or negedge rst_ni) begin
+    if (!rst_ni) begin
+      window_q <= CfgReset.window;
+    end else begin
+      window_q.short_shift <= apb_pwdata_i[4:0];
+      window_q.long_shift  <= apb_pwdata_i[12:8];
+      window_q.power_scale <= apb_pwdata_i[31:16];
     end
   end
 
   // Counter clear pulses, one cycle after the access cycle
   always_comb begin
     clear_d = '0;
-    if (wr_ok && apb_paddr_i == RegCounterClear) begin
+    if (wr_ok && addr_q == RegCounterClear) begin
       clear_d[0] = apb_pwdata_i[0];
       clear_d[1] = apb_pwdata_i[1] && RESIDENCY_EN;
     end
   end
 
-  assign clear_we = (|clear_d) || cfg_q.clear_droop_counts || cfg_q.clear_residency;
-  assign cfg_o    = cfg_q;
+  assign clear_we = (|clear_d) || clear_droop_q || clear_residency_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      clear_droop_q     <= 1'b0;
+      clear_residency_q <= 1'b0;
+    end else if (clear_we) begin
+      clear_droop_q     <= clear_d[0];
+      clear_residency_q <= clear_d[1];
+    end
+  end
+
+  assign cfg_q = '{
+          lock: lock_q,
+          auto_mode: auto_mode_q,
+          period_m1: period_m1_q,
+          reg_timeout: reg_timeout_q,
+          clk_timeout: clk_timeout_q,
+          dwell: dwell_q,
+          current_level: current_level,
+          clear_droop_counts: clear_droop_q,
+          clear_residency: clear_residency_q,
+          telem: telem_q,
+          thermal: thermal_q,
+          leak: '{
+              l0: leak_l0_q,
+              coef_t: coef_t_q,
+              coef_v: coef_v_q,
+              t0: leak_t0_q,
+              v0: leak_v0_q
+          },
+          window: window_q
+      };
+
+  assign cfg_o = cfg_q;
 
   // ==========================================================================
-  // Status, interrupt enables and interrupt
+  // Status, interrupt and energy capture
   // ==========================================================================
-  assign commit_we  = wr_ok && apb_paddr_i == RegCommit;
+  assign commit_we = wr_ok && addr_q == RegCommit;
   assign commit_set = commit_we ? group_set_t'(apb_pwdata_i) & ~pending_q : '0;
-  assign vf_refuse  = commit_set[GroupVf] && !vf_ok_q;
+  assign vf_ok = vf_table_ok_q && vf_pair_ok;
+  assign vf_refuse = commit_set[GroupVf] && !vf_ok;
 
   always_comb begin
     status_d = status_q;
-    if (wr_ok && apb_paddr_i == RegStatus) begin
+    if (wr_ok && addr_q == RegStatus) begin
       status_d = status_q & ~status_t'(apb_pwdata_i);
     end
     status_d[StVfTableErr] = status_d[StVfTableErr] || vf_refuse;
     status_d = (status_d | status_set_i) & StatusMask;
   end
 
-  assign status_en = (wr_ok && apb_paddr_i == RegStatus) || vf_refuse || (|status_set_i);
+  assign status_en = (wr_ok && addr_q == RegStatus) || vf_refuse || (|status_set_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       status_q <= '0;
     end else if (status_en) begin
       status_q <= status_d;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      irq_en_q <= '0;
-    end else if (wr_ok && apb_paddr_i == RegIrqEn) begin
-      irq_en_q <= status_t'(apb_pwdata_i) & StatusMask;
     end
   end
 
@@ -471,10 +641,19 @@ module mvp_regfile
   assign irq_o    = irq_q;
 
   // Energy high half, captured by a read of the low half
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  assign energy_load = rd_first && addr_q == RegEnergyLo;
+
+  mvp_clock_gate u_energy_gate (
+      .clk_i    (clk_i),
+      .en_i     (energy_load),
+      .test_en_i(1'b0),
+      .clk_o    (energy_clk)
+  );
+
+  always_ff @(posedge energy_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       energy_hi_q <= '0;
-    end else if (rd_first && apb_paddr_i == RegEnergyLo) begin
+    end else begin
       energy_hi_q <= pkg_result_i.energy[63:32];
     end
   end
@@ -489,7 +668,7 @@ module mvp_regfile
 
   always_comb begin
     pending_d = pending_q | commit_set;
-    pending_d[GroupVf] = vf_adopt_i ? 1'b0 : pending_q[GroupVf] || (commit_set[GroupVf] && vf_ok_q);
+    pending_d[GroupVf] = vf_adopt_i ? 1'b0 : pending_q[GroupVf] || (commit_set[GroupVf] && vf_ok);
     if (adopt_weights) begin
       pending_d[GroupWeights] = 1'b0;
     end
@@ -510,117 +689,58 @@ module mvp_regfile
 
   // The table check runs one cycle after each V/F shadow write. The next
   // commit write is at least two cycles later, so the registered result is
-  // always current when it is used.
+  // always current when it is used. The pair check below reads the active
+  // table as well, which an adoption can change one cycle before a commit, so
+  // it stays combinational.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       vf_recheck_q <= '0;
     end else begin
-      vf_recheck_q <= wr_ok && dec.shadow && dec.group == GroupVf;
+      vf_recheck_q <= wr_ok && dec_q.shadow && dec_q.group == GroupVf;
     end
   end
 
+  // Ratio 0 must also fit both tables under the lower VMAX, or an adoption
+  // has no safe ratio to hold the cores at. The tables are non-decreasing, so
+  // if ratio 0 does not fit, no ratio does.
+  assign need_active = need_t'(vf_active.codes[0]) + need_t'(vf_active.guard);
+  assign need_shadow = need_t'(vf_shadow.codes[0]) + need_t'(vf_shadow.guard);
+  assign pair_need   = (need_active > need_shadow) ? need_active : need_shadow;
+  assign pair_vmax   = (vf_active.vmax < vf_shadow.vmax) ? vf_active.vmax : vf_shadow.vmax;
+  assign vf_pair_ok  = pair_need <= need_t'(pair_vmax);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      vf_ok_q <= VfResetOk;
+      vf_table_ok_q <= VfResetOk;
     end else if (vf_recheck_q) begin
-      vf_ok_q <= vf_group_ok(vf_shadow_q);
+      vf_table_ok_q <= vf_table_ok(vf_shadow);
     end
   end
 
   // ==========================================================================
-  // V/F group
+  // Shadow groups
   // ==========================================================================
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      vf_shadow_q <= VfReset;
-    end else begin
-      for (int word = 0; word < VfWords; word++) begin
-        if (wr_ok && in_vf_shadow && 32'(word_idx) == word) begin
-          vf_shadow_q.codes[4*word+:4] <= apb_pwdata_i;
-        end
-      end
-      if (wr_ok && apb_paddr_i == RegVfCfgShadow) begin
-        vf_shadow_q.guard     <= apb_pwdata_i[7:0];
-        vf_shadow_q.vmax      <= apb_pwdata_i[15:8];
-        vf_shadow_q.ratio_min <= apb_pwdata_i[21:16];
-      end
-    end
-  end
+  mvp_regfile_groups #(
+      .CURRENT_LIMIT_EN(CURRENT_LIMIT_EN)
+  ) u_groups (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .wr_en_i        (wr_ok),
+      .addr_i         (addr_q),
+      .wdata_i        (apb_pwdata_i),
+      .rdata_o        (group_rdata),
+      .vf_adopt_i     (vf_adopt_i),
+      .adopt_weights_i(adopt_weights),
+      .adopt_limits_i (adopt_limits),
+      .pending_i      (pending_q),
+      .vf_shadow_o    (vf_shadow),
+      .vf_active_o    (vf_active),
+      .weights_o      (weights_o),
+      .limits_o       (limits_o)
+  );
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      vf_active_q <= VfReset;
-    end else if (vf_adopt_i) begin
-      vf_active_q <= vf_shadow_q;
-    end
-  end
-
-  assign vf_shadow_o = vf_shadow_q;
-  assign vf_active_o = vf_active_q;
-
-  // ==========================================================================
-  // Event weights
-  // ==========================================================================
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      weight_shadow_q <= {NumEvents{WeightReset}};
-    end else begin
-      for (int event_idx = 0; event_idx < NumEvents; event_idx++) begin
-        if (wr_ok && in_weight_shadow && 32'(weight_idx) == event_idx) begin
-          weight_shadow_q[event_idx] <= weight_t'(apb_pwdata_i);
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      weight_active_q <= {NumEvents{WeightReset}};
-    end else if (adopt_weights) begin
-      weight_active_q <= weight_shadow_q;
-    end
-  end
-
-  assign weights_o = weight_active_q;
-
-  // ==========================================================================
-  // Limit group
-  // ==========================================================================
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      limit_shadow_q <= LimitReset;
-    end else if (wr_ok && in_limit_shadow) begin
-      unique case (word_idx)
-        LimShortLimit[5:2]: limit_shadow_q.short_limit <= power_t'(apb_pwdata_i);
-        LimLongLimit[5:2]: limit_shadow_q.long_limit <= power_t'(apb_pwdata_i);
-        LimThermalLimit[5:2]: limit_shadow_q.thermal_limit <= temp_t'(apb_pwdata_i);
-        // Without the current limit these fields load their zero reset
-        // value, so synthesis folds them to constants
-        LimPeakCurrent[5:2]:
-        limit_shadow_q.peak_current <= CURRENT_LIMIT_EN ? current_t'(apb_pwdata_i) : '0;
-        LimCurrentHyst[5:2]:
-        limit_shadow_q.current_hyst <= CURRENT_LIMIT_EN ? current_t'(apb_pwdata_i) : '0;
-        LimBudgetMax[5:2]: limit_shadow_q.budget_max <= power_t'(apb_pwdata_i);
-        LimShortGain[5:2]: limit_shadow_q.short_gain <= apb_pwdata_i;
-        LimLongGain[5:2]: limit_shadow_q.long_gain <= apb_pwdata_i;
-        LimThermalGain[5:2]: limit_shadow_q.thermal_gain <= apb_pwdata_i;
-        LimShortMargin[5:2]: limit_shadow_q.short_margin <= power_t'(apb_pwdata_i);
-        LimLongMargin[5:2]: limit_shadow_q.long_margin <= power_t'(apb_pwdata_i);
-        LimThermalMargin[5:2]: limit_shadow_q.thermal_margin <= temp_t'(apb_pwdata_i);
-        default: ;
-      endcase
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      limit_active_q <= LimitReset;
-    end else if (adopt_limits) begin
-      limit_active_q <= limit_shadow_q;
-    end
-  end
-
-  assign limits_o = limit_active_q;
+  assign vf_shadow_o = vf_shadow;
+  assign vf_active_o = vf_active;
 
   // ==========================================================================
   // Per-core blocks
@@ -665,22 +785,11 @@ module mvp_regfile
   // ==========================================================================
   always_comb begin
     rdata_raw = '0;
-    if (apb_paddr_i[11]) begin
+    if (addr_q[11]) begin
       rdata_raw = core_word;
-    end else if (in_limit_shadow) begin
-      rdata_raw = limit_word(limit_shadow_q, word_idx);
-    end else if (in_limit_active) begin
-      rdata_raw = limit_word(limit_active_q, word_idx);
-    end else if (in_vf_shadow) begin
-      rdata_raw = vf_shadow_q.codes[4*word_idx+:4];
-    end else if (in_vf_active) begin
-      rdata_raw = vf_active_q.codes[4*word_idx+:4];
-    end else if (in_weight_shadow) begin
-      rdata_raw = 32'(weight_shadow_q[weight_idx]);
-    end else if (in_weight_active) begin
-      rdata_raw = 32'(weight_active_q[weight_idx]);
     end else begin
-      unique case (apb_paddr_i)
+      rdata_raw = group_rdata;
+      unique case (addr_q)
         RegId: begin
           rdata_raw[31:16] = IdMagic;
           rdata_raw[15:12] = IdVersion;
@@ -692,15 +801,15 @@ module mvp_regfile
           rdata_raw[0] = cfg_q.lock;
           rdata_raw[1] = cfg_q.auto_mode;
         end
-        RegCommit:      rdata_raw = 32'(pending_q);
-        RegPeriod:      rdata_raw[7:0] = cfg_q.period_m1;
-        RegStatus:      rdata_raw = 32'(status_q);
-        RegIrqEn:       rdata_raw = 32'(irq_en_q);
+        RegCommit:         rdata_raw = 32'(pending_q);
+        RegPeriod:         rdata_raw[7:0] = cfg_q.period_m1;
+        RegStatus:         rdata_raw = 32'(status_q);
+        RegIrqEn:          rdata_raw = 32'(irq_en_q);
         RegTime: begin
           rdata_raw[7:0]   = period_index_i;
           rdata_raw[31:16] = interval_count_i;
         end
-        RegDvfsTimeout: rdata_raw = {cfg_q.clk_timeout, cfg_q.reg_timeout};
+        RegDvfsTimeout:    rdata_raw = {cfg_q.clk_timeout, cfg_q.reg_timeout};
         RegRailStatus: begin
           rdata_raw[7:0]   = rail_dvfs_i.ack;
           rdata_raw[15:8]  = rail_dvfs_i.req;
@@ -709,7 +818,10 @@ module mvp_regfile
           rdata_raw[25]    = rail_dvfs_i.boot_done;
           rdata_raw[26]    = rail_dvfs_i.adopting;
         end
-        RegThrottleCfg: rdata_raw[7:0] = cfg_q.dwell;
+        RegThrottleCfg: begin
+          rdata_raw[7:0]  = cfg_q.dwell;
+          rdata_raw[10:8] = cfg_q.current_level;
+        end
         RegTelemCfg: begin
           rdata_raw[5:0]   = cfg_q.telem.first_beat_timeout;
           rdata_raw[13:8]  = cfg_q.telem.stall_limit;
@@ -719,62 +831,59 @@ module mvp_regfile
           rdata_raw[7:0]   = cfg_q.thermal.hot;
           rdata_raw[15:8]  = cfg_q.thermal.critical;
           rdata_raw[18:16] = cfg_q.thermal.hot_throttle;
+          rdata_raw[27:24] = cfg_q.thermal.hot_hyst;
         end
-        RegLeakL0:      rdata_raw = 32'(cfg_q.leak.l0);
-        RegLeakCoef:    rdata_raw = {cfg_q.leak.coef_v, cfg_q.leak.coef_t};
-        RegLeakRef:     rdata_raw[15:0] = {cfg_q.leak.v0, cfg_q.leak.t0};
+        RegLeakL0:         rdata_raw = 32'(cfg_q.leak.l0);
+        RegLeakCoef:       rdata_raw = {cfg_q.leak.coef_v, cfg_q.leak.coef_t};
+        RegLeakRef:        rdata_raw[15:0] = {cfg_q.leak.v0, cfg_q.leak.t0};
         RegWindowCfg: begin
           rdata_raw[4:0]   = cfg_q.window.short_shift;
           rdata_raw[12:8]  = cfg_q.window.long_shift;
           rdata_raw[31:16] = cfg_q.window.power_scale;
         end
-        RegPkgPower:    rdata_raw = 32'(pkg_result_i.pkg_power);
-        RegPkgCurrent:  rdata_raw = 32'(pkg_result_i.pkg_current);
-        RegShortAvg:    rdata_raw = 32'(pkg_result_i.short_avg);
-        RegLongAvg:     rdata_raw = 32'(pkg_result_i.long_avg);
-        RegEnergyLo:    rdata_raw = pkg_result_i.energy[31:0];
-        RegEnergyHi:    rdata_raw = energy_hi_q;
-        RegBudget:      rdata_raw = 32'(pkg_result_i.budget);
-        RegGrantedSum:  rdata_raw = 32'(pkg_result_i.granted_sum);
-        RegMinFeasible: rdata_raw = 32'(pkg_result_i.min_feasible);
+        RegPkgPower:       rdata_raw = 32'(pkg_result_i.pkg_power);
+        RegPkgCurrent:     rdata_raw = 32'(pkg_result_i.pkg_current);
+        RegShortAvg:       rdata_raw = 32'(pkg_result_i.short_avg);
+        RegLongAvg:        rdata_raw = 32'(pkg_result_i.long_avg);
+        RegEnergyLo:       rdata_raw = pkg_result_i.energy[31:0];
+        RegEnergyHi:       rdata_raw = energy_hi_q;
+        RegBudget:         rdata_raw = 32'(pkg_result_i.budget);
+        RegGrantedSum:     rdata_raw = 32'(pkg_result_i.granted_sum);
+        RegMinFeasible:    rdata_raw = 32'(pkg_result_i.min_feasible);
         RegCapStatus: begin
           rdata_raw[2:0] = pkg_result_i.cap_level;
           rdata_raw[5:4] = pkg_result_i.limiting_loop;
           rdata_raw[8]   = pkg_result_i.current_throttle && CURRENT_LIMIT_EN;
         end
-        RegMaxTemp:     rdata_raw = 32'(pkg_result_i.max_temp);
-        RegVfCfgShadow: begin
-          rdata_raw[7:0]   = vf_shadow_q.guard;
-          rdata_raw[15:8]  = vf_shadow_q.vmax;
-          rdata_raw[21:16] = vf_shadow_q.ratio_min;
-        end
-        RegVfCfgActive: begin
-          rdata_raw[7:0]   = vf_active_q.guard;
-          rdata_raw[15:8]  = vf_active_q.vmax;
-          rdata_raw[21:16] = vf_active_q.ratio_min;
-        end
-        default:        rdata_raw = '0;
+        RegMaxTemp:        rdata_raw = 32'(pkg_result_i.max_temp);
+        RegIntervalStatus: rdata_raw = 32'(pkg_result_i.busy_end);
+        default:           ;
       endcase
     end
   end
 
   // Unmapped, write-only and removed registers read zero
-  assign rdata = (dec.access == AccNone || dec.access == AccWo || dec.removed) ? '0 : rdata_raw;
+  assign read_zero = dec_q.access == AccNone || dec_q.access == AccWo || dec_q.removed;
+  assign rdata     = read_zero ? '0 : rdata_raw;
 
   // ==========================================================================
   // Assertions
   // ==========================================================================
   // APB protocol at the inputs
   `MVP_ASSUME(m_enable_needs_select, apb_penable_i |-> apb_psel_i, clk_i, rst_ni)
-  `MVP_ASSUME(m_setup_first, access |-> $past(apb_psel_i && !apb_pready_o), clk_i, rst_ni)
-  `MVP_ASSUME(m_addr_held, access |-> $stable(apb_paddr_i) && $stable(apb_pwrite_i), clk_i, rst_ni)
-  `MVP_ASSUME(m_data_held, access |-> $stable(apb_pwdata_i) && $stable(apb_pstrb_i), clk_i, rst_ni)
+  `MVP_ASSUME(m_access_after_setup, apb_psel_i && !apb_penable_i |=> apb_psel_i && apb_penable_i,
+              clk_i, rst_ni)
+  `MVP_ASSUME(m_addr_held, access_q |-> $stable(apb_paddr_i) && $stable(apb_pwrite_i), clk_i,
+              rst_ni)
+  `MVP_ASSUME(m_data_held, access_q |-> $stable(apb_pwdata_i) && $stable(apb_pstrb_i), clk_i,
+              rst_ni)
 
   // Ready timing
-  `MVP_ASSERT(a_write_no_wait, wr_access |-> apb_pready_o, clk_i, rst_ni)
+  `MVP_ASSERT(a_write_no_wait, access_q && write_q |-> apb_pready_o, clk_i, rst_ni)
   `MVP_ASSERT(a_read_one_wait, rd_first |-> !apb_pready_o ##1 apb_pready_o, clk_i, rst_ni)
   `MVP_ASSERT(a_ready_in_access, apb_pready_o |-> apb_psel_i && apb_penable_i, clk_i, rst_ni)
   `MVP_ASSERT(a_error_with_ready, apb_pslverr_o |-> apb_pready_o, clk_i, rst_ni)
+  `MVP_ASSERT(a_no_setup_in_access, access_q |-> !setup, clk_i, rst_ni)
 
   // Pending clears only at a boundary or on adoption
   `MVP_ASSERT(a_weights_held, $fell(pending_q[GroupWeights]) |-> $past(boundary_i), clk_i, rst_ni)
@@ -782,16 +891,19 @@ module mvp_regfile
   `MVP_ASSERT(a_vf_held, $fell(pending_q[GroupVf]) |-> $past(vf_adopt_i), clk_i, rst_ni)
   `MVP_ASSERT(a_adopt_when_pending, vf_adopt_i |-> pending_q[GroupVf], clk_i, rst_ni)
 
-  // A pending shadow does not change
-  `MVP_ASSERT(a_vf_frozen, pending_q[GroupVf] |=> $stable(vf_shadow_q), clk_i, rst_ni)
-  `MVP_ASSERT(a_weights_frozen, pending_q[GroupWeights] |=> $stable(weight_shadow_q), clk_i, rst_ni)
-  `MVP_ASSERT(a_limits_frozen, pending_q[GroupLimits] |=> $stable(limit_shadow_q), clk_i, rst_ni)
+  // The registered write error matches the state of the access cycle
+  `MVP_ASSERT(
+      a_pending_error,
+      access_q && write_q && dec_q.shadow && !dec_q.removed && pending_q[dec_q.group] |-> wr_err_q,
+      clk_i, rst_ni)
+  `MVP_ASSERT(a_lock_error, access_q && write_q && lock_q && !dec_q.removed && locked_type(
+                            dec_q.access) |-> wr_err_q, clk_i, rst_ni)
 
   // The table check result is current at every commit write
   `MVP_ASSERT(a_vf_check_current, commit_we |-> !vf_recheck_q, clk_i, rst_ni)
 
   // Lock holds, interrupt follows the enabled status
-  `MVP_ASSERT(a_lock_holds, cfg_q.lock |=> cfg_q.lock, clk_i, rst_ni)
+  `MVP_ASSERT(a_lock_holds, lock_q |=> lock_q, clk_i, rst_ni)
   `MVP_ASSERT(a_irq_follows, irq_q == $past(|(status_q & irq_en_q)), clk_i, rst_ni)
 
 endmodule

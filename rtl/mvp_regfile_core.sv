@@ -38,46 +38,100 @@ module mvp_regfile_core
 
   localparam bit ResCurrentEn = CURRENT_LIMIT_EN && RESIDENCY_EN;
 
+  localparam int unsigned CfgDroop = 0;
+  localparam int unsigned CfgCal = 1;
+  localparam int unsigned CfgReq = 2;
+  localparam int unsigned NumCfgRegs = 3;
+
   localparam droop_cfg_t DroopReset = '0;
   localparam alloc_cfg_t AllocReset = '{request: BootRatio, floor: BootRatio, weight: 8'd1};
 
-  droop_cfg_t    droop_q;
-  alloc_cfg_t    alloc_q;
-  sensor_flags_t flags_q;
+  logic          [NumCfgRegs-1:0] load;
+  logic          [NumCfgRegs-1:0] reg_clk;
+  logic                           l2_en_q;
+  logic                           l1_en_q;
+  throttle_t                      throttle_q;
+  droop_code_t                    hyst_q;
+  droop_code_t                    level2_q;
+  droop_code_t                    level1_q;
+  logic          [           7:0] release_q;
+  logic          [           2:0] window_q;
+  logic          [           5:0] offset_q;
+  droop_cfg_t                     droop_q;
+  alloc_cfg_t                     alloc_q;
+  sensor_flags_t                  flags_q;
 
-  logic          flags_clear;
-  logic          flags_en;
-  sensor_flags_t flags_d;
+  logic                           flags_clear;
+  logic                           flags_en;
+  sensor_flags_t                  flags_d;
 
   // ==========================================================================
   // Configuration registers
   // ==========================================================================
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  assign load[CfgDroop] = wr_en_i && offset_i == CoreDroopCfg;
+  assign load[CfgCal]   = wr_en_i && offset_i == CoreDroopCal;
+  assign load[CfgReq]   = wr_en_i && offset_i == CoreReq;
+
+  for (genvar index = 0; index < NumCfgRegs; index++) begin : g_gate
+    mvp_clock_gate u_gate (
+        .clk_i    (clk_i),
+        .en_i     (load[index]),
+        .test_en_i(1'b0),
+        .clk_o    (reg_clk[index])
+    );
+  end
+
+  always_ff @(posedge reg_clk[CfgDroop] or negedge rst_ni) begin
     if (!rst_ni) begin
-      droop_q <= DroopReset;
-    end else if (wr_en_i && offset_i == CoreDroopCfg) begin
-      droop_q.level1   <= wdata_i[5:0];
-      droop_q.level2   <= wdata_i[13:8];
-      droop_q.hyst     <= wdata_i[21:16];
-      droop_q.throttle <= wdata_i[26:24];
-      droop_q.l1_en    <= wdata_i[30];
-      droop_q.l2_en    <= wdata_i[31];
-    end else if (wr_en_i && offset_i == CoreDroopCal) begin
-      droop_q.offset       <= wdata_i[5:0];
-      droop_q.window       <= wdata_i[10:8];
-      droop_q.release_time <= wdata_i[23:16];
+      level1_q   <= DroopReset.level1;
+      level2_q   <= DroopReset.level2;
+      hyst_q     <= DroopReset.hyst;
+      throttle_q <= DroopReset.throttle;
+      l1_en_q    <= DroopReset.l1_en;
+      l2_en_q    <= DroopReset.l2_en;
+    end else begin
+      level1_q   <= wdata_i[5:0];
+      level2_q   <= wdata_i[13:8];
+      hyst_q     <= wdata_i[21:16];
+      throttle_q <= wdata_i[26:24];
+      l1_en_q    <= wdata_i[30];
+      l2_en_q    <= wdata_i[31];
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge reg_clk[CfgCal] or negedge rst_ni) begin
+    if (!rst_ni) begin
+      offset_q  <= DroopReset.offset;
+      window_q  <= DroopReset.window;
+      release_q <= DroopReset.release_time;
+    end else begin
+      offset_q  <= wdata_i[5:0];
+      window_q  <= wdata_i[10:8];
+      release_q <= wdata_i[23:16];
+    end
+  end
+
+  always_ff @(posedge reg_clk[CfgReq] or negedge rst_ni) begin
     if (!rst_ni) begin
       alloc_q <= AllocReset;
-    end else if (wr_en_i && offset_i == CoreReq) begin
+    end else begin
       alloc_q.request <= wdata_i[5:0];
       alloc_q.floor   <= wdata_i[13:8];
       alloc_q.weight  <= wdata_i[23:16];
     end
   end
+
+  assign droop_q = '{
+          l2_en: l2_en_q,
+          l1_en: l1_en_q,
+          throttle: throttle_q,
+          hyst: hyst_q,
+          level2: level2_q,
+          level1: level1_q,
+          release_time: release_q,
+          window: window_q,
+          offset: offset_q
+      };
 
   assign cfg_o = '{droop: droop_q, alloc: alloc_q};
 
@@ -158,8 +212,9 @@ module mvp_regfile_core
       CoreResCap:      rdata_o = RESIDENCY_EN ? counters_i.residency[SrcCap] : '0;
       CoreTempStatus: begin
         rdata_o[11:0] = core_thermal_i.temp;
-        rdata_o[16]   = core_thermal_i.hot;
-        rdata_o[17]   = core_thermal_i.critical;
+        rdata_o[16] = core_thermal_i.hot;
+        rdata_o[17] = core_thermal_i.critical;
+        rdata_o[31:24] = core_thermal_i.invalid_count;
       end
       CoreSnapStatus: begin
         rdata_o[0]    = snap_status_i.stale;

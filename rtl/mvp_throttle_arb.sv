@@ -185,14 +185,25 @@ module mvp_throttle_arb
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  // Both levels share one gate, and a level without an onset holds its count
+  logic droop_count_en;
+  logic droop_count_clk;
+
+  assign droop_count_en = (|onset) || clear_droop_counts_i;
+
+  mvp_clock_gate u_droop_count_gate (
+      .clk_i    (clk_i),
+      .en_i     (droop_count_en),
+      .test_en_i(1'b0),
+      .clk_o    (droop_count_clk)
+  );
+
+  always_ff @(posedge droop_count_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       droop_count_q <= '0;
     end else begin
       for (int l = 0; l < NumLevels; l++) begin
-        if (onset[l] || clear_droop_counts_i) begin
-          droop_count_q[l] <= count_next(droop_count_q[l], clear_droop_counts_i, onset[l]);
-        end
+        droop_count_q[l] <= count_next(droop_count_q[l], clear_droop_counts_i, onset[l]);
       end
     end
   end
@@ -206,14 +217,25 @@ module mvp_throttle_arb
   for (genvar src = 0; src < NumSources; src++) begin : g_residency
     if (RESIDENCY_EN && (CURRENT_LIMIT_EN || (src != int'(SrcCurrent)))) begin : g_counter
       logic     active;
+      logic     count_en;
+      logic     count_clk;
       counter_t residency_q;
 
       assign active = (cause_q == cause_e'(src + 1));
 
-      always_ff @(posedge clk_i or negedge rst_ni) begin
+      assign count_en = active || clear_residency_i;
+
+      mvp_clock_gate u_gate (
+          .clk_i    (clk_i),
+          .en_i     (count_en),
+          .test_en_i(1'b0),
+          .clk_o    (count_clk)
+      );
+
+      always_ff @(posedge count_clk or negedge rst_ni) begin
         if (!rst_ni) begin
           residency_q <= '0;
-        end else if (active || clear_residency_i) begin
+        end else begin
           residency_q <= count_next(residency_q, clear_residency_i, active);
         end
       end

@@ -1027,6 +1027,9 @@ module tb_droop #(
     droop_left  = 0;
     phase       = "reset";
     code        = '0;
+    // A reset that starts low at time zero has no edge, so it starts high
+    rst_n       = 1'b1;
+    #1;
     reset_block(4);
 
     test_bubbles();

@@ -4,6 +4,7 @@
 
 DROOP_BUILD := $(BUILD)/droop
 DROOP_SRCS  := $(MVP_ROOT)/rtl/mvp_pkg.sv \
+               $(MVP_ROOT)/rtl/mvp_clock_gate.sv \
                $(MVP_ROOT)/rtl/mvp_sensor_fe.sv \
                $(MVP_ROOT)/rtl/mvp_droop_det.sv \
                $(MVP_ROOT)/rtl/mvp_throttle_arb.sv \

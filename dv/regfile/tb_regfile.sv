@@ -132,6 +132,7 @@ module tb_regfile;
       core_thermal[c].temp = core_ro[c][OTempStatus/4][11:0];
       core_thermal[c].hot = core_ro[c][OTempStatus/4][16];
       core_thermal[c].critical = core_ro[c][OTempStatus/4][17];
+      core_thermal[c].invalid_count = core_ro[c][OTempStatus/4][31:24];
       snap_status[c].stale = core_ro[c][OSnapStatus/4][0];
       snap_status[c].stale_count = core_ro[c][OSnapStatus/4][15:8];
       core_result[c].act_sum = {core_ro[c][OActSumHi/4][0], core_ro[c][OActSumLo/4]};
@@ -161,6 +162,7 @@ module tb_regfile;
     pkg_result.limiting_loop = glob_ro[ACapStatus/4][5:4];
     pkg_result.current_throttle = glob_ro[ACapStatus/4][8];
     pkg_result.max_temp = glob_ro[AMaxTemp/4][11:0];
+    pkg_result.busy_end = glob_ro[AIntervalStatus/4][9:0];
   end
 
   task automatic randomize_inputs();
@@ -224,6 +226,9 @@ module tb_regfile;
   bit prev_read_first;
   bit prev_status_event;
   bit read_waiting;
+  int unsigned boundary_cycle;
+  bit held_read;
+  int unsigned adopt_cycle;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -235,9 +240,11 @@ module tb_regfile;
       cfg_masked.clear_droop_counts = 1'b0;
       cfg_masked.clear_residency = 1'b0;
       if (cfg.clear_droop_counts) clear_droop_cycles.push_back(cyc);
+      if (boundary) boundary_cycle <= cyc;
+      if (vf_adopt) adopt_cycle <= cyc;
       if (cfg.clear_residency) clear_res_cycles.push_back(cyc);
 
-      if (apb_psel && apb_penable && !apb_pwrite) begin
+      if (apb_psel && apb_penable && !apb_pwrite && !held_read) begin
         chk(apb_pready == read_waiting, $sformatf(
             "cycle %0d: read ready %b in access cycle %0d", cyc, apb_pready, read_waiting ? 2 : 1));
       end
@@ -276,6 +283,56 @@ module tb_regfile;
       prev_read_first <= apb_psel && apb_penable && !apb_pwrite && !apb_pready;
     end
     cyc <= cyc + 1;
+  end
+
+  // ==========================================================================
+  // Clock-gate sampling
+  // ==========================================================================
+  logic [7:0] gate_count_q;
+  logic [7:0] plain_copy_q;
+  logic [7:0] gated_copy_q;
+  logic gate_en;
+  logic gated_clk;
+  bit gate_run;
+  int gate_checks;
+  int gate_loads;
+  int gate_errors;
+
+  mvp_clock_gate u_sample_gate (
+      .clk_i    (clk),
+      .en_i     (gate_en),
+      .test_en_i(1'b0),
+      .clk_o    (gated_clk)
+  );
+
+  initial begin
+    gate_count_q = '0;
+    plain_copy_q = '0;
+    gated_copy_q = '0;
+    gate_en = 1'b0;
+    gate_run = 0;
+    gate_checks = 0;
+    gate_loads = 0;
+    gate_errors = 0;
+  end
+
+  always @(posedge clk) begin
+    gate_count_q <= gate_count_q + 8'd1;
+    if (gate_en) plain_copy_q <= gate_count_q;
+  end
+
+  always @(posedge gated_clk) gated_copy_q <= gate_count_q;
+
+  initial begin
+    forever begin
+      @(negedge clk);
+      if (gate_run) begin
+        gate_checks++;
+        if (gate_en) gate_loads++;
+        if (gated_copy_q != plain_copy_q) gate_errors++;
+      end
+      gate_en = gate_run && ($urandom_range(0, 2) != 0);
+    end
   end
 
   // ==========================================================================
@@ -916,8 +973,180 @@ module tb_regfile;
     try_vf_commit(0, "VMAX above the reset VMAX");
     wr(AVfCfgShadow, {10'b0, 6'd63, 8'd240, 8'd27});
     try_vf_commit(0, "CODE[63] 229 + 27 wraps past eight bits");
+    // The active table needs 40 + 11 at ratio 0
     wr(AVfCfgShadow, {10'b0, 6'd0, 8'd40, 8'd0});
+    try_vf_commit(0, "RATIO_MIN 0 fits, active ratio 0 does not");
+    wr(AVfCfgShadow, {10'b0, 6'd0, 8'd51, 8'd0});
     try_vf_commit(1, "RATIO_MIN 0, no guard");
+  endtask
+
+  // Ratio 0 of the active and the shadow table against the lower VMAX
+  task automatic test_vf_pair();
+    apply_reset();
+
+    // Active is the reset table, which needs 100 + 4 at ratio 0
+    for (int i = 0; i < 16; i++) begin
+      wr(AVfShadow + 4 * i, {8'(4 * i + 43), 8'(4 * i + 42), 8'(4 * i + 41), 8'(4 * i + 40)});
+    end
+    wr(AVfCfgShadow, {10'b0, 6'd0, 8'd103, 8'd0});
+    try_vf_commit(0, "active ratio 0 need 104 above the new VMAX 103");
+    wr(AVfCfgShadow, {10'b0, 6'd5, 8'd103, 8'd0});
+    try_vf_commit(0, "RATIO_MIN does not lift the pair check");
+    wr(AVfCfgShadow, {10'b0, 6'd0, 8'd104, 8'd0});
+    try_vf_commit(1, "active ratio 0 need 104 at the new VMAX 104");
+
+    // Active now needs 40 at ratio 0 and caps the rail at 104
+    for (int i = 0; i < 16; i++) begin
+      wr(AVfShadow + 4 * i, {8'(4 * i + 103), 8'(4 * i + 102), 8'(4 * i + 101), 8'(4 * i + 100)});
+    end
+    wr(AVfCfgShadow, {10'b0, 6'd0, 8'd200, 8'd5});
+    try_vf_commit(0, "new ratio 0 need 105 above the active VMAX 104");
+    wr(AVfCfgShadow, {10'b0, 6'd0, 8'd200, 8'd4});
+    try_vf_commit(1, "new ratio 0 need 104 at the active VMAX 104");
+
+    // Once adopted, the same table passes against itself
+    wr(ACommit, 32'h1);
+    rd(ACommit);
+    chk(vf_pending && !status[0], "table committed again against itself");
+    check_outputs("pair check, same table");
+    pulse_adopt();
+    read_all();
+    check_outputs("pair check");
+  endtask
+
+  // Adoptions, locks and commits that land between a setup and its access
+  task automatic test_apb_hazards();
+    logic [31:0] data;
+    apply_reset();
+
+    // Shadow write with its setup in the boundary cycle that adopts the group:
+    // the access cycle sees the group adopted, so the write is accepted and
+    // lands in the shadow only
+    for (int group = 0; group < 2; group++) begin
+      int unsigned base;
+      base = (group == 0) ? AWeightShadow : ALimShadow;
+      write_group(base, 4);
+      wr(ACommit, (group == 0) ? 32'h2 : 32'h4);
+      m.boundary();
+      data = $urandom();
+      fork
+        wr(base + 4, data);
+        boundary_at(1);
+      join
+      chk(boundary_cycle + 1 == access_cycle, "boundary in the setup cycle");
+      rd(base + 4);
+      rd(ACommit);
+      check_outputs("shadow write set up in the boundary cycle");
+
+      // Access in the boundary cycle: still pending, so refused
+      wr(ACommit, (group == 0) ? 32'h2 : 32'h4);
+      fork
+        wr(base + 4, ~data);
+        boundary_at(2);
+      join
+      m.boundary();
+      chk(boundary_cycle == access_cycle, "boundary in the access cycle");
+      rd(base + 4);
+      rd(ACommit);
+      check_outputs("shadow write in the boundary cycle");
+    end
+
+    // The same for the V/F group and the adoption pulse
+    write_good_vf();
+    wr(ACommit, 32'h1);
+    m.adopt();
+    data = $urandom();
+    fork
+      wr(AVfShadow + 4 * 2, data);
+      adopt_at(1);
+    join
+    chk(adopt_cycle + 1 == access_cycle, "adoption in the setup cycle");
+    rd(AVfShadow + 4 * 2);
+    check_outputs("V/F shadow write set up in the adoption cycle");
+
+    write_good_vf();
+    wr(ACommit, 32'h1);
+    fork
+      wr(AVfShadow + 4 * 2, data);
+      adopt_at(2);
+    join
+    m.adopt();
+    chk(adopt_cycle == access_cycle, "adoption in the access cycle");
+    rd(AVfShadow + 4 * 2);
+    check_outputs("V/F shadow write in the adoption cycle");
+
+    // Commit set up in the adoption cycle is a new commit, checked against
+    // the newly active table; in the adoption cycle it has no effect
+    write_good_vf();
+    wr(ACommit, 32'h1);
+    m.adopt();
+    fork
+      wr(ACommit, 32'h1);
+      adopt_at(1);
+    join
+    rd(ACommit);
+    chk(vf_pending, "commit set up in the adoption cycle is pending");
+    fork
+      wr(ACommit, 32'h1);
+      adopt_at(2);
+    join
+    m.adopt();
+    rd(ACommit);
+    chk(!vf_pending, "commit in the adoption cycle has no effect");
+    check_outputs("commit around an adoption");
+
+    // Commit write followed at once by a shadow write of the same group
+    wr(ACommit, 32'h2);
+    wr(AWeightShadow + 4 * 7, $urandom());
+    wr(ACommit, 32'h4);
+    wr(ALimShadow + 4 * 9, $urandom());
+    write_good_vf();
+    wr(ACommit, 32'h1);
+    wr(AVfCfgShadow, $urandom());
+    wr(AVfShadow, $urandom());
+    check_outputs("shadow writes after commits");
+    pulse_boundary();
+    pulse_adopt();
+
+    // A refused commit leaves the shadow writable
+    set_vf_code(10, m.vf_code(AVfShadow, 11) + 8'd1);
+    wr(ACommit, 32'h1);
+    wr(AVfShadow + 4 * 2, m.mval[(AVfShadow+4*2)/4] ^ 32'h0000_0100);
+    rd(AStatus);
+    chk(!vf_pending && status[0], "refused commit");
+    wr(AStatus, 32'h1);
+
+    // Status set in the first access cycle of its read is not yet seen
+    fork
+      rd(AStatus);
+      status_at(2, status_t'(1 << 4));
+    join
+    m.status_set(32'h10);
+    rd(AStatus);
+    wr(AStatus, '1);
+
+    // Lock write followed at once by writes to RW registers and COMMIT
+    wr(ACtrl, 32'h1);
+    wr(APeriod, $urandom());
+    wr(ACommit, 32'h7);
+    wr(core_addr(0, OCoreReq), $urandom());
+    wr(AWeightShadow, $urandom());
+    wr(AStatus, '1);
+    read_all();
+    check_outputs("writes after the lock");
+    apply_reset();
+  endtask
+
+  // A flop behind mvp_clock_gate must sample the values of the same edge as
+  // a flop on clk, including values that a flop on clk changes at that edge
+  task automatic test_gate_sampling();
+    gate_run = 1;
+    idle(400);
+    gate_run = 0;
+    idle(2);
+    chk(gate_checks > 300 && gate_loads > 100 && gate_loads < gate_checks,
+        $sformatf("gated flop checked %0d times, loaded %0d times", gate_checks, gate_loads));
+    chk(gate_errors == 0, $sformatf("gated flop sampled late %0d times", gate_errors));
   endtask
 
   task automatic test_lock();
@@ -1009,6 +1238,48 @@ module tb_regfile;
     rd(ADvfsTimeout);
     read_all();
     check_outputs("reset in a read");
+
+    // Read held through reset: its first cycle out of reset stands in for
+    // the setup, so it completes in its third cycle with the value after reset
+    for (int unsigned index = 0; index < 2; index++) begin
+      int unsigned addr;
+      int unsigned waits;
+      logic [31:0] exp_data;
+      bit exp_err;
+      addr = (index == 0) ? ADvfsTimeout : 'h0B0;
+      wr(ADvfsTimeout, 32'h0F0F_0F0F);
+      held_read = 1;
+      @(negedge clk);
+      apb_psel = 1'b1;
+      apb_penable = 1'b0;
+      apb_pwrite = 1'b0;
+      apb_paddr = addr_t'(addr);
+      @(negedge clk);
+      apb_penable = 1'b1;
+      #2;
+      rst_n = 1'b0;
+      repeat (2) @(negedge clk);
+      m.reset();
+      m.read(addr, ro_source(addr), exp_data, exp_err);
+      rst_n = 1'b1;
+      waits = 0;
+      #1;
+      while (!apb_pready && waits < 8) begin
+        @(negedge clk);
+        #1;
+        waits++;
+      end
+      chk(waits == 2 && apb_prdata == exp_data && apb_pslverr == exp_err, $sformatf(
+          "held read %h: %0d waits, %h error %b, expected 2 waits, %h error %b", addr, waits,
+          apb_prdata, apb_pslverr, exp_data, exp_err));
+      @(posedge clk);
+      #1;
+      apb_psel = 1'b0;
+      apb_penable = 1'b0;
+      held_read = 0;
+    end
+    rd(ADvfsTimeout);
+    check_outputs("read held through reset");
   endtask
 
   task automatic test_first_cycle_after_reset();
@@ -1032,6 +1303,11 @@ module tb_regfile;
     errors = 0;
     checks = 0;
     m = new();
+    held_read = 0;
+    // Reset falls after time zero, so the asynchronous reset sees an edge
+    // also on flops behind a closed clock gate
+    rst_n = 1'b1;
+    #1;
     rst_n = 1'b0;
     apb_psel = 1'b0;
     apb_penable = 1'b0;
@@ -1063,6 +1339,9 @@ module tb_regfile;
     test_counter_clear();
     test_commit_timing();
     test_vf_check();
+    test_vf_pair();
+    test_apb_hazards();
+    test_gate_sampling();
     test_reset_mid_access();
     test_first_cycle_after_reset();
     test_lock();

@@ -39,6 +39,7 @@ package tb_regfile_model_pkg;
   localparam int unsigned AMinFeasible = 'h0A0;
   localparam int unsigned ACapStatus = 'h0A4;
   localparam int unsigned AMaxTemp = 'h0A8;
+  localparam int unsigned AIntervalStatus = 'h0AC;
   localparam int unsigned ALimShadow = 'h100;
   localparam int unsigned ALimActive = 'h140;
   localparam int unsigned AVfShadow = 'h200;
@@ -95,7 +96,7 @@ package tb_regfile_model_pkg;
       ODvfsStatus: return 32'h033F_3F3F;
       OThrottleStatus: return 32'h0000_0177;
       ODroopCount1, ODroopCount2, OResDroop, OResCurrent, OResThermal, OResCap: return '1;
-      OTempStatus: return 32'h0003_0FFF;
+      OTempStatus: return 32'hFF03_0FFF;
       OSnapStatus: return 32'h0000_FF01;
       OActSumLo: return '1;
       OActSumHi: return 32'h1;
@@ -113,6 +114,7 @@ package tb_regfile_model_pkg;
       return 32'h000F_FFFF;
       ACapStatus: return 32'h0000_0137;
       AMaxTemp: return 32'h0000_0FFF;
+      AIntervalStatus: return 32'h0000_03FF;
       default: return '0;
     endcase
   endfunction
@@ -192,9 +194,10 @@ package tb_regfile_model_pkg;
       def(ATime, KRo, '0, '0, 0, -1);
       def(ADvfsTimeout, KRw, 32'hFFFF_FFFF, 32'h0400_2000, 0, -1);
       def(ARailStatus, KRo, '0, '0, 0, -1);
-      def(AThrottleCfg, KRw, 32'hFF, 32'h10, 0, -1);
+      // CURRENT_LEVEL is a removed field without the current limit
+      def(AThrottleCfg, KRw, CurrentEn ? 32'h7FF : 32'hFF, CurrentEn ? 32'h410 : 32'h10, 0, -1);
       def(ATelemCfg, KRw, 32'h0007_3F3F, 32'h0002_0830, 0, -1);
-      def(AThermalCfg, KRw, 32'h0007_FFFF, 32'h0004_9B8C, 0, -1);
+      def(AThermalCfg, KRw, 32'h0F07_FFFF, 32'h0204_9B8C, 0, -1);
       def(ALeakL0, KRw, 32'h000F_FFFF, 32'h0000_0200, 0, -1);
       def(ALeakCoef, KRw, 32'hFFFF_FFFF, 32'h0, 0, -1);
       def(ALeakRef, KRw, 32'h0000_FFFF, 32'h0000_B441, 0, -1);
@@ -210,6 +213,7 @@ package tb_regfile_model_pkg;
       def(AMinFeasible, KRo, '0, '0, 0, -1);
       def(ACapStatus, KRo, '0, '0, 0, -1);
       def(AMaxTemp, KRo, '0, '0, 0, -1);
+      def(AIntervalStatus, KRo, '0, '0, 0, -1);
 
       lim_mask = '{
           32'hFFFFF,
@@ -232,9 +236,9 @@ package tb_regfile_model_pkg;
           32'h19000,
           32'h00A00,
           32'h19000,
-          32'h001F_0000,
-          32'h001F_0000,
-          32'h0100_0000,
+          32'h1F00_0000,
+          32'h1F00_0000,
+          32'h4000_8000,
           32'h00100,
           32'h00100,
           32'h02
@@ -310,7 +314,23 @@ package tb_regfile_model_pkg;
       vmax  = 32'(mval[AVfCfgShadow/4][15:8]);
       rmin  = 32'(mval[AVfCfgShadow/4][21:16]);
       if (vmax > 240) return 0;
-      return 32'(vf_code(AVfShadow, rmin)) + guard <= vmax;
+      if (32'(vf_code(AVfShadow, rmin)) + guard > vmax) return 0;
+      return vf_pair_ok();
+    endfunction
+
+    // Ratio 0 of both tables under the lower of the two VMAX values
+    function bit vf_pair_ok();
+      int unsigned need_active;
+      int unsigned need_shadow;
+      int unsigned vmax_active;
+      int unsigned vmax_shadow;
+      need_active = 32'(vf_code(AVfActive, 0)) + 32'(mval[AVfCfgActive/4][7:0]);
+      need_shadow = 32'(vf_code(AVfShadow, 0)) + 32'(mval[AVfCfgShadow/4][7:0]);
+      vmax_active = 32'(mval[AVfCfgActive/4][15:8]);
+      vmax_shadow = 32'(mval[AVfCfgShadow/4][15:8]);
+      if (need_active > vmax_active || need_active > vmax_shadow) return 0;
+      if (need_shadow > vmax_active || need_shadow > vmax_shadow) return 0;
+      return 1;
     endfunction
 
     // Expected read; source is the input word behind a read-only register
@@ -437,12 +457,13 @@ package tb_regfile_model_pkg;
       w = mval[ADvfsTimeout/4];
       ok &= cfg.reg_timeout == w[15:0] && cfg.clk_timeout == w[31:16];
       ok &= cfg.dwell == mval[AThrottleCfg/4][7:0];
+      ok &= cfg.current_level == mval[AThrottleCfg/4][10:8];
       w = mval[ATelemCfg/4];
       ok &= cfg.telem.first_beat_timeout == w[5:0] && cfg.telem.stall_limit == w[13:8] &&
           cfg.telem.temp_filter_shift == w[18:16];
       w = mval[AThermalCfg/4];
       ok &= cfg.thermal.hot == w[7:0] && cfg.thermal.critical == w[15:8] &&
-          cfg.thermal.hot_throttle == w[18:16];
+          cfg.thermal.hot_throttle == w[18:16] && cfg.thermal.hot_hyst == w[27:24];
       ok &= cfg.leak.l0 == mval[ALeakL0/4][19:0];
       ok &= cfg.leak.coef_t == mval[ALeakCoef/4][15:0];
       ok &= cfg.leak.coef_v == mval[ALeakCoef/4][31:16];

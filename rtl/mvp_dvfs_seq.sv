@@ -19,11 +19,7 @@ module mvp_dvfs_seq
     input  logic        [         15:0] clk_timeout_i,
     input  logic                        reg_fault_i,
     input  vf_group_t                   vf_active_i,
-    // The adoption cap reads the shadow table, guard band and voltage cap,
-    // not its minimum ratio
-    /* verilator lint_off UNUSEDSIGNAL */
     input  vf_group_t                   vf_shadow_i,
-    /* verilator lint_on UNUSEDSIGNAL */
     input  logic                        vf_pending_i,
     output logic                        vf_adopt_o,
     input  ratio_t      [NUM_CORES-1:0] sw_target_i,
@@ -46,7 +42,6 @@ module mvp_dvfs_seq
   // ==========================================================================
   // Local types and constants
   // ==========================================================================
-  localparam int unsigned NeedW = VcodeW + 1;
   localparam int unsigned TimerW = 16;
   localparam int unsigned GroupSize = 4;
   localparam int unsigned TreeWidth = 4;
@@ -54,16 +49,21 @@ module mvp_dvfs_seq
   localparam int unsigned BootHandshakes = 2;
   localparam int unsigned BootCountW = 2;
 
-  // Every decision waits out the hold, so it must cover the longest path from
-  // the table to a decision input: legal bits, RMAX, clamped target, lookup,
-  // group maximum and rail target are six registers in a row.
-  localparam int unsigned HoldCycles = 8;
-  localparam int unsigned HoldW = 4;
+  // Clock timeouts count ticks of 2^shift cycles, with 64 to 128 ticks in a
+  // timeout of 128 cycles or more
+  localparam int unsigned TickCountW = 8;
+  localparam int unsigned TickShiftW = 4;
+  localparam int unsigned TicksPerTimeoutW = 6;
+  localparam int unsigned PrescaleW = TimerW - TicksPerTimeoutW - 1;
 
-  typedef logic [NeedW-1:0] need_t;
-  typedef logic [NumRatios-1:0] ratio_mask_t;
+  // Stages from the table limits to the rail target: clamped target, goal,
+  // highest ratio over the cores and rail target
+  localparam int unsigned TargetStages = 4;
+
   typedef logic [TimerW-1:0] timer_t;
-  typedef logic [HoldW-1:0] hold_t;
+  typedef logic [TickCountW-1:0] tick_count_t;
+  typedef logic [TickShiftW-1:0] tick_shift_t;
+  typedef logic [PrescaleW-1:0] prescale_t;
   typedef logic [BootCountW-1:0] boot_count_t;
 
   typedef enum logic [2:0] {
@@ -79,29 +79,26 @@ module mvp_dvfs_seq
   end
 
   localparam boot_count_t BootCountDone = boot_count_t'(BootHandshakes);
-  localparam hold_t HoldLoad = hold_t'(HoldCycles);
 
-  // Table code plus guard band of one ratio
-  function automatic need_t need_of(input vf_table_t codes, input vcode_t guard,
-                                    input ratio_t ratio);
-    return need_t'(codes[ratio]) + need_t'(guard);
+  function automatic ratio_t ratio_max4(input ratio_t a, input ratio_t b, input ratio_t c,
+                                        input ratio_t d);
+    ratio_t ab;
+    ratio_t cd;
+    ab = (a > b) ? a : b;
+    cd = (c > d) ? c : d;
+    return (ab > cd) ? ab : cd;
   endfunction
 
-  function automatic vcode_t saturate_code(input need_t need);
-    return need[VcodeW] ? '1 : need[VcodeW-1:0];
-  endfunction
-
-  // Highest set bit of a mask that is a prefix of ones, by binary search
-  function automatic ratio_t prefix_top(input ratio_mask_t mask);
-    ratio_t index;
-    index = '0;
-    for (int bit_pos = RatioW - 1; bit_pos >= 0; bit_pos--) begin
-      index[bit_pos] = 1'b1;
-      if (!mask[index]) begin
-        index[bit_pos] = 1'b0;
+  // Position of the highest set bit
+  function automatic tick_shift_t top_bit(input timer_t value);
+    tick_shift_t position;
+    position = '0;
+    for (int bit_pos = 0; bit_pos < TimerW; bit_pos++) begin
+      if (value[bit_pos]) begin
+        position = tick_shift_t'(bit_pos);
       end
     end
-    return index;
+    return position;
   endfunction
 
   // ==========================================================================
@@ -110,15 +107,11 @@ module mvp_dvfs_seq
   boot_state_e                 boot_state_q;
   boot_state_e                 boot_state_d;
   logic                        boot_done;
-  hold_t                       hold_q;
-  hold_t                       hold_d;
-  logic                        refresh;
   logic                        adopting_q;
   logic                        adopting_d;
   logic                        adopt_start;
   logic                        adopt_done;
   logic                        vf_adopt_q;
-  logic                        table_update;
   logic                        act;
   logic                        fault_hold;
 
@@ -126,11 +119,7 @@ module mvp_dvfs_seq
   ratio_t      [NUM_CORES-1:0] core_ack_q;
   ratio_t      [NUM_CORES-1:0] ratio_q;
   logic        [NUM_CORES-1:0] ratio_req_q;
-  need_t       [NUM_CORES-1:0] need_ack_q;
-  need_t       [NUM_CORES-1:0] need_req_q;
-  timer_t      [NUM_CORES-1:0] core_timer_q;
   logic        [NUM_CORES-1:0] timed_out_q;
-  boot_count_t [NUM_CORES-1:0] core_boot_q;
   logic        [NUM_CORES-1:0] core_idle;
   logic        [NUM_CORES-1:0] core_acked;
   logic        [NUM_CORES-1:0] core_lower;
@@ -138,7 +127,9 @@ module mvp_dvfs_seq
   logic        [NUM_CORES-1:0] core_boot_issue;
   logic        [NUM_CORES-1:0] core_fit;
   logic        [NUM_CORES-1:0] core_capped;
+  logic        [NUM_CORES-1:0] core_counting;
   logic        [NUM_CORES-1:0] core_expired;
+  logic        [NUM_CORES-1:0] core_boot_done;
   logic                        clk_timeout_q;
 
   // Rail
@@ -155,64 +146,56 @@ module mvp_dvfs_seq
   logic                        rail_lower;
   logic                        rail_boot_step;
   logic                        rail_boot_issue;
+  logic                        rail_boot_restart;
   logic                        rail_expired;
+  logic                        rail_en;
+  logic                        rail_clk;
   logic                        reg_timeout_q;
 
   // ==========================================================================
   // Table limits
   // ==========================================================================
-  // RMAX under the active table, and the adoption cap over both tables. The
-  // tables only change through adoption or reset, so these stages load only
-  // during boot, adoption and the hold after them.
-  ratio_mask_t                 vmax_legal_d;
-  ratio_mask_t                 vmax_legal_q;
-  ratio_mask_t                 cap_legal_d;
-  ratio_mask_t                 cap_legal_q;
-  ratio_t                      rmax_q;
-  ratio_t                      rcap_q;
-  logic                        cap_none_q;
-  ratio_t                      cap_bound;
-  vcode_t                      vmax_low;
-  need_t                       vmax_room;
-  need_t                       cap_room_active;
-  need_t                       cap_room_shadow;
+  // RMAX, the adoption cap and the highest ratios legal at the acknowledged
+  // rail code and at the rail target, each valid once searched for the
+  // present table and code
+  ratio_t                      rmax;
+  logic                        rmax_valid;
+  ratio_t                      cap;
+  logic                        cap_valid;
+  ratio_t                      ack_top;
+  logic                        ack_valid;
+  ratio_t                      pend_top;
+  logic                        pend_valid;
+  logic                        pend_search;
+  logic                        limits_valid;
+  vcode_t                      rail_target_d;
+  vcode_t                      rail_target_q;
+  ratio_t                      top_q;
 
-  assign table_update = (boot_state_q != BootRun) || (hold_q != '0) || adopting_q;
-  assign vmax_low = (vf_shadow_i.vmax < vf_active_i.vmax) ? vf_shadow_i.vmax : vf_active_i.vmax;
+  mvp_dvfs_table u_table (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .vf_active_i   (vf_active_i),
+      .vf_shadow_i   (vf_shadow_i),
+      .table_change_i(vf_adopt_q),
+      .adopt_start_i (adopt_start),
+      .adopting_i    (adopting_q),
+      .pend_search_i (pend_search),
+      .rail_ack_i    (rail_ack_q),
+      .rail_target_i (rail_target_q),
+      .rail_ratio_i  (top_q),
+      .rail_code_o   (rail_target_d),
+      .rmax_o        (rmax),
+      .rmax_valid_o  (rmax_valid),
+      .cap_o         (cap),
+      .cap_valid_o   (cap_valid),
+      .ack_top_o     (ack_top),
+      .ack_valid_o   (ack_valid),
+      .pend_top_o    (pend_top),
+      .pend_valid_o  (pend_valid)
+  );
 
-  // A code fits when it is at or below the cap less the guard band. The
-  // difference is taken once, with its borrow in the top bit, so that a guard
-  // above the cap leaves no room at all.
-  assign vmax_room = need_t'(vf_active_i.vmax) - need_t'(vf_active_i.guard);
-  assign cap_room_active = need_t'(vmax_low) - need_t'(vf_active_i.guard);
-  assign cap_room_shadow = need_t'(vmax_low) - need_t'(vf_shadow_i.guard);
-
-  always_comb begin
-    for (int r = 0; r < NumRatios; r++) begin
-      vmax_legal_d[r] = !vmax_room[VcodeW] && (vf_active_i.codes[r] <= vmax_room[VcodeW-1:0]);
-      cap_legal_d[r] = !cap_room_active[VcodeW] && !cap_room_shadow[VcodeW] &&
-          (vf_active_i.codes[r] <= cap_room_active[VcodeW-1:0]) &&
-          (vf_shadow_i.codes[r] <= cap_room_shadow[VcodeW-1:0]);
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      vmax_legal_q <= '0;
-      cap_legal_q  <= '0;
-      rmax_q       <= BootRatio;
-      rcap_q       <= BootRatio;
-      cap_none_q   <= 1'b0;
-    end else if (table_update) begin
-      vmax_legal_q <= vmax_legal_d;
-      cap_legal_q  <= cap_legal_d;
-      rmax_q       <= prefix_top(vmax_legal_q);
-      rcap_q       <= prefix_top(cap_legal_q);
-      cap_none_q   <= !cap_legal_q[0];
-    end
-  end
-
-  assign cap_bound = cap_none_q ? '0 : rcap_q;
+  assign limits_valid = rmax_valid && (!adopting_q || cap_valid);
 
   // ==========================================================================
   // Targets
@@ -220,191 +203,162 @@ module mvp_dvfs_seq
   ratio_t [NUM_CORES-1:0] auto_q;
   ratio_t [NUM_CORES-1:0] target_d;
   ratio_t [NUM_CORES-1:0] target_q;
-  ratio_t [NUM_CORES-1:0] lookup_ratio;
-  need_t  [NUM_CORES-1:0] lookup_need;
-  ratio_t [NUM_CORES-1:0] goal_ratio_q;
-  need_t  [NUM_CORES-1:0] goal_need_q;
-  logic   [NUM_CORES-1:0] target_moved_q;
-  logic   [NUM_CORES-1:0] goal_load;
-  logic                   goal_moved_q;
+  ratio_t [NUM_CORES-1:0] goal_q;
+  logic   [NUM_CORES-1:0] target_load;
+  logic                   target_moved_q;
+  logic                   auto_clk;
+  logic                   target_clk;
+  logic                   goal_clk;
 
   // Allocator targets
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  mvp_clock_gate u_auto_gate (
+      .clk_i    (clk_i),
+      .en_i     (auto_target_valid_i),
+      .test_en_i(1'b0),
+      .clk_o    (auto_clk)
+  );
+
+  always_ff @(posedge auto_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       auto_q <= {NUM_CORES{RatioMinReset}};
-    end else if (auto_target_valid_i) begin
+    end else begin
       for (int core = 0; core < NUM_CORES; core++) begin
         auto_q[core] <= auto_target_i.ratio[core];
       end
     end
   end
 
-  // Clamp, and cap while adopting
+  // Clamp to RATIO_MIN and RMAX, and to the cap while adopting. The cap
+  // wins over RATIO_MIN, and RATIO_MIN is never above RMAX, so both bounds
+  // are formed once for all cores.
+  ratio_t target_high;
+  ratio_t target_low;
+
   always_comb begin
+    target_high = rmax;
+    target_low  = vf_active_i.ratio_min;
+    if (adopting_q && (cap < target_high)) begin
+      target_high = cap;
+    end
+    if (adopting_q && (cap < target_low)) begin
+      target_low = cap;
+    end
     for (int core = 0; core < NUM_CORES; core++) begin
       target_d[core] = auto_mode_i ? auto_q[core] : sw_target_i[core];
-      if (target_d[core] > rmax_q) begin
-        target_d[core] = rmax_q;
+      if (target_d[core] > target_high) begin
+        target_d[core] = target_high;
       end
-      if (target_d[core] < vf_active_i.ratio_min) begin
-        target_d[core] = vf_active_i.ratio_min;
+      if (target_d[core] < target_low) begin
+        target_d[core] = target_low;
       end
-      if (adopting_q && (target_d[core] > cap_bound)) begin
-        target_d[core] = cap_bound;
-      end
+      target_load[core] = (target_d[core] != target_q[core]);
     end
   end
 
-  // The first hold cycle borrows the lookup to rebuild every core's needs
-  // under the table now active.
-  assign refresh = (hold_q == HoldLoad);
+  mvp_clock_gate u_target_gate (
+      .clk_i    (clk_i),
+      .en_i     (|target_load),
+      .test_en_i(1'b0),
+      .clk_o    (target_clk)
+  );
 
-  always_comb begin
-    for (int core = 0; core < NUM_CORES; core++) begin
-      lookup_ratio[core] = refresh ? core_ack_q[core] : target_q[core];
-      lookup_need[core]  = need_of(vf_active_i.codes, vf_active_i.guard, lookup_ratio[core]);
-    end
-  end
-
-  // A goal follows its target, and the table during boot, adoption and hold
-  always_comb begin
-    for (int core = 0; core < NUM_CORES; core++) begin
-      goal_load[core] = !refresh && (target_moved_q[core] || table_update);
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge target_clk or negedge rst_ni) begin
     if (!rst_ni) begin
-      target_q       <= {NUM_CORES{BootRatio}};
-      goal_ratio_q   <= {NUM_CORES{BootRatio}};
-      goal_need_q    <= {NUM_CORES{need_t'(BootVcode)}};
-      goal_moved_q   <= 1'b0;
-      target_moved_q <= '0;
+      target_q <= {NUM_CORES{BootRatio}};
     end else begin
-      goal_moved_q <= |goal_load;
       for (int core = 0; core < NUM_CORES; core++) begin
-        target_moved_q[core] <= (target_d[core] != target_q[core]);
-        if (target_d[core] != target_q[core]) begin
+        if (target_load[core]) begin
           target_q[core] <= target_d[core];
         end
-        if (goal_load[core]) begin
-          goal_ratio_q[core] <= target_q[core];
-          goal_need_q[core]  <= lookup_need[core];
-        end
       end
+    end
+  end
+
+  // The goal is the target one cycle later, where the rules read it
+  mvp_clock_gate u_goal_gate (
+      .clk_i    (clk_i),
+      .en_i     (target_moved_q),
+      .test_en_i(1'b0),
+      .clk_o    (goal_clk)
+  );
+
+  always_ff @(posedge goal_clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      goal_q <= {NUM_CORES{BootRatio}};
+    end else begin
+      goal_q <= target_q;
     end
   end
 
   // ==========================================================================
   // Rail target
   // ==========================================================================
-  // Maxima over the cores in two registered stages of four-input trees
-  need_t  [PaddedCores-1:0] goal_padded;
-  need_t  [  TreeWidth-1:0] group_need_d;
-  need_t  [  TreeWidth-1:0] group_need_q;
-  need_t                    rail_need;
-  vcode_t                   rail_target_d;
-  vcode_t                   rail_target_q;
-  ratio_t [PaddedCores-1:0] ack_padded;
-  ratio_t [  TreeWidth-1:0] group_ack_d;
-  ratio_t [  TreeWidth-1:0] group_ack_q;
-  ratio_t                   max_ack_d;
-  ratio_t                   max_ack_q;
-  logic                     group_moved_q;
-  ratio_t                   cap_top_d;
-  ratio_t                   cap_top_q;
-  need_t                    adopt_need_old;
-  need_t                    adopt_need_new;
-  vcode_t                   adopt_code_d;
-  vcode_t                   adopt_code_q;
-
-  function automatic need_t need_max4(input need_t a, input need_t b, input need_t c,
-                                      input need_t d);
-    need_t ab;
-    need_t cd;
-    ab = (a > b) ? a : b;
-    cd = (c > d) ? c : d;
-    return (ab > cd) ? ab : cd;
-  endfunction
-
-  function automatic ratio_t ratio_max4(input ratio_t a, input ratio_t b, input ratio_t c,
-                                        input ratio_t d);
-    ratio_t ab;
-    ratio_t cd;
-    ab = (a > b) ? a : b;
-    cd = (c > d) ? c : d;
-    return (ab > cd) ? ab : cd;
-  endfunction
+  // The highest goal, or while adopting the highest acknowledged ratio, from
+  // a tree of four-input maxima, and its code from the table one register
+  // later. Because the table is non-decreasing this is the largest code over
+  // the cores.
+  ratio_t [ PaddedCores-1:0] tree_padded;
+  ratio_t [   TreeWidth-1:0] group_top;
+  ratio_t                    top_d;
+  logic                      rail_target_clk;
+  logic   [TargetStages-1:0] stage_valid_d;
+  logic   [TargetStages-1:0] stage_valid_q;
+  logic                      settled;
 
   always_comb begin
-    goal_padded = '0;
-    ack_padded  = '0;
+    tree_padded = '0;
     for (int core = 0; core < NUM_CORES; core++) begin
-      goal_padded[core] = goal_need_q[core];
-      ack_padded[core]  = core_ack_q[core];
+      tree_padded[core] = adopting_q ? core_ack_q[core] : goal_q[core];
     end
     for (int group = 0; group < TreeWidth; group++) begin
-      group_need_d[group] = need_max4(
-        goal_padded[GroupSize*group],
-        goal_padded[GroupSize*group+1],
-        goal_padded[GroupSize*group+2],
-        goal_padded[GroupSize*group+3]
-      );
-      group_ack_d[group] = ratio_max4(
-        ack_padded[GroupSize*group],
-        ack_padded[GroupSize*group+1],
-        ack_padded[GroupSize*group+2],
-        ack_padded[GroupSize*group+3]
+      group_top[group] = ratio_max4(
+        tree_padded[GroupSize*group],
+        tree_padded[GroupSize*group+1],
+        tree_padded[GroupSize*group+2],
+        tree_padded[GroupSize*group+3]
       );
     end
-    rail_need = need_max4(group_need_q[0], group_need_q[1], group_need_q[2], group_need_q[3]);
-    max_ack_d = ratio_max4(group_ack_q[0], group_ack_q[1], group_ack_q[2], group_ack_q[3]);
-    rail_target_d = adopting_q ? adopt_code_q : saturate_code(rail_need);
+    top_d = ratio_max4(group_top[0], group_top[1], group_top[2], group_top[3]);
   end
 
-  // Adoption need: the largest need over the cores' caps. Ratios only fall
-  // while adopting, so a stale maximum acknowledged ratio errs high.
-  always_comb begin
-    cap_top_d = (max_ack_q < rcap_q) ? max_ack_q : rcap_q;
-    if (cap_none_q) begin
-      cap_top_d = '0;
-    end
-    adopt_need_old = need_of(vf_active_i.codes, vf_active_i.guard, cap_top_q);
-    adopt_need_new = need_of(vf_shadow_i.codes, vf_shadow_i.guard, cap_top_q);
-    adopt_code_d =
-        saturate_code((adopt_need_old > adopt_need_new) ? adopt_need_old : adopt_need_new);
-  end
+  mvp_clock_gate u_rail_target_gate (
+      .clk_i    (clk_i),
+      .en_i     (rail_target_d != rail_target_q),
+      .test_en_i(1'b0),
+      .clk_o    (rail_target_clk)
+  );
 
-  // Each stage loads in the cycle after the stage before it moved
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge rail_target_clk or negedge rst_ni) begin
     if (!rst_ni) begin
-      group_need_q  <= {TreeWidth{need_t'(BootVcode)}};
-      group_moved_q <= 1'b0;
       rail_target_q <= BootVcode;
     end else begin
-      group_moved_q <= goal_moved_q;
-      if (goal_moved_q) begin
-        group_need_q <= group_need_d;
+      rail_target_q <= rail_target_d;
+    end
+  end
+
+  // Each stage is valid one cycle after the stage before it, and all of them
+  // drop as soon as a limit is searched again. Decisions wait for the last.
+  assign stage_valid_d = limits_valid ? {stage_valid_q[TargetStages-2:0], 1'b1} : '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      top_q          <= BootRatio;
+      target_moved_q <= 1'b0;
+      stage_valid_q  <= '0;
+    end else begin
+      if (top_d != top_q) begin
+        top_q <= top_d;
       end
-      if (group_moved_q || table_update) begin
-        rail_target_q <= rail_target_d;
+      if (target_moved_q != (|target_load)) begin
+        target_moved_q <= |target_load;
+      end
+      if (stage_valid_d != stage_valid_q) begin
+        stage_valid_q <= stage_valid_d;
       end
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      group_ack_q  <= {TreeWidth{BootRatio}};
-      max_ack_q    <= BootRatio;
-      cap_top_q    <= BootRatio;
-      adopt_code_q <= BootVcode;
-    end else if (table_update) begin
-      group_ack_q  <= group_ack_d;
-      max_ack_q    <= max_ack_d;
-      cap_top_q    <= cap_top_d;
-      adopt_code_q <= adopt_code_d;
-    end
-  end
+  assign settled = stage_valid_q[TargetStages-1] && limits_valid;
 
   // ==========================================================================
   // Rules
@@ -412,7 +366,7 @@ module mvp_dvfs_seq
   // A timeout pulse blocks like the fault bit it sets one cycle later
   assign fault_hold = reg_fault_i || reg_timeout_q;
   assign boot_done = (boot_state_q == BootRun);
-  assign act = boot_done && (hold_q == '0) && !vf_adopt_q && !adopt_start && !adopt_done;
+  assign act = boot_done && settled && !vf_adopt_q && !adopt_start && !adopt_done;
 
   assign rail_idle = !rail_req_q && !rail_ack_i;
   assign rail_acked = rail_req_q && rail_ack_i;
@@ -424,96 +378,155 @@ module mvp_dvfs_seq
       core_acked[core] = ratio_req_q[core] && ratio_ack_i[core];
 
       // Rule 1, and the caps while adopting
-      core_lower[core] = act && core_idle[core] && (goal_ratio_q[core] < core_ack_q[core]);
+      core_lower[core] = act && core_idle[core] && (goal_q[core] < core_ack_q[core]);
 
-      // Rule 3
+      // Rule 3, held in the cycle of a rail decrease
       core_raise[core] = act && core_idle[core] && !adopting_q && !fault_hold &&
-          !rail_lower_pending && (goal_ratio_q[core] > core_ack_q[core]) &&
-          (goal_need_q[core] <= need_t'(rail_ack_q));
+          !rail_lower_pending && !rail_lower && ack_valid &&
+          (goal_q[core] > core_ack_q[core]) && (goal_q[core] <= ack_top);
 
       core_boot_issue[core] = (boot_state_q == BootCores) && core_idle[core] &&
-          (core_boot_q[core] != BootCountDone);
+          !core_boot_done[core];
 
-      // Every ratio the core may run at, and its target, fit the rail target
-      core_fit[core] = (need_ack_q[core] <= need_t'(rail_target_q)) &&
-          (need_req_q[core] <= need_t'(rail_target_q)) &&
-          (goal_need_q[core] <= need_t'(rail_target_q));
+      // Every ratio the core may run at, and its goal, are legal at the rail
+      // target
+      core_fit[core] = (core_ack_q[core] <= pend_top) && (ratio_q[core] <= pend_top) &&
+          (goal_q[core] <= pend_top);
 
-      core_capped[core] = core_idle[core] && (core_ack_q[core] <= cap_bound);
+      core_capped[core] = core_idle[core] && (core_ack_q[core] <= cap);
     end
   end
 
-  // Rule 2. The lower code also covers every core's goal, so a rise decided
-  // in the same cycle is legal at it.
+  // Rule 2. The decrease is decided in one cycle on the highest ratio legal
+  // at exactly the code it requests.
+  assign pend_search = boot_done && settled && !adopting_q && (rail_target_q < rail_ack_q);
+
   assign rail_raise = act && !fault_hold && rail_idle && (rail_target_q > rail_ack_q);
   assign rail_lower = act && !fault_hold && !adopting_q && rail_idle &&
-      (rail_target_q < rail_ack_q) && (&core_fit) && !(|timed_out_q);
+      (rail_target_q < rail_ack_q) && pend_valid && (&core_fit) && !(|timed_out_q);
 
   assign rail_boot_step = (boot_state_q == BootRailSafe) || (boot_state_q == BootRail);
   assign rail_boot_issue = rail_boot_step && rail_idle && !fault_hold &&
       (rail_boot_q != BootCountDone);
 
   // ==========================================================================
+  // Clock timeouts
+  // ==========================================================================
+  // One prescaler serves every core. It runs while any core counts, and each
+  // core counts its own ticks down from the number of whole ticks in
+  // CLK_TIMEOUT - 1 cycles. The request times out at the tick after that,
+  // the first at which it has been up for CLK_TIMEOUT cycles whatever the
+  // tick phase was at its rise, so the timeout is seen up to two ticks late.
+  // The prescaler starts on a tick, so a lone request is less than one tick
+  // late.
+  tick_shift_t tick_shift;
+  prescale_t   tick_mask;
+  tick_count_t tick_limit;
+  prescale_t   prescale_q;
+  logic        prescale_run;
+  logic        prescale_clk;
+  logic        tick;
+
+  always_comb begin
+    tick_shift = top_bit(clk_timeout_i);
+    tick_shift = (tick_shift > tick_shift_t'(TicksPerTimeoutW)) ?
+        tick_shift - tick_shift_t'(TicksPerTimeoutW) : '0;
+    tick_mask = ~(prescale_t'('1) << tick_shift);
+    // Ticks in CLK_TIMEOUT - 1 cycles, rounded up
+    tick_limit = tick_count_t'(({1'b0, clk_timeout_i} - (TimerW + 1)'(1) +
+                                (TimerW + 1)'(tick_mask)) >> tick_shift);
+  end
+
+  assign prescale_run = (clk_timeout_i != '0) && (|core_counting);
+  assign tick = prescale_run && ((prescale_q & tick_mask) == '0);
+
+  mvp_clock_gate u_prescale_gate (
+      .clk_i    (clk_i),
+      .en_i     (prescale_run || (prescale_q != '0)),
+      .test_en_i(1'b0),
+      .clk_o    (prescale_clk)
+  );
+
+  always_ff @(posedge prescale_clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      prescale_q <= '0;
+    end else begin
+      prescale_q <= prescale_run ? prescale_q + prescale_t'(1) : '0;
+    end
+  end
+
+  // ==========================================================================
   // Ratio handshakes
   // ==========================================================================
-  always_comb begin
-    for (int core = 0; core < NUM_CORES; core++) begin
-      core_expired[core] = ratio_req_q[core] && !ratio_ack_i[core] && !timed_out_q[core] &&
-          (clk_timeout_i != '0) &&
-          ({1'b0, core_timer_q[core]} + (TimerW + 1)'(1) >= {1'b0, clk_timeout_i});
+  // Each core's handshake state sits behind its own clock gate, which opens
+  // only on an issue, an acknowledge, a boot step or a tick while counting
+  for (genvar core = 0; core < NUM_CORES; core++) begin : g_core
+    ratio_t      ack_q;
+    ratio_t      request_q;
+    logic        pending_q;
+    logic        expired_q;
+    tick_count_t ticks_q;
+    boot_count_t boot_q;
+    logic        issue;
+    logic        core_en;
+    logic        core_clk;
+
+    assign issue = core_boot_issue[core] || core_lower[core] || core_raise[core];
+    assign core_counting[core] = ratio_req_q[core] && !ratio_ack_i[core] && !timed_out_q[core];
+    assign core_expired[core] = core_counting[core] && tick && (ticks_q == '0);
+    assign core_boot_done[core] = (boot_q == BootCountDone);
+    assign core_en = issue || core_acked[core] || (core_counting[core] && tick);
+
+    mvp_clock_gate u_gate (
+        .clk_i    (clk_i),
+        .en_i     (core_en),
+        .test_en_i(1'b0),
+        .clk_o    (core_clk)
+    );
+
+    always_ff @(posedge core_clk or negedge rst_ni) begin
+      if (!rst_ni) begin
+        ack_q     <= BootRatio;
+        request_q <= BootRatio;
+        pending_q <= 1'b0;
+        expired_q <= 1'b0;
+        ticks_q   <= '0;
+        boot_q    <= '0;
+      end else begin
+        // Issue
+        if (issue) begin
+          pending_q <= 1'b1;
+          request_q <= core_boot_issue[core] ? BootRatio : goal_q[core];
+          ticks_q   <= tick_limit;
+        end
+
+        // Acknowledge, or a tick while waiting
+        if (core_acked[core]) begin
+          pending_q <= 1'b0;
+          ack_q     <= request_q;
+          expired_q <= 1'b0;
+          if (boot_state_q == BootCores) begin
+            boot_q <= boot_q + boot_count_t'(1);
+          end
+        end else if (core_expired[core]) begin
+          expired_q <= 1'b1;
+        end else if (core_counting[core] && tick) begin
+          ticks_q <= ticks_q - tick_count_t'(1);
+        end
+      end
     end
+
+    assign core_ack_q[core]  = ack_q;
+    assign ratio_q[core]     = request_q;
+    assign ratio_req_q[core] = pending_q;
+    assign timed_out_q[core] = expired_q;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      core_ack_q    <= {NUM_CORES{BootRatio}};
-      ratio_q       <= {NUM_CORES{BootRatio}};
-      ratio_req_q   <= '0;
-      need_ack_q    <= {NUM_CORES{need_t'(BootVcode)}};
-      need_req_q    <= {NUM_CORES{need_t'(BootVcode)}};
-      core_timer_q  <= '0;
-      timed_out_q   <= '0;
-      core_boot_q   <= '0;
       clk_timeout_q <= 1'b0;
-    end else begin
+    end else if (clk_timeout_q != (|core_expired)) begin
       clk_timeout_q <= |core_expired;
-      for (int core = 0; core < NUM_CORES; core++) begin
-        // Issue
-        if (core_boot_issue[core]) begin
-          ratio_req_q[core]  <= 1'b1;
-          ratio_q[core]      <= BootRatio;
-          core_timer_q[core] <= '0;
-        end else if (core_lower[core] || core_raise[core]) begin
-          ratio_req_q[core]  <= 1'b1;
-          ratio_q[core]      <= goal_ratio_q[core];
-          need_req_q[core]   <= goal_need_q[core];
-          core_timer_q[core] <= '0;
-        end
-
-        // Acknowledge
-        if (core_acked[core]) begin
-          ratio_req_q[core] <= 1'b0;
-          core_ack_q[core]  <= ratio_q[core];
-          need_ack_q[core]  <= need_req_q[core];
-          timed_out_q[core] <= 1'b0;
-          if (boot_state_q == BootCores) begin
-            core_boot_q[core] <= core_boot_q[core] + boot_count_t'(1);
-          end
-        end else if (ratio_req_q[core] && !timed_out_q[core]) begin
-          if (core_timer_q[core] != '1) begin
-            core_timer_q[core] <= core_timer_q[core] + timer_t'(1);
-          end
-          if (core_expired[core]) begin
-            timed_out_q[core] <= 1'b1;
-          end
-        end
-
-        // Needs under a new table or the boot state, every core idle
-        if (refresh) begin
-          need_ack_q[core] <= lookup_need[core];
-          need_req_q[core] <= lookup_need[core];
-        end
-      end
     end
   end
 
@@ -523,7 +536,18 @@ module mvp_dvfs_seq
   assign rail_expired = rail_req_q && !rail_ack_i && !rail_reported_q && (reg_timeout_i != '0) &&
       ({1'b0, rail_timer_q} + (TimerW + 1)'(1) >= {1'b0, reg_timeout_i});
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  assign rail_boot_restart = (boot_state_q == BootRailSafe) && (boot_state_d == BootCores);
+  assign rail_en = rail_boot_issue || rail_raise || rail_lower || rail_acked ||
+      (rail_req_q && !rail_reported_q) || rail_boot_restart;
+
+  mvp_clock_gate u_rail_gate (
+      .clk_i    (clk_i),
+      .en_i     (rail_en),
+      .test_en_i(1'b0),
+      .clk_o    (rail_clk)
+  );
+
+  always_ff @(posedge rail_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       rail_ack_q      <= BootVcode;
       rail_code_q     <= BootVcode;
@@ -531,10 +555,7 @@ module mvp_dvfs_seq
       rail_timer_q    <= '0;
       rail_reported_q <= 1'b0;
       rail_boot_q     <= '0;
-      reg_timeout_q   <= 1'b0;
     end else begin
-      reg_timeout_q <= rail_expired;
-
       // Issue
       if (rail_boot_issue) begin
         rail_req_q      <= 1'b1;
@@ -565,14 +586,22 @@ module mvp_dvfs_seq
       end
 
       // Fresh count for the boot code
-      if ((boot_state_q == BootRailSafe) && (boot_state_d == BootCores)) begin
+      if (rail_boot_restart) begin
         rail_boot_q <= '0;
       end
     end
   end
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reg_timeout_q <= 1'b0;
+    end else if (reg_timeout_q != rail_expired) begin
+      reg_timeout_q <= rail_expired;
+    end
+  end
+
   // ==========================================================================
-  // Resynchronization, adoption and hold
+  // Resynchronization and adoption
   // ==========================================================================
   // Rail to the reset VMAX, every core to the boot ratio, then the rail to the
   // boot code, each step as two handshakes of which the first is not trusted
@@ -590,7 +619,7 @@ module mvp_dvfs_seq
         end
       end
       BootCores: begin
-        if ((&core_idle) && (core_boot_q == {NUM_CORES{BootCountDone}})) begin
+        if ((&core_idle) && (&core_boot_done)) begin
           boot_state_d = BootRail;
         end
       end
@@ -606,7 +635,7 @@ module mvp_dvfs_seq
   assign adopt_start = boundary_i && vf_pending_i && boot_done && !adopting_q && !vf_adopt_q &&
       (&core_idle) && rail_idle;
 
-  assign adopt_done = adopting_q && (hold_q == '0) && !vf_adopt_q && (&core_capped) && rail_idle &&
+  assign adopt_done = adopting_q && settled && !vf_adopt_q && (&core_capped) && rail_idle &&
       (rail_ack_q >= rail_target_q);
 
   always_comb begin
@@ -616,11 +645,6 @@ module mvp_dvfs_seq
     end else if (vf_adopt_q) begin
       adopting_d = 1'b0;
     end
-
-    hold_d = (hold_q != '0) ? hold_q - hold_t'(1) : hold_q;
-    if (adopt_start || vf_adopt_q || ((boot_state_q == BootRail) && (boot_state_d == BootRun))) begin
-      hold_d = HoldLoad;
-    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -628,13 +652,15 @@ module mvp_dvfs_seq
       boot_state_q <= BootWaitIdle;
       adopting_q   <= 1'b0;
       vf_adopt_q   <= 1'b0;
-      hold_q       <= '0;
     end else begin
-      boot_state_q <= boot_state_d;
-      adopting_q   <= adopting_d;
-      vf_adopt_q   <= adopt_done;
-      if (hold_d != hold_q) begin
-        hold_q <= hold_d;
+      if (boot_state_d != boot_state_q) begin
+        boot_state_q <= boot_state_d;
+      end
+      if (adopting_d != adopting_q) begin
+        adopting_q <= adopting_d;
+      end
+      if (vf_adopt_q != adopt_done) begin
+        vf_adopt_q <= adopt_done;
       end
     end
   end
@@ -675,9 +701,20 @@ module mvp_dvfs_seq
   // Assertions
   // ==========================================================================
 `ifndef SYNTHESIS
+  localparam int unsigned NeedW = VcodeW + 1;
+
+  typedef logic [NeedW-1:0] need_t;
+
+  function automatic need_t need_of(input vf_table_t codes, input vcode_t guard,
+                                    input ratio_t ratio);
+    return need_t'(codes[ratio]) + need_t'(guard);
+  endfunction
+
   vcode_t rail_voltage;
+  vcode_t vmax_low;
 
   assign rail_voltage = rail_lower_pending ? rail_code_q : rail_ack_q;
+  assign vmax_low = (vf_shadow_i.vmax < vf_active_i.vmax) ? vf_shadow_i.vmax : vf_active_i.vmax;
 
   for (genvar core = 0; core < NUM_CORES; core++) begin : g_core_assert
     ratio_t frequency;
@@ -709,6 +746,9 @@ module mvp_dvfs_seq
                 adopting_q && !ratio_req_o[core] |=>
                 !ratio_req_o[core] || (ratio_o[core] <= core_ack_q[core]),
                 clk_i, rst_ni)
+
+    // The goal is the clamped target of the cycle before
+    `MVP_ASSERT(a_goal_follows, 1'b1 |=> goal_q[core] == $past(target_q[core]), clk_i, rst_ni)
   end
 
   `MVP_ASSERT(a_rail_hold, rail_req_o && !rail_ack_i |=> rail_req_o && $stable(rail_vcode_o),
@@ -720,11 +760,19 @@ module mvp_dvfs_seq
               adopting_q && !rail_req_o |=> !rail_req_o || (rail_vcode_o > rail_ack_q), clk_i,
               rst_ni)
 
-  // Tables are non-decreasing, so the legal ratios form a prefix
-  `MVP_ASSERT(
-      a_vmax_prefix,
-      boot_done && (hold_q == '0) |-> ((vmax_legal_q & (vmax_legal_q + ratio_mask_t'(1))) == '0),
-      clk_i, rst_ni)
+  // The rail is never requested above VMAX, nor above the lower VMAX while
+  // adopting
+  vcode_t rail_limit;
+  need_t  top_need;
+
+  assign rail_limit = adopting_q ? vmax_low : vf_active_i.vmax;
+  assign top_need   = need_of(vf_active_i.codes, vf_active_i.guard, top_q);
+
+  `MVP_ASSERT(a_rail_vmax, rail_req_o |-> rail_vcode_o <= rail_limit, clk_i, rst_ni)
+
+  // A settled rail target is the code of the highest goal
+  `MVP_ASSERT(a_rail_target_settled, settled && !adopting_q && $stable(top_q)
+                                     |-> need_t'(rail_target_q) == top_need, clk_i, rst_ni)
   `MVP_ASSERT(a_adopt_pulse, vf_adopt_o |=> !vf_adopt_o, clk_i, rst_ni)
 `endif
 

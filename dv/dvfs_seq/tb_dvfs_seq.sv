@@ -24,6 +24,8 @@ module tb_dvfs_seq #(
   localparam int unsigned PreResetLateAck = 200;
   localparam longint MaxRunCycles = 5_000_000;
   localparam int unsigned SoakRounds = 400;
+  // Cycles without a decision after ADOPTING changes
+  localparam int unsigned AdoptPause = 11;
 
   // ==========================================================================
   // Clock, reset and DUT
@@ -227,6 +229,31 @@ module tb_dvfs_seq #(
     return 0;
   endfunction
 
+  // The register file refuses a group under which no ratio fits both tables
+  // at the lower VMAX
+  function automatic logic pair_valid(input vf_group_t old_group, input vf_group_t new_group);
+    /* verilator no_inline_task */
+    int unsigned vmin;
+    vmin = (old_group.vmax < new_group.vmax) ? old_group.vmax : new_group.vmax;
+    return pair_need(old_group, new_group, 0) <= vmin;
+  endfunction
+
+  // Clock timeouts are counted in ticks of P cycles: 1 below 128 cycles,
+  // otherwise the power of two with 64 P <= CLK_TIMEOUT < 128 P
+  function automatic int unsigned tick_period(input int unsigned timeout);
+    /* verilator no_inline_task */
+    int unsigned period;
+    period = 1;
+    while (64 * period * 2 <= timeout) period = period * 2;
+    return period;
+  endfunction
+
+  // Latest cycle count up at which a clock timeout is seen
+  function automatic int unsigned clk_deadline(input int unsigned timeout);
+    /* verilator no_inline_task */
+    return timeout + 2 * tick_period(timeout) - 2;
+  endfunction
+
   function automatic logic group_valid(input vf_group_t group);
     /* verilator no_inline_task */
     for (int r = 0; r + 1 < NumRatios; r++) begin
@@ -287,6 +314,8 @@ module tb_dvfs_seq #(
   int unsigned adoptions;
   int unsigned boots;
   int unsigned clk_timeouts_seen;
+  int unsigned rail_lowers;
+  int unsigned race_lowers;
   int unsigned reg_timeouts_seen;
 
   // Tracked from the ports
@@ -296,7 +325,9 @@ module tb_dvfs_seq #(
   int unsigned clk_wait             [NUM_CORES];
   logic        tb_rail_reported;
   int unsigned rail_wait;
-  logic        expect_clk_pulse;
+  logic        clk_unchecked        [NUM_CORES];
+  int unsigned last_clk_timeout;
+  int unsigned clk_late_max;
   logic        expect_reg_pulse;
   int unsigned boot_handshakes      [NUM_CORES];
   int unsigned rail_boot_handshakes;
@@ -314,6 +345,9 @@ module tb_dvfs_seq #(
 
   // Previous cycle, the cycle in which a new request was decided
   logic        prev_req             [NUM_CORES];
+  int unsigned prev_target          [NUM_CORES];
+  int unsigned prev2_target         [NUM_CORES];
+  int unsigned prev_rail_target;
   int unsigned prev_ratio           [NUM_CORES];
   int unsigned prev_ack             [NUM_CORES];
   logic        prev_ack_in          [NUM_CORES];
@@ -326,6 +360,9 @@ module tb_dvfs_seq #(
   int unsigned prev_rail_ack;
   logic        prev_fault;
   logic        prev_adopting;
+  int unsigned adopt_age;
+  int unsigned prev_adopt_age;
+  logic        last_adopting;
   logic        prev_boot_done;
   logic        prev_seen_all_low;
   vf_group_t   prev_active;
@@ -346,7 +383,10 @@ module tb_dvfs_seq #(
       tb_ack[core]          = BootRatio;
       tb_timed_out[core]    = 1'b0;
       clk_wait[core]        = 0;
+      clk_unchecked[core]   = 1'b0;
       boot_handshakes[core] = 0;
+      prev_target[core]     = BootRatio;
+      prev2_target[core]    = BootRatio;
       prev_req[core]        = 1'b0;
       prev_ratio[core]      = BootRatio;
       prev_ack[core]        = BootRatio;
@@ -357,9 +397,9 @@ module tb_dvfs_seq #(
     tb_rail_ack          = BootVcode;
     tb_rail_reported     = 1'b0;
     rail_wait            = 0;
-    expect_clk_pulse     = 1'b0;
     expect_reg_pulse     = 1'b0;
     rail_boot_handshakes = 0;
+    prev_rail_target     = BootVcode;
     rail_safe_handshakes = 0;
     prev_rail_ack_in     = 1'b0;
     prev_rail_safe_hs    = 0;
@@ -371,6 +411,9 @@ module tb_dvfs_seq #(
     prev_rail_ack        = BootVcode;
     prev_fault           = 1'b0;
     prev_adopting        = 1'b0;
+    adopt_age            = AdoptPause;
+    prev_adopt_age       = AdoptPause;
+    last_adopting        = 1'b0;
     prev_boot_done       = 1'b0;
     prev_seen_all_low    = 1'b0;
   endtask
@@ -420,7 +463,22 @@ module tb_dvfs_seq #(
   // Rules 1 to 3, boot order, faults and adoption, at every new request
   task automatic check_requests();
     int unsigned code;
+    logic        paused;
+    paused = prev_boot_done && (prev_adopt_age < AdoptPause);
+    if (paused && ((ratio_req & ~prev_req_bits()) != '0 || (rail_req && !prev_rail_req))) begin
+      fail($sformatf("request decided %0d cycles after ADOPTING changed", prev_adopt_age));
+    end
     for (int core = 0; core < NUM_CORES; core++) begin
+      // The rules read a target one cycle after TARGET shows it
+      if (ratio_req[core] && !prev_req[core] && prev_boot_done &&
+          (ratio[core] != prev2_target[core])) begin
+        fail($sformatf(
+             "core %0d requested %0d, target two cycles before %0d",
+             core,
+             ratio[core],
+             prev2_target[core]
+             ));
+      end
       if (ratio_req[core] && !prev_req[core]) begin
         ratio_requests++;
         if (!prev_boot_done) begin
@@ -456,6 +514,9 @@ module tb_dvfs_seq #(
     if (rail_req && !prev_rail_req) begin
       rail_requests++;
       code = rail_vcode;
+      if (prev_boot_done && (code != prev_rail_target)) begin
+        fail($sformatf("rail requested at %0d, rail target %0d", code, prev_rail_target));
+      end
       if (prev_fault) fail("rail request under REG_FAULT");
       if (!prev_boot_done && (prev_rail_safe_hs < BootHandshakes)) begin
         if (code != VmaxReset) fail($sformatf("rail safe request %0d", code));
@@ -475,9 +536,22 @@ module tb_dvfs_seq #(
       end else if (code == prev_rail_ack) begin
         fail($sformatf("rail requested at its acknowledged code %0d", code));
       end else if (code < prev_rail_ack) begin
+        rail_lowers++;
+        // Decided in a cycle in which some target had just risen
+        for (int core = 0; core < NUM_CORES; core++) begin
+          if (prev_target[core] > prev2_target[core]) begin
+            race_lowers++;
+            break;
+          end
+        end
         if (prev_adopting) fail("rail lowered while adopting");
         for (int core = 0; core < NUM_CORES; core++) begin
           if (prev_timed_out[core]) fail($sformatf("rail lowered while core %0d TIMED_OUT", core));
+          // The rules' target is TARGET of the cycle before the decision
+          if (need_of(prev_active, prev2_target[core]) > code) begin
+            fail($sformatf(
+                 "rail lowered to %0d under core %0d target %0d", code, core, prev2_target[core]));
+          end
           if ((need_of(
                   prev_active, prev_ack[core]
               ) > code) || (need_of(
@@ -496,8 +570,60 @@ module tb_dvfs_seq #(
     end
   endtask
 
+  function automatic logic [NUM_CORES-1:0] prev_req_bits();
+    logic [NUM_CORES-1:0] bits;
+    for (int core = 0; core < NUM_CORES; core++) bits[core] = prev_req[core];
+    return bits;
+  endfunction
+
   // Status fields that follow from the handshakes seen at the ports
   task automatic check_status();
+    logic        new_timeout;
+    int unsigned timeout;
+    // CLK_TIMEOUT as the sequencer saw it in the cycle of the decision
+    timeout     = last_clk_timeout;
+    new_timeout = 1'b0;
+    for (int core = 0; core < NUM_CORES; core++) begin
+      // A clock timeout is seen no earlier than CLK_TIMEOUT cycles up and no
+      // later than its deadline. A request during which CLK_TIMEOUT changed,
+      // or whose lateness was reported, is not checked again.
+      if (core_status[core].timed_out && !tb_timed_out[core]) begin
+        if (!ratio_req[core]) begin
+          fail($sformatf("core %0d TIMED_OUT without a request", core));
+        end else if (!clk_unchecked[core] && ((timeout == 0) || (clk_wait[core] < timeout) ||
+                                              (clk_wait[core] > clk_deadline(
+                timeout
+            )))) begin
+          fail($sformatf(
+               "core %0d TIMED_OUT after %0d cycles, CLK_TIMEOUT %0d allows %0d to %0d",
+               core,
+               clk_wait[core],
+               timeout,
+               timeout,
+               clk_deadline(
+                   timeout
+               )
+               ));
+        end
+        if (!clk_unchecked[core] && (clk_wait[core] > timeout + clk_late_max)) begin
+          clk_late_max = clk_wait[core] - timeout;
+        end
+        tb_timed_out[core] = 1'b1;
+        new_timeout        = 1'b1;
+        clk_timeouts_seen++;
+      end else if (ratio_req[core] && !tb_timed_out[core] && !clk_unchecked[core] &&
+                   (timeout != 0) && (clk_wait[core] >= clk_deadline(
+              timeout
+          ))) begin
+        fail($sformatf(
+             "core %0d not TIMED_OUT after %0d cycles, CLK_TIMEOUT %0d",
+             core,
+             clk_wait[core],
+             timeout
+             ));
+        clk_unchecked[core] = 1'b1;
+      end
+    end
     for (int core = 0; core < NUM_CORES; core++) begin
       if ((core_status[core].ack != tb_ack[core]) || (core_status[core].req != ratio[core]) ||
           (core_status[core].pending != ratio_req[core]) ||
@@ -530,7 +656,7 @@ module tb_dvfs_seq #(
            adopting_model
            ));
     end
-    if (clk_timeout_pulse != expect_clk_pulse) fail("clock timeout pulse mismatch");
+    if (clk_timeout_pulse != new_timeout) fail("clock timeout pulse mismatch");
     if (reg_timeout_pulse != expect_reg_pulse) fail("regulator timeout pulse mismatch");
 
     // Targets once the inputs have been still for a while
@@ -620,25 +746,23 @@ module tb_dvfs_seq #(
 
   // Acknowledges and timeouts, for the next cycle's checks
   task automatic update_tracking();
-    expect_clk_pulse = 1'b0;
     expect_reg_pulse = 1'b0;
     for (int core = 0; core < NUM_CORES; core++) begin
+      if (ratio_req[core] && (clk_timeout != last_clk_timeout)) clk_unchecked[core] = 1'b1;
       if (ratio_req[core] && ratio_ack[core]) begin
-        tb_ack[core]       = ratio[core];
-        tb_timed_out[core] = 1'b0;
-        clk_wait[core]     = 0;
+        tb_ack[core]        = ratio[core];
+        tb_timed_out[core]  = 1'b0;
+        clk_wait[core]      = 0;
+        clk_unchecked[core] = 1'b0;
         if (!rail_status.boot_done) boot_handshakes[core]++;
       end else if (ratio_req[core]) begin
         clk_wait[core]++;
-        if ((clk_timeout != 0) && (clk_wait[core] >= clk_timeout) && !tb_timed_out[core]) begin
-          tb_timed_out[core] = 1'b1;
-          expect_clk_pulse   = 1'b1;
-          clk_timeouts_seen++;
-        end
       end else begin
-        clk_wait[core] = 0;
+        clk_wait[core]      = 0;
+        clk_unchecked[core] = 1'b0;
       end
     end
+    last_clk_timeout = clk_timeout;
 
     if (rail_req && rail_ack) begin
       tb_rail_ack = rail_vcode;
@@ -679,6 +803,8 @@ module tb_dvfs_seq #(
     for (int core = 0; core < NUM_CORES; core++) begin
       all_low &= !ratio_ack[core];
       prev_req[core]       = ratio_req[core];
+      prev2_target[core]   = prev_target[core];
+      prev_target[core]    = core_status[core].target;
       prev_ratio[core]     = ratio[core];
       prev_ack[core]       = tb_ack[core];
       prev_ack_in[core]    = ratio_ack[core];
@@ -691,9 +817,13 @@ module tb_dvfs_seq #(
     prev_rail_ack_in  = rail_ack;
     prev_rail_safe_hs = rail_safe_handshakes;
     prev_rail_code    = rail_vcode;
+    prev_rail_target  = rail_status.target;
     prev_rail_ack     = tb_rail_ack;
     prev_fault        = reg_fault;
     prev_adopting     = adopting_model;
+    adopt_age         = (rail_status.adopting != last_adopting) ? 0 : adopt_age + 1;
+    last_adopting     = rail_status.adopting;
+    prev_adopt_age    = adopt_age;
     prev_boot_done    = rail_status.boot_done;
     prev_active       = vf_active;
     // Under the reset table the rail never passes the reset VMAX, at which
@@ -870,6 +1000,8 @@ module tb_dvfs_seq #(
   task automatic commit_group(input vf_group_t group);
     if (!group_valid(group)) $fatal(1, "testbench built an invalid V/F group");
     wait_adopted("previous commit");
+    if (!pair_valid(vf_active, group))
+      $fatal(1, "testbench built a V/F group the register file refuses");
     vf_shadow = group;
     cycles(2);
     commit_pulse = 1'b1;
@@ -902,6 +1034,14 @@ module tb_dvfs_seq #(
     group.ratio_min = ratio_t'(pick(1, 12));
     group.vmax      = vcode_t'(pick(need_of(group, group.ratio_min) + 10, 255));
     if (!group_valid(group)) group.vmax = 8'd255;
+    return group;
+  endfunction
+
+  // A random group that the register file accepts after the active one
+  function automatic vf_group_t random_accepted_group();
+    vf_group_t group;
+    group = random_group();
+    while (!pair_valid(vf_active, group)) group = random_group();
     return group;
   endfunction
 
@@ -1043,7 +1183,8 @@ module tb_dvfs_seq #(
       set_latency(2, 40);
       random_targets(0, 63);
       cycles(pick(5, 60));
-      commit_group(random_group());
+      wait_adopted("previous table");
+      commit_group(random_accepted_group());
       cycles(pick(0, 100));
       random_targets(0, 63);
       wait_adopted("table during transition");
@@ -1081,9 +1222,9 @@ module tb_dvfs_seq #(
     end
   endtask
 
-  task automatic test_no_legal_ratio();
+  task automatic test_adoption_caps();
     vf_group_t new_group;
-    $display("test_no_legal_ratio");
+    $display("test_adoption_caps");
     set_latency(0, 8);
 
     // Rail raised under the old table, then adopted
@@ -1096,7 +1237,10 @@ module tb_dvfs_seq #(
     expect_adoption("raise case", 8, 152);
     settle("raise case");
 
-    // Old VMAX 148: only ratios up to 5 fit both tables
+    // Old VMAX 148: only ratios up to 5 fit both tables. The register file
+    // refuses VMAX 148 straight after the 150 table, so it comes in two steps.
+    commit_group(flat_group(140, 200));
+    wait_adopted("flat table again");
     commit_group(flat_group(140, 148));
     wait_adopted("capped old table");
     settle("capped old table");
@@ -1106,13 +1250,16 @@ module tb_dvfs_seq #(
     expect_adoption("cap case", 5, 142);
     settle("cap case");
 
-    // No ratio fits both: every core goes to ratio zero first
+    // Only ratio 0 fits both: every core goes to ratio 0 first, and the rail
+    // already covers it
     commit_group(flat_group(140, 148));
     wait_adopted("capped old table again");
     settle("capped old table again");
-    commit_group(flat_group(150, 200));
-    expect_adoption("no legal ratio case", 0, 152);
-    settle("no legal ratio case");
+    new_group = flat_group(150, 200);
+    new_group.codes[0] = 8'd140;
+    commit_group(new_group);
+    expect_adoption("ratio zero case", 0, 142);
+    settle("ratio zero case");
 
     commit_group(vf_reset_group());
     wait_adopted("reset table");
@@ -1204,6 +1351,65 @@ module tb_dvfs_seq #(
       sw_target[NUM_CORES-1] = 6'd50;
       settle("race during a rise");
     end
+  endtask
+
+  // Targets move in every cycle of a rail decrease, so that decreases are
+  // decided while some target rises
+  task automatic test_lower_race();
+    int unsigned lowers_before;
+    int unsigned races_before;
+    $display("test_lower_race");
+    lowers_before = rail_lowers;
+    races_before  = race_lowers;
+    for (int round = 0; round < 40; round++) begin
+      set_latency(0, 4);
+      set_all_targets(40);
+      settle("lower race setup");
+      set_latency(1, 3);
+      rail_lat_min = 2;
+      rail_lat_max = 2 + round % 5;
+      set_all_targets(10);
+      for (int cycle = 0; cycle < 160; cycle++) begin
+        for (int core = 0; core < NUM_CORES; core++) begin
+          if ((core < 2) || (pick(0, 3) == 0)) begin
+            sw_target[core] = ratio_t'((pick(0, 7) == 0) ? pick(30, 50) : pick(8, 14));
+          end
+        end
+        @(negedge clk);
+      end
+      settle("lower race");
+    end
+    if (rail_lowers == lowers_before) fail("no rail decrease while the targets moved");
+    if (race_lowers == races_before) fail("no rail decrease decided as a target rose");
+    $display("  %0d rail decreases, %0d of them decided as a target rose",
+             rail_lowers - lowers_before, race_lowers - races_before);
+  endtask
+
+  // Clock timeouts at CLK_TIMEOUT values around the tick steps, with the hung
+  // requests rising at staggered cycles
+  task automatic test_clock_timeout_window();
+    int unsigned timeouts[12] = '{1, 2, 5, 127, 128, 129, 200, 255, 256, 700, 1000, 4000};
+    $display("test_clock_timeout_window");
+    foreach (timeouts[i]) begin
+      set_latency(0, 4);
+      clk_timeout = 16'(timeouts[i]);
+      set_all_targets(20);
+      settle("timeout window setup");
+      for (int core = 0; core < NUM_CORES; core++) clk_hang[core] = 1'b1;
+      for (int core = 0; core < NUM_CORES; core++) begin
+        sw_target[core] = ratio_t'(12 + core % 4);
+        cycles(pick(0, 2 * tick_period(timeouts[i]) + 3));
+      end
+      cycles(clk_deadline(timeouts[i]) + 20);
+      for (int core = 0; core < NUM_CORES; core++) begin
+        if (!tb_timed_out[core]) begin
+          fail($sformatf("core %0d not TIMED_OUT at CLK_TIMEOUT %0d", core, timeouts[i]));
+        end
+        clk_hang[core] = 1'b0;
+      end
+      settle("timeout window");
+    end
+    clk_timeout = 16'h0400;
   endtask
 
   task automatic test_reset_mid_transition();
@@ -1304,7 +1510,7 @@ module tb_dvfs_seq #(
       ))
         0: send_auto(0, 63);
         1: auto_mode = !auto_mode;
-        2: if (!vf_pending) commit_group(random_group());
+        2: if (!vf_pending) commit_group(random_accepted_group());
         3: begin
           reg_timeout = 16'(pick(20, 200));
           rail_hang   = 1'b1;
@@ -1357,6 +1563,10 @@ module tb_dvfs_seq #(
     adoptions         = 0;
     boots             = 0;
     clk_timeouts_seen = 0;
+    rail_lowers       = 0;
+    race_lowers       = 0;
+    last_clk_timeout  = 0;
+    clk_late_max      = 0;
     reg_timeouts_seen = 0;
     armed             = 1'b0;
     arm_keep          = 1'b0;
@@ -1389,11 +1599,13 @@ module tb_dvfs_seq #(
     test_random_latency();
     test_rail_never_acks();
     test_clock_never_acks();
+    test_clock_timeout_window();
     test_table_during_transition();
-    test_no_legal_ratio();
+    test_adoption_caps();
     test_mode_switch();
     test_targets_during_rise();
     test_target_race();
+    test_lower_race();
     test_reset_mid_transition();
     test_guard_band();
     test_late_ack_after_reset();
@@ -1407,6 +1619,7 @@ module tb_dvfs_seq #(
     $display(
         "  %0d ratio requests, %0d rail requests, %0d adoptions, %0d boots, %0d clock timeouts, %0d regulator timeouts",
         ratio_requests, rail_requests, adoptions, boots, clk_timeouts_seen, reg_timeouts_seen);
+    $display("  clock timeouts seen up to %0d cycles after CLK_TIMEOUT", clk_late_max);
     if (errors != 0) begin
       $fatal(1, "tb_dvfs_seq: FAIL with %0d errors", errors);
     end

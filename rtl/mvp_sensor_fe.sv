@@ -316,6 +316,7 @@ module mvp_sensor_fe
   // ==========================================================================
   // Assertions
   // ==========================================================================
+`ifndef SYNTHESIS
   function automatic droop_bits_t reference_bits(sensor_code_t code,
                                                  position_t [NumSelects-1:0] pos);
     logic [NumSelects-1:0] bits;
@@ -339,5 +340,6 @@ module mvp_sensor_fe
                                 $past(droop_code_i), $past(pos_q))), clk_i, rst_ni)
   `MVP_ASSERT(a_positions_follow_cfg, 1'b1 |=> (pos_q == $past(pos_d)), clk_i, rst_ni)
   `MVP_ASSERT(a_flags_exclusive, !(flags_o.all_ones && flags_o.all_zeros), clk_i, rst_ni)
+`endif
 
 endmodule

@@ -9,7 +9,8 @@ lines are drawn with shuf from a fixed random source, half from control
 logic and half from datapath logic (the odd row goes to control). Each drawn
 line gets the first operator of the fixed list below that applies to it.
 Rows already in the table are kept as they are, and a line already in the
-table is never drawn again.
+table is never drawn again. Only synthesized logic is drawn: lines in an
+`ifndef SYNTHESIS block or below a ruled Assertions title are left out.
 
 usage: draw.py UNIT:TEST:COUNT ...
 """
@@ -72,11 +73,44 @@ def apply(ops, text):
     return None
 
 
+SIM_ONLY_START = re.compile(r"^\s*`ifndef\s+SYNTHESIS\b")
+CONDITIONAL_START = re.compile(r"^\s*`if(n?def)\b")
+CONDITIONAL_ELSE = re.compile(r"^\s*`(else|elsif)\b")
+CONDITIONAL_END = re.compile(r"^\s*`endif\b")
+ASSERTIONS_TITLE = re.compile(r"^\s*//\s*Assertions\s*$")
+
+
 def candidates(path):
     control, data = [], []
+    # Depth of nested conditionals, and the depth at which a simulation-only
+    # branch started
+    depth = 0
+    sim_only = None
+    in_assertions = False
     with open(path) as handle:
         for number, text in enumerate(handle, start=1):
             body = text.rstrip("\n")
+            if SIM_ONLY_START.match(body):
+                depth += 1
+                if sim_only is None:
+                    sim_only = depth
+                continue
+            if CONDITIONAL_START.match(body):
+                depth += 1
+                continue
+            if CONDITIONAL_ELSE.match(body):
+                if sim_only == depth:
+                    sim_only = None
+                continue
+            if CONDITIONAL_END.match(body):
+                if sim_only == depth:
+                    sim_only = None
+                depth -= 1
+                continue
+            if ASSERTIONS_TITLE.match(body):
+                in_assertions = True
+            if sim_only is not None or in_assertions:
+                continue
             if SKIP.match(body) or DECLARATION.match(body) or RESET_BRANCH.search(body):
                 continue
             if "MVP_" in body or "assert" in body or "|->" in body or "|=>" in body:

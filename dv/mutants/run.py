@@ -4,12 +4,14 @@
 # ============================================================================
 """Runs the rows of mutants.tsv and fails unless every mutant is killed.
 
-Each mutant is applied to its own copy of rtl/ and dv/ under build/mutants,
+Each mutant is applied to its own copy of rtl/, dv/ and sw/ under build/mutants,
 and the row's make target is run there. A mutant is killed when the test
 fails at run time, the testbench's cycle watchdog included. A build error or
-a wall-clock time-out is no kill. Rows named in waivers.tsv are reported and
-not counted against the result. Rows named in dropped.tsv did not build and are
-not run.
+a wall-clock time-out is no kill. A survivor whose waiver in waivers.tsv names
+a module is checked for equivalence with eqy against the unmutated module, and
+passes only when the proof succeeds. Other rows named in waivers.tsv are
+reported and not counted against the result. Rows named in dropped.tsv did not
+build and are not run.
 
 usage: run.py [-j JOBS] [ID ...]
 """
@@ -30,13 +32,56 @@ DROPPED = os.path.join(ROOT, "dv", "mutants", "dropped.tsv")
 WORK = os.path.join(ROOT, "build", "mutants")
 TIMEOUT_S = 600
 BUILD_ERROR = re.compile(r"Exiting due to \d+ error|: error:|No rule to make target")
+RTL_LIST = os.path.join(ROOT, "rtl", "mvp_pcu.f")
+
+# Gold and gate are read alike, except that the gate accepts an out-of-range
+# select, which Verilator builds and slang refuses by default
+EQY_CONFIG = """[gold]
+read_slang -DSYNTHESIS -I {root}/rtl --top {top} {gold}
+prep -top {top}
+memory_map
+opt_clean
+
+[gate]
+read_slang -Wno-error=range-oob -DSYNTHESIS -I {copy}/rtl --top {top} {gate}
+prep -top {top}
+memory_map
+opt_clean
+
+[strategy sat]
+use sat
+depth 2
+"""
 
 
-def run_one(row):
+def rtl_sources(base):
+    with open(RTL_LIST) as handle:
+        names = [line.strip() for line in handle
+                 if line.strip().endswith(".sv") and not line.startswith("//")]
+    return " ".join(name.replace("${MVP_ROOT}", base) for name in names)
+
+
+def prove(row, copy, top):
+    """Runs eqy on the mutated module against the original; True when proved."""
+    config = os.path.join(copy, "equiv.eqy")
+    with open(config, "w") as handle:
+        handle.write(EQY_CONFIG.format(root=ROOT, copy=copy, top=top,
+                                       gold=rtl_sources(ROOT), gate=rtl_sources(copy)))
+    try:
+        result = subprocess.run(["eqy", "-f", config, "-d", os.path.join(copy, "equiv")],
+                                capture_output=True, text=True, timeout=TIMEOUT_S)
+    except subprocess.TimeoutExpired:
+        return False
+    with open(os.path.join(copy, "equiv.log"), "w") as handle:
+        handle.write(result.stdout + result.stderr)
+    return result.returncode == 0 and "Successfully proved designs equivalent" in result.stdout
+
+
+def run_one(row, proof_top=None):
     copy = os.path.join(WORK, row["id"])
     shutil.rmtree(copy, ignore_errors=True)
     os.makedirs(copy)
-    for part in ("rtl", "dv"):
+    for part in ("rtl", "dv", "sw"):
         shutil.copytree(os.path.join(ROOT, part), os.path.join(copy, part),
                         ignore=shutil.ignore_patterns("mutants"))
     shutil.copy(os.path.join(ROOT, "Makefile"), copy)
@@ -56,8 +101,9 @@ def run_one(row):
     with open(path, "w") as handle:
         handle.writelines(lines)
 
-    command = ["make", "--no-print-directory", "-C", copy, row["test"],
-               "BUILD=" + os.path.join(copy, "build"), "JOBS=1"]
+    # The test column holds a make target, optionally with variable settings
+    command = ["make", "--no-print-directory", "-C", copy] + row["test"].split() + [
+        "BUILD=" + os.path.join(copy, "build"), "JOBS=1"]
     try:
         result = subprocess.run(command, capture_output=True, text=True, timeout=TIMEOUT_S)
     except subprocess.TimeoutExpired:
@@ -66,6 +112,8 @@ def run_one(row):
     with open(os.path.join(copy, "run.log"), "w") as handle:
         handle.write(log)
     if result.returncode == 0:
+        if proof_top:
+            return row, "equivalent" if prove(row, copy, proof_top) else "survived", log
         return row, "survived", log
     if BUILD_ERROR.search(log):
         return row, "build-error", log
@@ -92,16 +140,23 @@ def main():
         print("no mutants to run")
         return 1
     waived = {}
+    proofs = {}
     if os.path.exists(WAIVERS):
         with open(WAIVERS) as handle:
-            waived = {row["id"]: row["reason"] for row in csv.DictReader(handle, delimiter="\t")}
+            for row in csv.DictReader(handle, delimiter="\t"):
+                waived[row["id"]] = row["reason"]
+                if row.get("proof"):
+                    proofs[row["id"]] = row["proof"]
 
     failed = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for row, outcome, _ in pool.map(run_one, rows):
+        runs = pool.map(lambda row: run_one(row, proofs.get(row["id"])), rows)
+        for row, outcome, _ in runs:
             note = ""
-            if outcome != "killed":
-                if row["id"] in waived:
+            if outcome == "equivalent":
+                note = "proved by eqy"
+            elif outcome != "killed":
+                if row["id"] in waived and row["id"] not in proofs:
                     note = "waived: " + waived[row["id"]]
                 else:
                     failed += 1

@@ -13,7 +13,11 @@ ${MVP_ROOT}/rtl/mvp_dvfs_table.sv
 ${MVP_ROOT}/rtl/mvp_dvfs_seq.sv
 ${MVP_ROOT}/rtl/mvp_func_eval_table.sv
 ${MVP_ROOT}/rtl/mvp_func_eval.sv
+${MVP_ROOT}/rtl/mvp_power_est.sv
 ${MVP_ROOT}/rtl/mvp_snap_engine.sv
 ${MVP_ROOT}/rtl/mvp_thermal.sv
 ${MVP_ROOT}/rtl/mvp_telemetry_in.sv
+${MVP_ROOT}/rtl/mvp_leak_current.sv
+${MVP_ROOT}/rtl/mvp_window_mon.sv
+${MVP_ROOT}/rtl/mvp_held_set.sv
 ${MVP_ROOT}/rtl/mvp_pcu.sv

@@ -13,7 +13,14 @@ ${MVP_ROOT}/rtl/mvp_dvfs_table.sv
 ${MVP_ROOT}/rtl/mvp_dvfs_seq.sv
 ${MVP_ROOT}/rtl/mvp_func_eval_table.sv
 ${MVP_ROOT}/rtl/mvp_func_eval.sv
+${MVP_ROOT}/rtl/mvp_alloc_pkg.sv
+${MVP_ROOT}/rtl/mvp_alloc_cost.sv
+${MVP_ROOT}/rtl/mvp_alloc_share.sv
+${MVP_ROOT}/rtl/mvp_alloc_leak.sv
+${MVP_ROOT}/rtl/mvp_alloc_cores.sv
+${MVP_ROOT}/rtl/mvp_budget_alloc.sv
 ${MVP_ROOT}/rtl/mvp_power_est.sv
+${MVP_ROOT}/rtl/mvp_cap_ctrl.sv
 ${MVP_ROOT}/rtl/mvp_snap_engine.sv
 ${MVP_ROOT}/rtl/mvp_thermal.sv
 ${MVP_ROOT}/rtl/mvp_telemetry_in.sv

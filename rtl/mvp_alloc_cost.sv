@@ -1,0 +1,159 @@
+// ============================================================================
+// mvp_alloc_cost.sv : allocator cost pipeline at a trial code
+// ============================================================================
+
+module mvp_alloc_cost
+  import mvp_pkg::*;
+#(
+    parameter int unsigned TagW = 8
+) (
+    input  logic                clk_i,
+    /* verilator lint_off SYNCASYNCNET */
+    // The assertion disable clauses read rst_ni, which Verilator counts as a
+    // synchronous use beside the asynchronous flop resets
+    input  logic                rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+    input  logic                code_load_i,
+    input  vcode_t              code_i,
+    input  logic     [    15:0] power_scale_i,
+    input  logic                valid_i,
+    input  logic     [TagW-1:0] tag_i,
+    input  act_sum_t            act_sum_i,
+    input  ratio_t              ratio_i,
+    output logic                valid_o,
+    output logic     [TagW-1:0] tag_o,
+    output power_t              cost_o,
+    output logic                busy_o
+);
+
+  `include "mvp_assert.svh"
+
+  // ==========================================================================
+  // Local types
+  // ==========================================================================
+  localparam int unsigned NormW = 16;
+  localparam int unsigned ShiftW = 5;
+  localparam int unsigned FactorW = 12;
+  localparam int unsigned ProductW = NormW + FactorW;
+  localparam int unsigned ScaledW = ProductW + (ActSumW - NormW);
+
+  typedef logic [NormW-1:0] norm_t;
+  typedef logic [ShiftW-1:0] shift_t;
+  typedef logic [FactorW-1:0] factor_t;
+  typedef logic [ProductW-1:0] product_t;
+  typedef logic [TagW-1:0] tag_t;
+
+  // Shift that brings an activity sum into 16 bits
+  function automatic shift_t norm_shift(input act_sum_t sum);
+    shift_t shift;
+    shift = '0;
+    for (int b = NormW; b < ActSumW; b++) begin
+      if (sum[b]) begin
+        shift = shift_t'(b - NormW + 1);
+      end
+    end
+    return shift;
+  endfunction
+
+  // ==========================================================================
+  // Voltage factor of the code
+  // ==========================================================================
+  logic        square_valid_q;
+  logic [11:0] square_q;
+  logic [15:0] volt_scale_q;
+  logic [19:0] scale_product;
+  logic        code_clk;
+
+  assign scale_product = 20'((28'(power_scale_i) * 28'(square_q)) >> 8);
+
+  mvp_clock_gate u_code_gate (
+      .clk_i    (clk_i),
+      .en_i     (code_load_i || square_valid_q),
+      .test_en_i(1'b0),
+      .clk_o    (code_clk)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      square_valid_q <= 1'b0;
+    end else begin
+      square_valid_q <= code_load_i;
+    end
+  end
+
+  always_ff @(posedge code_clk) begin
+    if (code_load_i) begin
+      square_q <= 12'((16'(code_i) * 16'(code_i)) >> 4);
+    end
+    if (square_valid_q) begin
+      volt_scale_q <= (scale_product[19:16] != '0) ? '1 : scale_product[15:0];
+    end
+  end
+
+  // ==========================================================================
+  // Cost pipeline
+  // ==========================================================================
+  logic     [        2:0] valid_q;
+  tag_t     [        2:0] tag_q;
+  norm_t                  norm_q;
+  shift_t   [        1:0] shift_q;
+  factor_t                factor_q;
+  product_t               product_q;
+  power_t                 cost_q;
+  logic                   pipe_clk;
+
+  shift_t                 shift;
+  logic     [       15:0] core_factor;
+  logic     [ScaledW-1:0] scaled;
+
+  assign shift = norm_shift(act_sum_i);
+  assign core_factor = 16'((22'(volt_scale_q) * 22'(ratio_i)) >> 6);
+  assign scaled = (ScaledW'(product_q) << shift_q[1]) >> 16;
+
+  mvp_clock_gate u_pipe_gate (
+      .clk_i    (clk_i),
+      .en_i     (valid_i || (|valid_q)),
+      .test_en_i(1'b0),
+      .clk_o    (pipe_clk)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q <= '0;
+    end else begin
+      valid_q <= {valid_q[1:0], valid_i};
+    end
+  end
+
+  always_ff @(posedge pipe_clk) begin
+    if (valid_i) begin
+      tag_q[0]   <= tag_i;
+      norm_q     <= norm_t'(act_sum_i >> shift);
+      shift_q[0] <= shift;
+      factor_q   <= (core_factor[15:12] != '0) ? '1 : core_factor[11:0];
+    end
+
+    if (valid_q[0]) begin
+      tag_q[1]   <= tag_q[0];
+      shift_q[1] <= shift_q[0];
+      product_q  <= norm_q * factor_q;
+    end
+
+    if (valid_q[1]) begin
+      tag_q[2] <= tag_q[1];
+      cost_q   <= (scaled[ScaledW-1:PowerW] != '0) ? '1 : scaled[PowerW-1:0];
+    end
+  end
+
+  assign valid_o = valid_q[2];
+  assign tag_o   = tag_q[2];
+  assign cost_o  = cost_q;
+  assign busy_o  = |valid_q;
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+  // The factor must be settled before a cost is taken at a new code
+  `MVP_ASSERT(a_code_settled, valid_i |-> !code_load_i && !square_valid_q, clk_i, rst_ni)
+
+endmodule

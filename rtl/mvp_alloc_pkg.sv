@@ -1,0 +1,65 @@
+// ============================================================================
+// mvp_alloc_pkg.sv : budget allocator internal types
+// ============================================================================
+
+package mvp_alloc_pkg;
+
+  import mvp_pkg::*;
+
+  // --------------------------------------------------------------------------
+  // Widths
+  // --------------------------------------------------------------------------
+  localparam int unsigned TargetW = PowerW + 1;
+  localparam int unsigned PoolW = PowerW + 1;
+  localparam int unsigned CostSumW = PowerW + CoreIdxW + 1;
+  localparam int unsigned WeightSumW = 12;
+  localparam int unsigned LeakSumW = PowerW + CoreIdxW;
+  localparam int unsigned TableCountW = RatioW + 1;
+  localparam int unsigned SlotW = 6;
+  localparam int unsigned BitW = 3;
+
+  typedef logic [TargetW-1:0] target_t;
+  typedef logic [PoolW-1:0] pool_t;
+  typedef logic [CostSumW-1:0] cost_sum_t;
+  typedef logic [WeightSumW-1:0] weight_sum_t;
+  typedef logic [LeakSumW-1:0] leak_sum_t;
+  typedef logic [TableCountW-1:0] table_count_t;
+  typedef logic [SlotW-1:0] slot_t;
+  typedef logic [BitW-1:0] bit_t;
+
+  // --------------------------------------------------------------------------
+  // Schedule
+  // --------------------------------------------------------------------------
+  // A fit result is written five cycles after its issue decision, so a fit
+  // round never takes fewer slots than that.
+  localparam int unsigned FitTurn = 5;
+
+  // Prep slot of core 0, after the table count at VMAX has settled
+  localparam int unsigned PrepFirstCore = 4;
+
+  typedef enum logic [1:0] {
+    CtxMin   = 2'd0,
+    CtxFloor = 2'd1,
+    CtxTrial = 2'd2,
+    CtxFinal = 2'd3
+  } alloc_context_e;
+
+  typedef enum logic [3:0] {
+    PhaseIdle    = 4'd0,
+    PhasePrep    = 4'd1,
+    PhaseSetup   = 4'd2,
+    PhaseBase    = 4'd3,
+    PhaseBudget  = 4'd4,
+    PhaseSearch  = 4'd5,
+    PhaseShare1  = 4'd6,
+    PhaseCap     = 4'd7,
+    PhaseRecip   = 4'd8,
+    PhaseShare2  = 4'd9,
+    PhaseFit     = 4'd10,
+    PhaseSum     = 4'd11,
+    PhaseStep    = 4'd12,
+    PhaseStepFit = 4'd13,
+    PhasePublish = 4'd14
+  } alloc_phase_e;
+
+endpackage

@@ -33,13 +33,9 @@ test: $(TEST_TARGETS)
 # ----------------------------------------------------------------------------
 # Lint: Verilator -Wall and slang on each build
 # ----------------------------------------------------------------------------
-# The function evaluator is also checked as its own top, because the top does
-# not instantiate it yet
-CHECK_TOPS         := $(BUILDS) func_eval
+CHECK_TOPS         := $(BUILDS)
 TOP_default        := mvp_pcu
 TOP_minimal        := mvp_pcu
-TOP_func_eval      := mvp_func_eval
-PARAMS_func_eval   :=
 LINT_WAIVERS       := $(MVP_ROOT)/syn/lint_waivers.vlt
 
 lint: $(addprefix lint-,$(CHECK_TOPS))
@@ -79,6 +75,9 @@ pnr:
 
 gls:
 	$(MAKE) -C syn gls BUILD=$(BUILD)
+
+gates:
+	$(MAKE) -C syn gates BUILD=$(BUILD)
 
 clean:
 	rm -rf $(BUILD)

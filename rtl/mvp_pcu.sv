@@ -145,15 +145,10 @@ module mvp_pcu
   // ==========================================================================
   // Droop path, one slice per core
   // ==========================================================================
-  // Sources of units that are not built yet stay idle
   throttle_t                 current_level;
   throttle_t [NUM_CORES-1:0] thermal_level;
   throttle_t                 cap_level;
   logic      [NUM_CORES-1:0] droop_onset;
-
-  assign current_level = '0;
-  assign thermal_level = '0;
-  assign cap_level     = '0;
 
   for (genvar core = 0; core < NUM_CORES; core++) begin : g_droop
     droop_bits_t bits;
@@ -219,10 +214,6 @@ module mvp_pcu
     assign sw_target[core] = core_cfg[core].alloc.request;
   end
 
-  // Allocator not built yet
-  assign auto_target       = '0;
-  assign auto_target_valid = 1'b0;
-  assign alloc_ratio       = '0;
 
   mvp_dvfs_seq #(
       .NUM_CORES(NUM_CORES)
@@ -254,19 +245,6 @@ module mvp_pcu
   );
 
   // ==========================================================================
-  // Status sets
-  // ==========================================================================
-  always_comb begin
-    status_set             = '0;
-    status_set[StRegFault] = reg_timeout;
-    status_set[StClkFault] = clk_timeout;
-    status_set[StDroop]    = |droop_onset;
-    for (int core = 0; core < NUM_CORES; core++) begin
-      status_set[StSensor] |= sensor_flags_set[core].all_ones | sensor_flags_set[core].all_zeros;
-    end
-  end
-
-  // ==========================================================================
   // Droop latency
   // ==========================================================================
   // A stage-one bit of zero on a level enabled for that sample is a trip of
@@ -293,14 +271,318 @@ module mvp_pcu
 `endif
 
   // ==========================================================================
-  // Interval and control paths, not built yet
+  // Telemetry input
   // ==========================================================================
-  assign snap_req_o     = '0;
-  assign snap_ready_o   = '0;
-  assign shutdown_req_o = 1'b0;
-  assign core_thermal   = '0;
-  assign snap_status    = '0;
-  assign core_result    = '0;
-  assign pkg_result     = '0;
+  logic                       beat_valid;
+  snap_beat_t                 beat;
+  logic                       drain_done;
+  logic       [NUM_CORES-1:0] interval_stale;
+  logic                       stale_set;
+  temp_filt_t                 max_temp;
+  logic                       hot_set;
+  logic                       critical_set;
+
+  mvp_telemetry_in #(
+      .NUM_CORES(NUM_CORES)
+  ) u_telemetry_in (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .interval_start_i(interval_start),
+      .cycle_i         (cycle),
+      .telem_cfg_i     (cfg.telem),
+      .thermal_cfg_i   (cfg.thermal),
+      .snap_req_o      (snap_req_o),
+      .snap_valid_i    (snap_valid_i),
+      .snap_ready_o    (snap_ready_o),
+      .snap_count_i    (snap_count_i),
+      .snap_last_i     (snap_last_i),
+      .temp_code_i     (temp_code_i),
+      .temp_valid_i    (temp_valid_i),
+      .beat_valid_o    (beat_valid),
+      .beat_o          (beat),
+      .drain_done_o    (drain_done),
+      .stale_o         (interval_stale),
+      .snap_status_o   (snap_status),
+      .stale_set_o     (stale_set),
+      .core_thermal_o  (core_thermal),
+      .thermal_level_o (thermal_level),
+      .max_temp_o      (max_temp),
+      .hot_set_o       (hot_set),
+      .critical_set_o  (critical_set),
+      .shutdown_req_o  (shutdown_req_o)
+  );
+
+  // ==========================================================================
+  // Power estimator
+  // ==========================================================================
+  ratio_t      [NUM_CORES-1:0] ack_ratio;
+  logic                        dyn_valid;
+  core_power_t                 dyn_power;
+  logic                        est_done;
+  core_est_t   [NUM_CORES-1:0] core_est;
+
+  for (genvar core = 0; core < NUM_CORES; core++) begin : g_ack_ratio
+    assign ack_ratio[core] = core_dvfs[core].ack;
+  end
+
+  mvp_power_est #(
+      .NUM_CORES(NUM_CORES)
+  ) u_power_est (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .interval_start_i(interval_start),
+      .rail_code_i     (rail_dvfs.ack),
+      .ratio_i         (ack_ratio),
+      .weights_i       (weights),
+      .power_scale_i   (cfg.window.power_scale),
+      .beat_valid_i    (beat_valid),
+      .beat_i          (beat),
+      .drain_done_i    (drain_done),
+      .stale_i         (interval_stale),
+      .dyn_valid_o     (dyn_valid),
+      .dyn_o           (dyn_power),
+      .done_o          (est_done),
+      .est_o           (core_est)
+  );
+
+  // ==========================================================================
+  // Function evaluator, leakage first
+  // ==========================================================================
+  logic      [EvalClients-1:0] eval_req_valid;
+  logic      [EvalClients-1:0] eval_req_ready;
+  eval_req_t [EvalClients-1:0] eval_req;
+  logic                        eval_rsp_valid;
+  eval_rsp_t                   eval_rsp;
+
+  mvp_func_eval u_func_eval (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .req_valid_i(eval_req_valid),
+      .req_ready_o(eval_req_ready),
+      .req_i      (eval_req),
+      .rsp_valid_o(eval_rsp_valid),
+      .rsp_o      (eval_rsp)
+  );
+
+  // ==========================================================================
+  // Leakage and package current
+  // ==========================================================================
+  temp_filt_t [NUM_CORES-1:0] core_temp;
+  power_t     [NUM_CORES-1:0] leak_power;
+  logic                       pkg_valid;
+  power_t                     pkg_power;
+  current_t                   pkg_current;
+  cycle_t                     busy_end;
+
+  for (genvar core = 0; core < NUM_CORES; core++) begin : g_core_temp
+    assign core_temp[core] = core_thermal[core].temp;
+  end
+
+  mvp_leak_current #(
+      .NUM_CORES       (NUM_CORES),
+      .CURRENT_LIMIT_EN(CURRENT_LIMIT_EN)
+  ) u_leak_current (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .interval_start_i(interval_start),
+      .cycle_i         (cycle),
+      .leak_cfg_i      (cfg.leak),
+      .rail_code_i     (rail_dvfs.ack),
+      .temp_i          (core_temp),
+      .eval_req_valid_o(eval_req_valid[ClientLeak]),
+      .eval_req_ready_i(eval_req_ready[ClientLeak]),
+      .eval_req_o      (eval_req[ClientLeak]),
+      .eval_rsp_valid_i(eval_rsp_valid),
+      .eval_rsp_i      (eval_rsp),
+      .dyn_valid_i     (dyn_valid),
+      .dyn_i           (dyn_power),
+      .est_done_i      (est_done),
+      .leak_power_o    (leak_power),
+      .pkg_valid_o     (pkg_valid),
+      .pkg_power_o     (pkg_power),
+      .pkg_current_o   (pkg_current),
+      .busy_end_o      (busy_end)
+  );
+
+`ifndef SYNTHESIS
+  `MVP_ASSERT(a_pkg_final_before_window, pkg_valid |-> (cycle < WindowCycle), clk_i, rst_ni)
+`endif
+
+  // ==========================================================================
+  // Window monitor
+  // ==========================================================================
+  power_t   window_power;
+  current_t window_current;
+  power_t   short_avg;
+  power_t   long_avg;
+  energy_t  energy;
+  cycle_t   window_busy_end;
+  logic     current_active;
+  logic     current_set;
+
+  mvp_window_mon #(
+      .CURRENT_LIMIT_EN(CURRENT_LIMIT_EN)
+  ) u_window_mon (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .cycle_i         (cycle),
+      .window_cfg_i    (cfg.window),
+      .peak_current_i  (limits.peak_current),
+      .current_hyst_i  (limits.current_hyst),
+      .current_level_i (cfg.current_level),
+      .pkg_power_i     (pkg_power),
+      .pkg_current_i   (pkg_current),
+      .busy_end_i      (busy_end),
+      .pkg_power_o     (window_power),
+      .pkg_current_o   (window_current),
+      .short_avg_o     (short_avg),
+      .long_avg_o      (long_avg),
+      .energy_o        (energy),
+      .busy_end_o      (window_busy_end),
+      .current_level_o (current_level),
+      .current_active_o(current_active),
+      .current_set_o   (current_set)
+  );
+
+  // ==========================================================================
+  // Held set
+  // ==========================================================================
+  // Rail code of the running interval, as the estimator and leakage sampled it
+  vcode_t    interval_rail_q;
+  held_set_t held;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      interval_rail_q <= BootVcode;
+    end else if (interval_start) begin
+      interval_rail_q <= rail_dvfs.ack;
+    end
+  end
+
+  mvp_held_set #(
+      .NUM_CORES(NUM_CORES)
+  ) u_held_set (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .boundary_i   (boundary),
+      .est_i        (core_est),
+      .leak_power_i (leak_power),
+      .rail_code_i  (interval_rail_q),
+      .pkg_power_i  (window_power),
+      .pkg_current_i(window_current),
+      .short_avg_i  (short_avg),
+      .long_avg_i   (long_avg),
+      .max_temp_i   (max_temp),
+      .held_o       (held),
+      .core_result_o(core_result)
+  );
+
+  // ==========================================================================
+  // Control path
+  // ==========================================================================
+  // The held set is copied in the boundary cycle, so the control path starts
+  // one cycle later
+  logic                       control_start_q;
+  power_t                     budget;
+  logic                       budget_valid;
+  power_t                     granted_sum;
+  power_t                     min_feasible;
+  logic                       min_feasible_valid;
+  logic       [          1:0] limiting_loop;
+  logic                       floor_conflict;
+  logic                       cap_rise;
+  alloc_cfg_t [NUM_CORES-1:0] alloc_cfg;
+
+  for (genvar core = 0; core < NUM_CORES; core++) begin : g_alloc_cfg
+    assign alloc_cfg[core] = core_cfg[core].alloc;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      control_start_q <= 1'b0;
+    end else begin
+      control_start_q <= boundary;
+    end
+  end
+
+  mvp_budget_alloc #(
+      .NUM_CORES(NUM_CORES)
+  ) u_budget_alloc (
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .start_i             (control_start_q),
+      .held_i              (held),
+      .alloc_cfg_i         (alloc_cfg),
+      .vf_active_i         (vf_active),
+      .power_scale_i       (cfg.window.power_scale),
+      .coef_v_i            (cfg.leak.coef_v),
+      .min_feasible_o      (min_feasible),
+      .min_feasible_valid_o(min_feasible_valid),
+      .budget_i            (budget),
+      .budget_valid_i      (budget_valid),
+      .eval_req_valid_o    (eval_req_valid[ClientAlloc]),
+      .eval_req_ready_i    (eval_req_ready[ClientAlloc]),
+      .eval_req_o          (eval_req[ClientAlloc]),
+      .eval_rsp_valid_i    (eval_rsp_valid),
+      .eval_rsp_i          (eval_rsp),
+      .target_o            (auto_target),
+      .target_valid_o      (auto_target_valid),
+      .alloc_ratio_o       (alloc_ratio),
+      .granted_sum_o       (granted_sum),
+      .floor_conflict_o    (floor_conflict)
+  );
+
+  mvp_cap_ctrl u_cap_ctrl (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .start_i        (min_feasible_valid),
+      .min_feasible_i (min_feasible),
+      .held_i         (held),
+      .limits_i       (limits),
+      .budget_o       (budget),
+      .budget_valid_o (budget_valid),
+      .limiting_loop_o(limiting_loop),
+      .cap_level_o    (cap_level),
+      .cap_rise_o     (cap_rise)
+  );
+
+  // ==========================================================================
+  // Status sets
+  // ==========================================================================
+  always_comb begin
+    status_set                  = '0;
+    status_set[StRegFault]      = reg_timeout;
+    status_set[StClkFault]      = clk_timeout;
+    status_set[StDroop]         = |droop_onset;
+    status_set[StHot]           = hot_set;
+    status_set[StCritical]      = critical_set;
+    status_set[StStale]         = stale_set;
+    status_set[StFloorConflict] = floor_conflict;
+    status_set[StCurrent]       = current_set;
+    status_set[StCap]           = cap_rise;
+    for (int core = 0; core < NUM_CORES; core++) begin
+      status_set[StSensor] |= sensor_flags_set[core].all_ones | sensor_flags_set[core].all_zeros;
+    end
+  end
+
+  // ==========================================================================
+  // Package results
+  // ==========================================================================
+  always_comb begin
+    pkg_result                  = '0;
+    pkg_result.pkg_power        = window_power;
+    pkg_result.pkg_current      = window_current;
+    pkg_result.short_avg        = short_avg;
+    pkg_result.long_avg         = long_avg;
+    pkg_result.energy           = energy;
+    pkg_result.budget           = budget;
+    pkg_result.granted_sum      = granted_sum;
+    pkg_result.min_feasible     = min_feasible;
+    pkg_result.cap_level        = cap_level;
+    pkg_result.limiting_loop    = limiting_loop;
+    pkg_result.current_throttle = current_active;
+    pkg_result.max_temp         = max_temp;
+    pkg_result.busy_end         = window_busy_end;
+  end
 
 endmodule

@@ -12,6 +12,7 @@
 #include "Vmvp_pcu.h"
 #include "plants.h"
 #include "ref_model.h"
+#include "snap_model.h"
 #include "verilated.h"
 
 #ifndef MVP_NUM_CORES
@@ -86,7 +87,7 @@ constexpr int      kApbTimeout  = 64;
 constexpr unsigned kBootRatio   = 8;
 constexpr unsigned kBootVcode   = 120;
 constexpr unsigned kResyncVcode = 240;  // reset VMAX
-constexpr uint32_t kRegCommit   = 0x008;
+constexpr uint64_t kTelemetryDetail = 10;  // telemetry mismatches reported one by one
 
 // Handshake monitor of one request/acknowledge pair
 struct HandshakeMonitor {
@@ -98,6 +99,23 @@ struct HandshakeMonitor {
 };
 
 enum class BootPhase { kRailSafe, kRatios, kRailBoot, kDone };
+
+// Register fields the telemetry model works under
+TelemetryConfig telemetry_config(const RefModel& m) {
+  TelemetryConfig config;
+  uint32_t        telem    = m.plain_reg(MVP_TELEM_CFG);
+  uint32_t        thermal  = m.plain_reg(MVP_THERMAL_CFG);
+  uint32_t        throttle = m.plain_reg(MVP_THROTTLE_CFG);
+  config.first_beat_timeout = MVP_FIELD_GET(telem, MVP_TELEM_CFG_FIRST_BEAT_TIMEOUT);
+  config.stall_limit        = MVP_FIELD_GET(telem, MVP_TELEM_CFG_STALL_LIMIT);
+  config.filter_shift       = MVP_FIELD_GET(telem, MVP_TELEM_CFG_TEMP_FILTER_SHIFT);
+  config.hot                = MVP_FIELD_GET(thermal, MVP_THERMAL_CFG_HOT);
+  config.critical           = MVP_FIELD_GET(thermal, MVP_THERMAL_CFG_CRITICAL);
+  config.hot_throttle       = MVP_FIELD_GET(thermal, MVP_THERMAL_CFG_HOT_THROTTLE);
+  config.hot_hyst           = MVP_FIELD_GET(thermal, MVP_THERMAL_CFG_HOT_HYST);
+  config.dwell = MVP_FIELD_GET(throttle, MVP_THROTTLE_CFG_DWELL);
+  return config;
+}
 
 }  // namespace
 
@@ -112,6 +130,7 @@ struct Harness::Impl {
   std::unique_ptr<Vmvp_pcu>         dut;
   std::unique_ptr<Plants>           plants;
   std::unique_ptr<RefModel>         model;
+  std::unique_ptr<TelemetryModel>   telemetry;
   std::mt19937_64                   rng;
 
   uint64_t cycle         = 0;
@@ -122,6 +141,9 @@ struct Harness::Impl {
 
   std::vector<std::function<void(Harness&)>>                     checkers;
   std::vector<std::function<void(Harness&, const ApbTransfer&)>> observers;
+  std::vector<std::function<void(Harness&, const PortCycle&)>>   cycle_observers;
+  PortCycle                                                      ports;
+  uint64_t                                                       telemetry_failures = 0;
 
   // APB master
   enum class ApbState { kIdle, kSetup, kAccess };
@@ -179,6 +201,12 @@ Harness::Harness(const std::string& test_name, uint64_t seed) : impl_(new Impl) 
   s.plants.reset(new Plants(s.build.num_cores, seed ^ 0x5bd1e995ull));
   s.model.reset(new RefModel(s.build));
   s.model->reset();
+  s.telemetry.reset(new TelemetryModel(s.build.num_cores));
+  s.telemetry->set_fail([this](const std::string& text) {
+    Impl& state = *impl_;
+    if (++state.telemetry_failures <= kTelemetryDetail) fail("telemetry: %s", text.c_str());
+  });
+  s.model->attach_telemetry(s.telemetry.get());
 
   int n = s.build.num_cores;
   s.ratio_mon.assign(n, HandshakeMonitor{});
@@ -212,6 +240,8 @@ uint64_t           Harness::cycle() const { return impl_->cycle; }
 const std::string& Harness::name() const { return impl_->name; }
 std::mt19937_64&   Harness::rng() { return impl_->rng; }
 RefModel&          Harness::model() { return *impl_->model; }
+TelemetryModel&    Harness::telemetry() { return *impl_->telemetry; }
+const PortCycle&   Harness::last_ports() const { return impl_->ports; }
 bool               Harness::boot_done() const { return impl_->boot_phase == BootPhase::kDone; }
 uint64_t           Harness::fv_core_cycles() const { return impl_->fv_cycles; }
 bool               Harness::in_reset() const { return impl_->rst_low; }
@@ -277,6 +307,9 @@ void Harness::add_checker(std::function<void(Harness&)> checker) {
 void Harness::add_apb_observer(std::function<void(Harness&, const ApbTransfer&)> observer) {
   impl_->observers.push_back(std::move(observer));
 }
+void Harness::add_cycle_observer(std::function<void(Harness&, const PortCycle&)> observer) {
+  impl_->cycle_observers.push_back(std::move(observer));
+}
 
 namespace {
 
@@ -323,6 +356,14 @@ int Harness::finish() {
          static_cast<unsigned long long>(s.fv_violations),
          static_cast<unsigned long long>(s.fv_cycles));
   }
+  TelemetryModel& telemetry = *s.telemetry;
+  if (s.telemetry_failures > kTelemetryDetail)
+    fail("telemetry: %llu port and register mismatches in all",
+         static_cast<unsigned long long>(s.telemetry_failures));
+  if (telemetry.decided()) {
+    info("telemetry input %s, %llu intervals closed", telemetry.built() ? "answering" : "not built",
+         static_cast<unsigned long long>(telemetry.intervals()));
+  }
   bool pass = s.failures == 0;
   printf("TEST %-28s %s  seed %llu  cycles %llu  failures %d\n", s.name.c_str(),
          pass ? "PASS" : "FAIL", static_cast<unsigned long long>(s.seed),
@@ -353,6 +394,7 @@ void Harness::reset_holding_apb(int cycles) {
   s.dut->eval();
   s.context->timeInc(1);
   s.model->reset();
+  s.telemetry->reset();
   for (unsigned r = 0; r < 64; ++r) {
     unsigned pre = s.active_codes[r];
     if (s.vf_window) pre = std::min(pre, s.shadow_codes[r]);
@@ -399,6 +441,20 @@ void Harness::step(int cycles) {
       view.snap_ready[c] = snap_ready(c);
     }
     s.plants->tick(view, s.drive);
+
+    PortCycle& ports   = s.ports;
+    ports.cycle        = cycles_since_reset();
+    ports.in_reset     = s.rst_low;
+    ports.snap_req     = view.snap_req;
+    ports.snap_ready   = view.snap_ready;
+    ports.snap_valid   = s.drive.snap_valid;
+    ports.snap_last    = s.drive.snap_last;
+    ports.snap_count   = s.drive.snap_count;
+    ports.temp_code    = s.drive.temp_code;
+    ports.temp_valid   = s.drive.temp_valid;
+    ports.shutdown_req = d.shutdown_req_o;
+    ports.throttle.resize(n);
+    for (int c = 0; c < n; ++c) ports.throttle[c] = throttle(c);
 
     d.rail_ack_i = s.drive.rail_ack;
     for (int c = 0; c < n; ++c) {
@@ -469,6 +525,10 @@ void Harness::step(int cycles) {
       fail("RTL assertion or $error fired (message above)");
     }
 
+    // Telemetry model and cycle observers see the cycle that ended
+    if (!was_in_reset) s.telemetry->cycle(s.ports, telemetry_config(*s.model));
+    for (auto& observer : s.cycle_observers) observer(*this, s.ports);
+
     // APB completion and observers
     if (s.apb_state == Impl::ApbState::kSetup) {
       s.apb_state = Impl::ApbState::kAccess;
@@ -488,6 +548,8 @@ void Harness::step(int cycles) {
         RefModel& m = *s.model;
         if (!s.rst_low) {
           if (done.write) {
+            uint32_t offset = done.addr & 0xFFFu;
+            if (offset == MVP_TELEM_CFG) s.telemetry->telem_cfg_written(done.cycle);
             m.advance_to(std::max<uint64_t>(m.now(), done.cycle));
             bool was_pending = m.vf_pending();
             m.write(done.addr, done.data, done.strb);
@@ -501,7 +563,8 @@ void Harness::step(int cycles) {
           } else {
             m.advance_to(std::max<uint64_t>(m.now(), done.cycle == 0 ? 0 : done.cycle - 1));
             m.read(done.addr);
-            if ((done.addr & 0xFFF) == kRegCommit && !done.result.slverr && !(done.data & 1) &&
+            if ((done.addr & 0xFFF) == MVP_COMMIT && !done.result.slverr &&
+                !(done.data & MVP_COMMIT_VF_MASK) &&
                 m.vf_pending() && m.vf_adoption_due()) {
               m.vf_adopted();
             }

@@ -10,7 +10,10 @@
 #include <string>
 #include <vector>
 
+#include "mvp_pcu_regs.h"
+
 class Vmvp_pcu;
+class TelemetryModel;
 class VerilatedContext;
 class RefModel;
 struct Plants;
@@ -30,6 +33,22 @@ struct ApbTransfer {
   uint8_t   strb  = 0xF;
   ApbResult result;
   uint64_t  cycle = 0;  // completing cycle, counted as cycles_since_reset()
+};
+
+// Snapshot, thermal and throttle ports of one cycle: the outputs shown in
+// the cycle and the inputs driven in it
+struct PortCycle {
+  uint64_t              cycle    = 0;  // cycles since reset
+  bool                  in_reset = false;
+  std::vector<bool>     snap_req;
+  std::vector<bool>     snap_ready;
+  std::vector<bool>     snap_valid;
+  std::vector<bool>     snap_last;
+  std::vector<uint16_t> snap_count;
+  std::vector<uint8_t>  temp_code;
+  std::vector<bool>     temp_valid;
+  std::vector<unsigned> throttle;
+  bool                  shutdown_req = false;
 };
 
 // Build configuration seen by the harness, from the compile-time defines
@@ -130,6 +149,14 @@ class Harness {
   // handshakes per core, then two rail handshakes at the boot code)
   bool boot_done() const;
   uint64_t fv_core_cycles() const;
+  // Cycle model of the snapshot and thermal inputs, fed every cycle and
+  // reset with the block; its port checks run in every test once the
+  // telemetry input answers
+  TelemetryModel& telemetry();
+  // Called after every rising edge with the ports of the cycle that ended,
+  // before the APB observers and the checkers
+  void add_cycle_observer(std::function<void(Harness&, const PortCycle&)> observer);
+  const PortCycle& last_ports() const;
 
   // ---------------------------------------------------------------------------
   // Checking

@@ -227,88 +227,135 @@ void DroopSensor::tick(double v_local_mv, double v_rail_mv, std::mt19937_64& rng
 // ============================================================================
 // Snapshot responder
 // ============================================================================
+bool SnapResponder::marks_last(int index) const {
+  if (mode != SnapMode::kMisframed) return index == kBeats - 1;
+  switch (misframe) {
+    case Misframe::kEarlyLast: return index == misframe_beat - 1 || index == kBeats - 1;
+    case Misframe::kNoLast: return false;
+    default: return index == frame_len - 1;
+  }
+}
+
+void SnapResponder::start(const std::array<uint16_t, kBeats>& snapshot, int delay,
+                          std::mt19937_64& rng) {
+  counts  = snapshot;
+  sending = true;
+  beat    = 0;
+  wait    = delay;
+  frame_len = kBeats;
+  if (mode == SnapMode::kMisframed && (misframe == Misframe::kShort || misframe == Misframe::kLong))
+    frame_len = std::max(1, misframe_beat);
+  gaps.assign(static_cast<size_t>(std::max(frame_len, kBeats)), 0);
+  if (mode == SnapMode::kStalled) {
+    // Stalls fall between beats, after the first one
+    int pieces = std::max(1, stall_pieces);
+    int left   = stall_total;
+    for (int i = 0; i < pieces && left > 0; ++i) {
+      int share = i == pieces - 1 ? left : draw(rng, 1, std::max(1, left - (pieces - 1 - i)));
+      gaps[draw(rng, 1, kBeats - 1)] += share;
+      left -= share;
+    }
+  }
+}
+
 void SnapResponder::tick(bool req, bool ready, double activity, std::mt19937_64& rng) {
   // Beat handshake at the last edge
   if (valid && ready_prev) {
     valid = false;
-    if (last) {
-      serving = false;
+    ++beats_taken;
+    bool end = beat + 1 >= frame_len;
+    if (mode == SnapMode::kSelfReset && beat + 1 == reset_after) {
+      // Reset on its own: the rest of the snapshot and the waiting one are lost
+      sending = false;
+      waiting = false;
+      ++resets;
+      if (reset_once) mode = SnapMode::kPrompt;
+    } else if (end) {
+      sending = false;
       ++snapshots;
+      if (waiting) {
+        waiting = false;
+        start(waiting_counts, 0, rng);
+      }
     } else {
       ++beat;
+      wait = gaps[beat];
     }
   }
 
-  // A rising request starts a snapshot, or waits behind the one served
-  if (req && !req_prev) {
+  // Event counters, latched and restarted at a request
+  for (int e = 0; e < kBeats; ++e) events[e] += activity * rate[e];
+  if (req) {
     ++requests;
-    if (serving) {
-      pending = true;
-    } else {
-      serving = true;
-      beat    = 0;
-      stalled = false;
-      wait    = -1;
+    for (int e = 0; e < kBeats; ++e) {
+      latched[e] = mode == SnapMode::kSaturated
+                       ? 0xFFFF
+                       : static_cast<uint16_t>(std::min(65535.0, std::floor(events[e])));
+      events[e] = 0.0;
     }
-  }
-  if (!serving && pending) {
-    pending = false;
-    serving = true;
-    beat    = 0;
-    stalled = false;
-    wait    = -1;
+    if (sending) {
+      waiting        = true;
+      waiting_counts = latched;
+    } else if (mode != SnapMode::kSilent) {
+      int delay = first_delay >= 0 ? first_delay : draw(rng, 1, 3);
+      if (mode == SnapMode::kSlow) delay = slow_delay;
+      if (mode == SnapMode::kLate) delay = late_delay;
+      start(latched, delay, rng);
+    }
   }
 
-  if (serving && !valid) {
-    if (wait < 0 && beat == 0) {
-      // Counts are captured at the request, as a core wrapper would
-      for (int e = 0; e < kBeats; ++e) {
-        double events = activity * rate[e] * kInterval;
-        counts[e]     = mode == SnapMode::kSaturated
-                            ? 0xFFFF
-                            : static_cast<uint16_t>(std::min(65535.0, std::round(events)));
-      }
-      switch (mode) {
-        case SnapMode::kSlow:
-          wait = slow_delay;
-          break;
-        case SnapMode::kSilent:
-          wait = 1 << 30;
-          break;
-        default:
-          wait = draw(rng, 1, 3);
-          break;
-      }
-    } else if (wait < 0) {
-      wait = 0;
-    }
-    if (mode == SnapMode::kStalled && beat == stall_beat && !stalled) {
-      stalled = true;
-      wait    = stall_cycles;
-    }
+  // Present the next beat
+  if (sending && !valid) {
     if (wait > 0) {
       --wait;
     } else {
       valid = true;
-      count = counts[beat];
-      last  = beat == kBeats - 1;
+      count = beat < kBeats ? counts[beat] : kFiller;
+      last  = marks_last(beat);
     }
   }
   if (!valid) {
     count = 0;
     last  = false;
   }
-
-  req_prev   = req;
   ready_prev = ready;
 }
 
 // ============================================================================
 // Thermal sensor
 // ============================================================================
-void ThermalSensor::tick(double celsius, uint64_t cycle) {
-  valid = ((cycle + phase) % static_cast<uint64_t>(period)) == 0;
-  if (valid) code = static_cast<uint8_t>(std::clamp(std::lround(celsius + 40.0), 0l, 255l));
+uint8_t ThermalSensor::code_of(double celsius) {
+  return static_cast<uint8_t>(std::clamp(std::lround(celsius + 40.0), 1l, 0xBEl));
+}
+
+uint8_t ThermalSensor::bad_code(uint8_t good, BadCode kind, std::mt19937_64& rng) {
+  switch (kind) {
+    case BadCode::kZero: return 0;
+    case BadCode::kAbove: return static_cast<uint8_t>(draw(rng, 0xBF, 0xFF));
+    case BadCode::kBitFlip: {
+      std::vector<uint8_t> out;
+      for (int bit = 0; bit < 8; ++bit) {
+        uint8_t flipped = good ^ static_cast<uint8_t>(1u << bit);
+        if (flipped == 0 || flipped > 0xBE) out.push_back(flipped);
+      }
+      if (out.empty()) return 0;
+      return out[rng() % out.size()];
+    }
+  }
+  return 0;
+}
+
+void ThermalSensor::tick(double celsius, uint64_t cycle, std::mt19937_64& rng) {
+  valid = enabled && ((cycle + phase) % static_cast<uint64_t>(period)) == 0;
+  if (!valid) return;
+  uint8_t good = code_of(forced ? forced_celsius : celsius);
+  if (invalid_rate > 0.0 && draw_real(rng, 0.0, 1.0) < invalid_rate) {
+    code = bad_code(good, static_cast<BadCode>(rng() % 3), rng);
+    ++invalid_sent;
+  } else {
+    code = good;
+    ++valid_sent;
+  }
 }
 
 // ============================================================================
@@ -358,6 +405,10 @@ void Plants::set_fault_all(SensorFault fault) {
   for (auto& sensor : sensors) sensor.fault = fault;
 }
 
+void Plants::set_snap_mode_all(SnapMode mode) {
+  for (auto& snap : snaps) snap.mode = mode;
+}
+
 void Plants::tick(const PlantView& view, PlantDrive& drive) {
   ++cycle;
   const int n = num_cores;
@@ -379,7 +430,7 @@ void Plants::tick(const PlantView& view, PlantDrive& drive) {
 
   // Thermal codes and snapshots
   for (int c = 0; c < n; ++c) {
-    thermals[c].tick(cores[c].temperature, cycle);
+    thermals[c].tick(cores[c].temperature, cycle, rng);
     snaps[c].tick(view.snap_req[c] && !view.in_reset, view.snap_ready[c], cores[c].activity, rng);
   }
 

@@ -168,45 +168,95 @@ uint64_t thermometer(int count);
 
 enum class SnapMode {
   kPrompt,     // first beat 1 to 3 cycles after the request
-  kSlow,       // first beat after slow_delay cycles
+  kSlow,       // first beat slow_delay cycles after the request
   kSilent,     // never answers
-  kStalled,    // stalls stall_cycles before beat stall_beat
+  kStalled,    // stall_total cycles of valid low between beats, in stall_pieces stalls
   kSaturated,  // prompt, every count 0xFFFF
+  kSelfReset,  // forgets its snapshots after reset_after beats, answers later requests
+  kLate,       // first beat late_delay cycles after the request, every time
+  kMisframed,  // prompt, with the framing fault in misframe
 };
 
+enum class Misframe {
+  kEarlyLast,  // last also on beat misframe_beat, the rest still sent
+  kShort,      // misframe_beat beats, last on the final one
+  kNoLast,     // 24 beats, none marked last
+  kLong,       // misframe_beat beats (more than 24), last on the final one
+};
+
+// Core wrapper: counts events every cycle, latches and restarts the counts
+// at a request, and answers with 24 beats in event order. A request that
+// comes while a snapshot is in progress is latched as the one waiting, and a
+// further request re-latches it.
 struct SnapResponder {
-  static constexpr int kBeats = 24;
-  SnapMode mode         = SnapMode::kPrompt;
-  int      slow_delay   = 40;
-  int      stall_beat   = 11;
-  int      stall_cycles = 20;
+  static constexpr int      kBeats  = 24;
+  static constexpr uint16_t kFiller = 0x5A5A;  // beats past the 24th
+  SnapMode mode          = SnapMode::kPrompt;
+  int      slow_delay    = 40;
+  int      late_delay    = 200;
+  int      first_delay   = -1;  // set: first-beat delay of the other modes
+  int      stall_total   = 20;
+  int      stall_pieces  = 1;
+  int      reset_after   = 10;
+  bool     reset_once    = true;  // back to prompt answers after the reset
+  Misframe misframe      = Misframe::kEarlyLast;
+  int      misframe_beat = 12;
   std::array<double, kBeats> rate{};  // events per cycle at full activity
 
-  // State
-  bool     pending   = false;  // a request waits behind the one served
-  bool     serving   = false;
-  int      wait      = 0;
-  int      beat      = 0;
-  bool     stalled   = false;
-  bool     valid     = false;
-  uint16_t count     = 0;
-  bool     last      = false;
-  bool     req_prev  = false;
+  // Counters and the latched snapshots
+  std::array<double, kBeats>   events{};
+  std::array<uint16_t, kBeats> latched{};  // counts of the last request
+  std::array<uint16_t, kBeats> counts{};   // snapshot being sent
+  std::array<uint16_t, kBeats> waiting_counts{};
+  bool             waiting    = false;
+  bool             sending    = false;
+  int              wait       = 0;  // cycles before the next beat is presented
+  int              beat       = 0;  // index of the beat presented or next
+  int              frame_len  = kBeats;
+  std::vector<int> gaps;            // stall cycles before each beat
+
+  // Port state
+  bool     valid      = false;
+  uint16_t count      = 0;
+  bool     last       = false;
   bool     ready_prev = false;
-  int      snapshots = 0;     // completed
-  int      requests  = 0;
-  std::array<uint16_t, kBeats> counts{};
+
+  // Totals
+  int snapshots = 0;  // frames sent to the end
+  int requests  = 0;
+  int resets    = 0;
+  int beats_taken = 0;
 
   void tick(bool req, bool ready, double activity, std::mt19937_64& rng);
+
+ private:
+  void start(const std::array<uint16_t, kBeats>& snapshot, int delay, std::mt19937_64& rng);
+  bool marks_last(int index) const;
+};
+
+// Thermal sensor: a code with a valid strobe every period cycles, from the
+// core temperature or a set one, with invalid codes injected on demand
+enum class BadCode {
+  kZero,     // 0x00
+  kAbove,    // 0xBF to 0xFF
+  kBitFlip,  // a valid code with one bit flipped out of the valid range
 };
 
 struct ThermalSensor {
-  int     period = 97;
-  int     phase  = 0;
-  uint8_t code   = 85;
-  bool    valid  = false;
+  int     period       = 97;
+  int     phase        = 0;
+  bool    enabled      = true;
+  bool    forced       = false;  // forced_celsius instead of the core
+  double  forced_celsius = 60.0;
+  double  invalid_rate = 0.0;    // share of strobes carrying an invalid code
+  uint8_t code         = 85;
+  bool    valid        = false;
+  int     invalid_sent = 0;
+  int     valid_sent   = 0;
 
-  void tick(double celsius, uint64_t cycle);
+  static uint8_t code_of(double celsius);
+  static uint8_t bad_code(uint8_t good, BadCode kind, std::mt19937_64& rng);
+  void           tick(double celsius, uint64_t cycle, std::mt19937_64& rng);
 };
 
 // ----------------------------------------------------------------------------
@@ -263,6 +313,7 @@ struct Plants {
   void set_ack_delays(int reg_slew_cycles, int reg_ack_max, int clk_latency_max);
   void set_activity_all(double activity);
   void set_fault_all(SensorFault fault);
+  void set_snap_mode_all(SnapMode mode);
   int  uniform(int lo, int hi);  // inclusive
   double uniform_real(double lo, double hi);
 };

@@ -8,6 +8,7 @@
 #include <deque>
 
 #include "harness.h"
+#include "snap_model.h"
 
 namespace {
 
@@ -16,100 +17,144 @@ namespace {
 // ============================================================================
 
 // Global offsets
-constexpr uint32_t kRegId           = 0x000;
-constexpr uint32_t kRegCtrl         = 0x004;
-constexpr uint32_t kRegCommit       = 0x008;
-constexpr uint32_t kRegPeriod       = 0x00C;
-constexpr uint32_t kRegStatus       = 0x010;
-constexpr uint32_t kRegIrqEn        = 0x014;
-constexpr uint32_t kRegCounterClear = 0x018;
-constexpr uint32_t kRegTime         = 0x01C;
-constexpr uint32_t kRegRailStatus   = 0x024;
-constexpr uint32_t kRegThrottleCfg  = 0x028;
-constexpr uint32_t kRegPkgPower     = 0x080;
-constexpr uint32_t kRegPkgCurrent   = 0x084;
-constexpr uint32_t kRegMaxTemp      = 0x0A8;
-constexpr uint32_t kRegLimitShadow  = 0x100;
-constexpr uint32_t kRegLimitActive  = 0x140;
-constexpr uint32_t kRegVfShadow     = 0x200;
-constexpr uint32_t kRegVfCfgShadow  = 0x240;
-constexpr uint32_t kRegVfActive     = 0x280;
-constexpr uint32_t kRegVfCfgActive  = 0x2C0;
-constexpr uint32_t kRegWeightShadow = 0x300;
-constexpr uint32_t kRegWeightActive = 0x380;
-constexpr uint32_t kRegCoreBase     = 0x800;
-constexpr uint32_t kCoreStride      = 0x080;
+constexpr uint32_t kRegId           = MVP_ID;
+constexpr uint32_t kRegCtrl         = MVP_CTRL;
+constexpr uint32_t kRegCommit       = MVP_COMMIT;
+constexpr uint32_t kRegPeriod       = MVP_PERIOD;
+constexpr uint32_t kRegStatus       = MVP_STATUS;
+constexpr uint32_t kRegIrqEn        = MVP_IRQ_EN;
+constexpr uint32_t kRegCounterClear = MVP_COUNTER_CLEAR;
+constexpr uint32_t kRegTime         = MVP_TIME;
+constexpr uint32_t kRegRailStatus   = MVP_RAIL_STATUS;
+constexpr uint32_t kRegThrottleCfg  = MVP_THROTTLE_CFG;
+constexpr uint32_t kRegPkgPower     = MVP_PKG_POWER;
+constexpr uint32_t kRegPkgCurrent   = MVP_PKG_CURRENT;
+constexpr uint32_t kRegMaxTemp      = MVP_MAX_TEMP;
+constexpr uint32_t kRegLastResult   = MVP_INTERVAL_STATUS;
+constexpr uint32_t kRegLimitShadow  = MVP_LIMIT_SHADOW(0);
+constexpr uint32_t kRegLimitActive  = MVP_LIMIT_ACTIVE(0);
+constexpr uint32_t kRegVfShadow     = MVP_VF_SHADOW(0);
+constexpr uint32_t kRegVfCfgShadow  = MVP_VF_CFG_SHADOW;
+constexpr uint32_t kRegVfActive     = MVP_VF_ACTIVE(0);
+constexpr uint32_t kRegVfCfgActive  = MVP_VF_CFG_ACTIVE;
+constexpr uint32_t kRegWeightShadow = MVP_WEIGHT_SHADOW(0);
+constexpr uint32_t kRegWeightActive = MVP_WEIGHT_ACTIVE(0);
+constexpr uint32_t kRegCoreBase     = MVP_CORE_BASE;
+constexpr uint32_t kCoreStride      = MVP_CORE_STRIDE;
 
 // Per-core offsets
-constexpr uint32_t kCoreDroopCfg       = 0x00;
-constexpr uint32_t kCoreDroopCal       = 0x04;
-constexpr uint32_t kCoreReq            = 0x08;
-constexpr uint32_t kCoreSensorStatus   = 0x10;
-constexpr uint32_t kCoreSensorFlags    = 0x14;
-constexpr uint32_t kCoreDvfsStatus     = 0x18;
-constexpr uint32_t kCoreThrottleStatus = 0x1C;
-constexpr uint32_t kCoreDroopCount1    = 0x20;
-constexpr uint32_t kCoreDroopCount2    = 0x24;
-constexpr uint32_t kCoreResDroop       = 0x28;
-constexpr uint32_t kCoreResCurrent     = 0x2C;
-constexpr uint32_t kCoreResThermal     = 0x30;
-constexpr uint32_t kCoreResCap         = 0x34;
-constexpr uint32_t kCoreLastRo         = 0x50;
+constexpr uint32_t kCoreDroopCfg       = MVP_DROOP_CFG;
+constexpr uint32_t kCoreDroopCal       = MVP_DROOP_CAL;
+constexpr uint32_t kCoreReq            = MVP_CORE_REQ;
+constexpr uint32_t kCoreSensorStatus   = MVP_SENSOR_STATUS;
+constexpr uint32_t kCoreSensorFlags    = MVP_SENSOR_FLAGS;
+constexpr uint32_t kCoreDvfsStatus     = MVP_DVFS_STATUS;
+constexpr uint32_t kCoreThrottleStatus = MVP_THROTTLE_STATUS;
+constexpr uint32_t kCoreDroopCount1    = MVP_DROOP_COUNT1;
+constexpr uint32_t kCoreDroopCount2    = MVP_DROOP_COUNT2;
+constexpr uint32_t kCoreResDroop       = MVP_RES_DROOP;
+constexpr uint32_t kCoreResCurrent     = MVP_RES_CURRENT;
+constexpr uint32_t kCoreResThermal     = MVP_RES_THERMAL;
+constexpr uint32_t kCoreResCap         = MVP_RES_CAP;
+constexpr uint32_t kCoreTempStatus     = MVP_TEMP_STATUS;
+constexpr uint32_t kCoreSnapStatus     = MVP_SNAP_STATUS;
+constexpr uint32_t kCoreLastRo         = MVP_ALLOC_STATUS;
 
-// Plain global RW registers: offset, field mask, reset value
+// Plain global RW registers: offset, field mask and reset value
 struct PlainReg {
   uint32_t offset;
   uint32_t mask;
   uint32_t reset;
 };
 constexpr PlainReg kPlainRegs[] = {
-    {0x00C, 0x000000FFu, 0x00000007u},  // PERIOD
-    {0x014, 0x000007FFu, 0x00000000u},  // IRQ_EN
-    {0x020, 0xFFFFFFFFu, 0x04002000u},  // DVFS_TIMEOUT
-    {0x028, 0x000000FFu, 0x00000010u},  // THROTTLE_CFG
-    {0x02C, 0x00073F3Fu, 0x00020830u},  // TELEM_CFG
-    {0x030, 0x0007FFFFu, 0x00049B8Cu},  // THERMAL_CFG
-    {0x034, 0x000FFFFFu, 0x00000200u},  // LEAK_L0
-    {0x038, 0xFFFFFFFFu, 0x00000000u},  // LEAK_COEF
-    {0x03C, 0x0000FFFFu, 0x0000B441u},  // LEAK_REF
-    {0x040, 0xFFFF1F1Fu, 0x01000E08u},  // WINDOW_CFG
+    {MVP_PERIOD, MVP_PERIOD_PERIOD_M1_MASK, MVP_PERIOD_RESET},
+    {MVP_IRQ_EN, MVP_ST_ALL_MASK, MVP_IRQ_EN_RESET},
+    {MVP_DVFS_TIMEOUT, MVP_DVFS_TIMEOUT_REG_MASK | MVP_DVFS_TIMEOUT_CLK_MASK, MVP_DVFS_TIMEOUT_RESET},
+    {MVP_THROTTLE_CFG, MVP_THROTTLE_CFG_DWELL_MASK | MVP_THROTTLE_CFG_CURRENT_LEVEL_MASK,
+     MVP_THROTTLE_CFG_RESET},
+    {MVP_TELEM_CFG,
+     MVP_TELEM_CFG_FIRST_BEAT_TIMEOUT_MASK | MVP_TELEM_CFG_STALL_LIMIT_MASK |
+         MVP_TELEM_CFG_TEMP_FILTER_SHIFT_MASK,
+     MVP_TELEM_CFG_RESET},
+    {MVP_THERMAL_CFG,
+     MVP_THERMAL_CFG_HOT_MASK | MVP_THERMAL_CFG_CRITICAL_MASK | MVP_THERMAL_CFG_HOT_THROTTLE_MASK |
+         MVP_THERMAL_CFG_HOT_HYST_MASK,
+     MVP_THERMAL_CFG_RESET},
+    {MVP_LEAK_L0, MVP_LEAK_L0_L0_MASK, MVP_LEAK_L0_RESET},
+    {MVP_LEAK_COEF, MVP_LEAK_COEF_COEF_T_MASK | MVP_LEAK_COEF_COEF_V_MASK, MVP_LEAK_COEF_RESET},
+    {MVP_LEAK_REF, MVP_LEAK_REF_T0_MASK | MVP_LEAK_REF_V0_MASK, MVP_LEAK_REF_RESET},
+    {MVP_WINDOW_CFG,
+     MVP_WINDOW_CFG_SHORT_SHIFT_MASK | MVP_WINDOW_CFG_LONG_SHIFT_MASK | MVP_WINDOW_CFG_POWER_SCALE_MASK,
+     MVP_WINDOW_CFG_RESET},
 };
 
+// THROTTLE_CFG.CURRENT_LEVEL belongs to the current limit
+uint32_t plain_mask(size_t slot, const BuildConfig& build) {
+  uint32_t mask = kPlainRegs[slot].mask;
+  if (kPlainRegs[slot].offset == MVP_THROTTLE_CFG && !build.current_limit_en)
+    mask &= ~MVP_THROTTLE_CFG_CURRENT_LEVEL_MASK;
+  return mask;
+}
+
 // Limit group words
+constexpr uint32_t kGainMask = MVP_LIM_GAIN_KP_MASK | MVP_LIM_GAIN_KI_MASK;
 constexpr uint32_t kLimitMask[RefModel::kLimitWords] = {
-    0x000FFFFFu, 0x000FFFFFu, 0x000000FFu, 0x000FFFFFu, 0x000FFFFFu, 0x000FFFFFu,
-    0xFFFFFFFFu, 0xFFFFFFFFu, 0xFFFFFFFFu, 0x000FFFFFu, 0x000FFFFFu, 0x000000FFu,
+    MVP_LIM_POWER_MASK, MVP_LIM_POWER_MASK, MVP_LIM_TEMP_MASK, MVP_LIM_POWER_MASK,
+    MVP_LIM_POWER_MASK, MVP_LIM_POWER_MASK, kGainMask,         kGainMask,
+    kGainMask,          MVP_LIM_POWER_MASK, MVP_LIM_POWER_MASK, MVP_LIM_TEMP_MASK,
 };
 constexpr uint32_t kLimitReset[RefModel::kLimitWords] = {
-    0x0000C800u, 0x0000AF00u, 0x00000087u, 0x00019000u, 0x00000A00u, 0x00019000u,
-    0x001F0000u, 0x001F0000u, 0x01000000u, 0x00000100u, 0x00000100u, 0x00000002u,
+    MVP_LIM_SHORT_LIMIT_RESET,  MVP_LIM_LONG_LIMIT_RESET,    MVP_LIM_THERMAL_LIMIT_RESET,
+    MVP_LIM_PEAK_CURRENT_RESET, MVP_LIM_CURRENT_HYST_RESET,  MVP_LIM_BUDGET_MAX_RESET,
+    MVP_LIM_SHORT_GAIN_RESET,   MVP_LIM_LONG_GAIN_RESET,     MVP_LIM_THERMAL_GAIN_RESET,
+    MVP_LIM_SHORT_MARGIN_RESET, MVP_LIM_LONG_MARGIN_RESET,   MVP_LIM_THERMAL_MARGIN_RESET,
 };
 // PEAK_CURRENT and CURRENT_HYST belong to the current-limit option
 constexpr bool kLimitCurrentWord[RefModel::kLimitWords] = {
     false, false, false, true, true, false, false, false, false, false, false, false,
 };
 
-constexpr uint32_t kWeightMask    = 0x00000FFFu;
-constexpr uint32_t kWeightReset   = 0x00000001u;
-constexpr uint32_t kDroopCfgMask  = 0xC73F3F3Fu;
-constexpr uint32_t kDroopCalMask  = 0x00FF073Fu;
-constexpr uint32_t kCoreReqMask   = 0x00FF3F3Fu;
-constexpr uint32_t kCoreReqReset  = 0x00010808u;
-constexpr uint32_t kSensorStatusReset = 0x00003F00u;
-constexpr uint32_t kDvfsStatusReset   = 0x00080808u;
-constexpr uint32_t kRailStatusReset   = 0x00787878u;
+constexpr uint32_t kWeightMask    = MVP_WEIGHT_WEIGHT_MASK;
+constexpr uint32_t kWeightReset   = MVP_WEIGHT_RESET;
+constexpr uint32_t kDroopCfgMask  = MVP_DROOP_CFG_LEVEL1_MASK | MVP_DROOP_CFG_LEVEL2_MASK |
+                                   MVP_DROOP_CFG_HYST_MASK | MVP_DROOP_CFG_THROTTLE_MASK |
+                                   MVP_DROOP_CFG_L1_EN_MASK | MVP_DROOP_CFG_L2_EN_MASK;
+constexpr uint32_t kDroopCalMask  = MVP_DROOP_CAL_OFFSET_MASK | MVP_DROOP_CAL_WINDOW_MASK |
+                                   MVP_DROOP_CAL_RELEASE_MASK;
+constexpr uint32_t kCoreReqMask   = MVP_CORE_REQ_RATIO_MASK | MVP_CORE_REQ_FLOOR_MASK |
+                                   MVP_CORE_REQ_WEIGHT_MASK;
+constexpr uint32_t kCoreReqReset  = MVP_CORE_REQ_RESET;
+constexpr uint32_t kSensorStatusReset = MVP_SENSOR_STATUS_RESET;
+constexpr uint32_t kDvfsStatusReset   = MVP_DVFS_STATUS_RESET;
+constexpr uint32_t kRailStatusReset   = MVP_RAIL_STATUS_RESET;
 
-constexpr unsigned kVfResetBase  = 100;
-constexpr unsigned kVfResetStep  = 2;
-constexpr unsigned kGuardReset   = 4;
-constexpr unsigned kVmaxReset    = 240;
-constexpr unsigned kRatioMinReset = 8;
+constexpr unsigned kGuardReset    = MVP_FIELD_GET(MVP_VF_CFG_RESET, MVP_VF_CFG_GUARD);
+constexpr unsigned kVmaxReset     = MVP_FIELD_GET(MVP_VF_CFG_RESET, MVP_VF_CFG_VMAX);
+constexpr unsigned kRatioMinReset = MVP_FIELD_GET(MVP_VF_CFG_RESET, MVP_VF_CFG_RATIO_MIN);
 
-// Bits of STATUS that units not yet built would set; they stay zero
-constexpr uint32_t kStatusUnbuilt = (1u << RefModel::kStHot) | (1u << RefModel::kStCritical) |
-                                    (1u << RefModel::kStStale) |
-                                    (1u << RefModel::kStFloorConflict) |
-                                    (1u << RefModel::kStCurrent) | (1u << RefModel::kStCap);
+// STATUS bits set by the telemetry input
+constexpr uint32_t kStatusTelemetry = MVP_ST_HOT | MVP_ST_CRITICAL | MVP_ST_STALE;
+
+// Fields of the interval and control results; their reserved bits read zero
+uint32_t result_fields(uint32_t addr) {
+  if (addr >= MVP_CORE_BASE) {
+    switch ((addr - MVP_CORE_BASE) % MVP_CORE_STRIDE) {
+      case MVP_ACT_SUM_LO: return MVP_ACT_SUM_LO_MASK;
+      case MVP_ACT_SUM_HI: return MVP_ACT_SUM_HI_MASK;
+      case MVP_ALLOC_STATUS: return MVP_ALLOC_STATUS_RATIO_MASK;
+      default: return MVP_POWER_MASK;
+    }
+  }
+  switch (addr) {
+    case MVP_ENERGY_LO:
+    case MVP_ENERGY_HI: return MVP_ENERGY_MASK;
+    case MVP_CAP_STATUS:
+      return MVP_CAP_STATUS_CAP_LEVEL_MASK | MVP_CAP_STATUS_LIMITING_LOOP_MASK |
+             MVP_CAP_STATUS_CURRENT_THROTTLE_MASK;
+    case MVP_INTERVAL_STATUS: return MVP_INTERVAL_STATUS_BUSY_END_MASK;
+    default: return MVP_POWER_MASK;
+  }
+}
 
 // Cycles from a sample to the first read that shows it
 constexpr int64_t kFlagDelay    = 2;  // SENSOR_FLAGS, STATUS.SENSOR
@@ -139,6 +184,7 @@ enum class Kind {
   Plain,
   RailStatus,
   ZeroRo,
+  MaxTemp,
   LimitShadow,
   LimitActive,
   VfShadow,
@@ -157,6 +203,8 @@ enum class Kind {
   DroopCount1,
   DroopCount2,
   Residency,
+  TempStatus,
+  SnapStatus,
   CoreZeroRo,
 };
 
@@ -287,16 +335,16 @@ struct DroopCfg {
 
 DroopCfg droop_cfg_from(uint32_t cfg, uint32_t cal) {
   DroopCfg c;
-  c.level1   = cfg & 0x3Fu;
-  c.level2   = (cfg >> 8) & 0x3Fu;
-  c.hyst     = (cfg >> 16) & 0x3Fu;
-  c.throttle = (cfg >> 24) & 0x7u;
-  c.l1_en    = (cfg >> 30) & 1u;
-  c.l2_en    = (cfg >> 31) & 1u;
-  int off    = static_cast<int>(cal & 0x3Fu);
+  c.level1   = MVP_FIELD_GET(cfg, MVP_DROOP_CFG_LEVEL1);
+  c.level2   = MVP_FIELD_GET(cfg, MVP_DROOP_CFG_LEVEL2);
+  c.hyst     = MVP_FIELD_GET(cfg, MVP_DROOP_CFG_HYST);
+  c.throttle = MVP_FIELD_GET(cfg, MVP_DROOP_CFG_THROTTLE);
+  c.l1_en    = MVP_FIELD_GET(cfg, MVP_DROOP_CFG_L1_EN);
+  c.l2_en    = MVP_FIELD_GET(cfg, MVP_DROOP_CFG_L2_EN);
+  int off    = static_cast<int>(MVP_FIELD_GET(cal, MVP_DROOP_CAL_OFFSET));
   c.offset   = off >= 32 ? off - 64 : off;
-  c.window   = (cal >> 8) & 0x7u;
-  c.release  = (cal >> 16) & 0xFFu;
+  c.window   = MVP_FIELD_GET(cal, MVP_DROOP_CAL_WINDOW);
+  c.release  = MVP_FIELD_GET(cal, MVP_DROOP_CAL_RELEASE);
   return c;
 }
 
@@ -377,6 +425,10 @@ struct RefModel::State {
 
   std::array<Core, kMaxCores> cores;
 
+  // Units modelled elsewhere, kept through reset
+  const TelemetryModel* telemetry = nullptr;
+  ResultReader          result_reader;
+
   explicit State(const BuildConfig& b) : build(b) {}
 };
 
@@ -385,19 +437,20 @@ namespace {
 RefModel::State::VfGroup vf_reset_group() {
   RefModel::State::VfGroup g;
   for (int r = 0; r < RefModel::kRatios; ++r) {
-    g.code[r] = static_cast<uint8_t>(kVfResetBase + kVfResetStep * r);
+    g.code[r] = static_cast<uint8_t>(MVP_VF_CODE_RESET(r));
   }
   return g;
 }
 
 uint32_t vf_word(const RefModel::State::VfGroup& g, int word) {
   uint32_t v = 0;
-  for (int k = 0; k < 4; ++k) v |= static_cast<uint32_t>(g.code[4 * word + k]) << (8 * k);
+  for (int k = 0; k < 4; ++k) v |= static_cast<uint32_t>(g.code[4 * word + k]) << MVP_VF_CODE_SHIFT(k);
   return v;
 }
 
 uint32_t vf_cfg_word(const RefModel::State::VfGroup& g) {
-  return (g.guard & 0xFFu) | ((g.vmax & 0xFFu) << 8) | ((g.ratio_min & 0x3Fu) << 16);
+  return MVP_FIELD_PUT(MVP_VF_CFG_GUARD, g.guard) | MVP_FIELD_PUT(MVP_VF_CFG_VMAX, g.vmax) |
+         MVP_FIELD_PUT(MVP_VF_CFG_RATIO_MIN, g.ratio_min);
 }
 
 int plain_slot(uint32_t offset) {
@@ -436,8 +489,10 @@ Decoded decode(uint32_t addr, const BuildConfig& build) {
         d.index   = static_cast<int>((offset - kCoreResDroop) / 4);
         d.removed = !build.residency_en || (offset == kCoreResCurrent && !build.current_limit_en);
         return d;
+      case kCoreTempStatus: d.kind = Kind::TempStatus; d.access = Access::Ro; return d;
+      case kCoreSnapStatus: d.kind = Kind::SnapStatus; d.access = Access::Ro; return d;
       default:
-        if (offset >= 0x38 && offset <= kCoreLastRo) {
+        if (offset > kCoreSnapStatus && offset <= kCoreLastRo) {
           d.kind   = Kind::CoreZeroRo;
           d.access = Access::Ro;
         }
@@ -493,7 +548,12 @@ Decoded decode(uint32_t addr, const BuildConfig& build) {
     d.index  = static_cast<int>((addr - kRegWeightActive) / 4);
     return d;
   }
-  if (addr >= kRegPkgPower && addr <= kRegMaxTemp) {
+  if (addr == kRegMaxTemp) {
+    d.kind   = Kind::MaxTemp;
+    d.access = Access::Ro;
+    return d;
+  }
+  if (addr >= kRegPkgPower && addr <= kRegLastResult) {
     d.kind    = Kind::ZeroRo;
     d.access  = Access::Ro;
     d.removed = addr == kRegPkgCurrent && !build.current_limit_en;
@@ -530,14 +590,18 @@ RefModel::~RefModel() = default;
 
 void RefModel::reset() {
   State& s = *state_;
-  BuildConfig build = s.build;
-  s = State(build);
+  BuildConfig           build     = s.build;
+  const TelemetryModel* telemetry = s.telemetry;
+  ResultReader          reader    = s.result_reader;
+  s                 = State(build);
+  s.telemetry       = telemetry;
+  s.result_reader   = reader;
 
   s.now = 0;
   s.period_index_history.assign(1, 0);
   s.period_m1 = 7;
   for (size_t i = 0; i < sizeof(kPlainRegs) / sizeof(kPlainRegs[0]); ++i) {
-    s.plain[i] = kPlainRegs[i].reset;
+    s.plain[i] = kPlainRegs[i].reset & plain_mask(i, s.build);
   }
   for (int w = 0; w < kLimitWords; ++w) {
     s.limit_shadow[w] = kLimitReset[w];
@@ -654,6 +718,16 @@ bool RefModel::vf_group_ok(const std::array<uint8_t, kRatios>& codes, unsigned g
   return static_cast<unsigned>(codes[ratio_min & 0x3Fu]) + guard <= vmax;
 }
 
+bool RefModel::vf_commit_ok(const std::array<uint8_t, kRatios>& codes, unsigned guard, unsigned vmax,
+                            unsigned ratio_min) const {
+  if (!vf_group_ok(codes, guard, vmax, ratio_min)) return false;
+  // Ratio 0 must fit both groups under the lower VMAX, so an adoption never
+  // has to raise the rail above either
+  const State::VfGroup& active = state_->vf_active;
+  unsigned need = std::max<unsigned>(active.code[0] + active.guard, codes[0] + guard);
+  return need <= std::min(active.vmax, vmax);
+}
+
 // ============================================================================
 // Status and interrupt
 // ============================================================================
@@ -662,6 +736,13 @@ void RefModel::status_set(unsigned bit) { state_->status |= (1u << bit) & kStatu
 void RefModel::track_status(uint32_t bits) { state_->status_tracked |= bits & kStatusMask; }
 
 namespace {
+
+// A thermal source has requested a level since reset, which the droop-only
+// throttle and residency predictions leave out
+bool thermal_active(const RefModel::State& s, int core) {
+  (void)core;
+  return s.telemetry && s.telemetry->built() && s.telemetry->thermal_seen();
+}
 
 bool droop_never_enabled(const RefModel::State& s) {
   for (int c = 0; c < s.build.num_cores; ++c) {
@@ -708,7 +789,23 @@ std::optional<bool> status_from_samples(const RefModel::State& s, unsigned bit, 
 // STATUS in read cycle t and the bits of it that are predicted
 std::pair<uint32_t, uint32_t> status_at(const RefModel::State& s, int64_t t) {
   uint32_t value = s.status;
-  uint32_t known = (1u << RefModel::kStVfTableErr) | kStatusUnbuilt | s.status_tracked;
+  uint32_t known = (1u << RefModel::kStVfTableErr) | s.status_tracked;
+  if (!s.build.current_limit_en) known |= MVP_ST_CURRENT;
+  const TelemetryModel* tm = s.telemetry;
+  if (tm && tm->decided() && !tm->built()) {
+    known |= kStatusTelemetry;
+  } else if (tm && tm->decided()) {
+    const unsigned bits[3]    = {RefModel::kStHot, RefModel::kStCritical, RefModel::kStStale};
+    const int      sources[3] = {TelemetryModel::kHot, TelemetryModel::kCritical, TelemetryModel::kStale};
+    for (int i = 0; i < 3; ++i) {
+      if (s.status_tracked & (1u << bits[i])) continue;
+      int64_t clear = last_at_or_before(s.status_clears[bits[i]], t - 1);
+      auto    bit   = tm->status_bit(sources[i], clear < 0 ? -1000 : clear, t);
+      if (!bit) continue;
+      known |= 1u << bits[i];
+      if (*bit) value |= 1u << bits[i];
+    }
+  }
   for (unsigned bit : {RefModel::kStDroop, RefModel::kStSensor}) {
     if (s.status_tracked & (1u << bit)) continue;
     if (bit == RefModel::kStDroop && droop_never_enabled(s)) {
@@ -755,7 +852,15 @@ bool     RefModel::locked() const { return state_->lock; }
 bool     RefModel::auto_mode() const { return state_->auto_mode; }
 unsigned RefModel::pending() const { return state_->pending; }
 unsigned RefModel::period_m1() const { return state_->period_m1; }
-uint32_t RefModel::dwell() const { return state_->plain[plain_slot(kRegThrottleCfg)]; }
+uint32_t RefModel::dwell() const {
+  return MVP_FIELD_GET(state_->plain[plain_slot(kRegThrottleCfg)], MVP_THROTTLE_CFG_DWELL);
+}
+uint32_t RefModel::plain_reg(uint32_t offset) const {
+  int slot = plain_slot(offset & 0xFFFu);
+  return slot < 0 ? 0 : state_->plain[slot];
+}
+void RefModel::attach_telemetry(const TelemetryModel* telemetry) { state_->telemetry = telemetry; }
+void RefModel::set_result_reader(ResultReader reader) { state_->result_reader = std::move(reader); }
 
 // ============================================================================
 // Register access
@@ -773,8 +878,10 @@ bool shadow_blocked(const RefModel::State& s, const Decoded& d) {
 }
 
 uint32_t id_value(const BuildConfig& b) {
-  return (0x4D56u << 16) | (1u << 12) | (b.residency_en ? 1u << 9 : 0u) |
-         (b.current_limit_en ? 1u << 8 : 0u) | (static_cast<uint32_t>(b.num_cores) & 0x1Fu);
+  return MVP_FIELD_PUT(MVP_ID_MAGIC, MVP_ID_MAGIC_VALUE) | MVP_FIELD_PUT(MVP_ID_VERSION, 1u) |
+         MVP_FIELD_PUT(MVP_ID_RESIDENCY_EN, b.residency_en ? 1u : 0u) |
+         MVP_FIELD_PUT(MVP_ID_CURRENT_LIMIT_EN, b.current_limit_en ? 1u : 0u) |
+         MVP_FIELD_PUT(MVP_ID_NUM_CORES, static_cast<uint32_t>(b.num_cores));
 }
 
 }  // namespace
@@ -796,7 +903,7 @@ uint32_t RefModel::reset_value(uint32_t addr) const {
   if (d.removed) return 0;
   switch (d.kind) {
     case Kind::Id: return id_value(b);
-    case Kind::Plain: return kPlainRegs[d.index].reset;
+    case Kind::Plain: return kPlainRegs[d.index].reset & plain_mask(static_cast<size_t>(d.index), b);
     case Kind::RailStatus: return kRailStatusReset;
     case Kind::LimitShadow:
     case Kind::LimitActive: return kLimitReset[d.index];
@@ -839,8 +946,8 @@ ApbExpect RefModel::write(uint32_t addr, uint32_t data, uint8_t strb) {
     case Kind::Commit: {
       unsigned bits = data & 7u;
       if ((bits & kGroupVf) && !(s.pending & kGroupVf)) {
-        if (vf_group_ok(s.vf_shadow.code, s.vf_shadow.guard, s.vf_shadow.vmax,
-                        s.vf_shadow.ratio_min)) {
+        if (vf_commit_ok(s.vf_shadow.code, s.vf_shadow.guard, s.vf_shadow.vmax,
+                         s.vf_shadow.ratio_min)) {
           s.pending |= kGroupVf;
         } else {
           s.status |= 1u << kStVfTableErr;
@@ -866,9 +973,9 @@ ApbExpect RefModel::write(uint32_t addr, uint32_t data, uint8_t strb) {
       if (kPlainRegs[d.index].offset == kRegPeriod) {
         // The interval that starts after this cycle was decided with the old value
         settle_timebase(s, s.now + 1);
-        s.period_m1 = data & 0xFFu;
+        s.period_m1 = MVP_FIELD_GET(data, MVP_PERIOD_PERIOD_M1);
       }
-      s.plain[d.index] = data & kPlainRegs[d.index].mask;
+      s.plain[d.index] = data & plain_mask(static_cast<size_t>(d.index), s.build);
       // IRQ_EN.CURRENT goes with the current limit
       if (kPlainRegs[d.index].offset == kRegIrqEn && !s.build.current_limit_en) {
         s.plain[d.index] &= ~(1u << kStCurrent);
@@ -879,14 +986,14 @@ ApbExpect RefModel::write(uint32_t addr, uint32_t data, uint8_t strb) {
 
     case Kind::VfShadow:
       for (int k = 0; k < 4; ++k) {
-        s.vf_shadow.code[4 * d.index + k] = static_cast<uint8_t>(data >> (8 * k));
+        s.vf_shadow.code[4 * d.index + k] = static_cast<uint8_t>(data >> MVP_VF_CODE_SHIFT(k));
       }
       break;
 
     case Kind::VfCfgShadow:
-      s.vf_shadow.guard     = data & 0xFFu;
-      s.vf_shadow.vmax      = (data >> 8) & 0xFFu;
-      s.vf_shadow.ratio_min = (data >> 16) & 0x3Fu;
+      s.vf_shadow.guard     = MVP_FIELD_GET(data, MVP_VF_CFG_GUARD);
+      s.vf_shadow.vmax      = MVP_FIELD_GET(data, MVP_VF_CFG_VMAX);
+      s.vf_shadow.ratio_min = MVP_FIELD_GET(data, MVP_VF_CFG_RATIO_MIN);
       break;
 
     case Kind::WeightShadow: s.weight_shadow[d.index] = data & kWeightMask; break;
@@ -896,7 +1003,7 @@ ApbExpect RefModel::write(uint32_t addr, uint32_t data, uint8_t strb) {
       auto& core = s.cores[d.core];
       if (d.kind == Kind::DroopCfg) {
         core.droop_cfg = data & kDroopCfgMask;
-        if (core.droop_cfg & 0xC0000000u) core.ever_enabled = true;
+        if (core.droop_cfg & (MVP_DROOP_CFG_L1_EN_MASK | MVP_DROOP_CFG_L2_EN_MASK)) core.ever_enabled = true;
       } else {
         core.droop_cal = data & kDroopCalMask;
         core.cal_history.emplace_back(s.now + 1, core.droop_cal);
@@ -951,7 +1058,7 @@ uint32_t cal_at(const RefModel::State::Core& core, int64_t cycle) {
 }
 
 int offset_of(uint32_t cal) {
-  int off = static_cast<int>(cal & 0x3Fu);
+  int off = static_cast<int>(MVP_FIELD_GET(cal, MVP_DROOP_CAL_OFFSET));
   return off >= 32 ? off - 64 : off;
 }
 
@@ -959,7 +1066,7 @@ int offset_of(uint32_t cal) {
 bool window_start(const RefModel::State::Core& core, int64_t interval) {
   if (interval == 0) return true;
   const int64_t cycle  = interval * static_cast<int64_t>(RefModel::kIntervalCycles);
-  const int64_t length = int64_t{1} << ((cal_at(core, cycle) >> 8) & 7u);
+  const int64_t length = int64_t{1} << MVP_FIELD_GET(cal_at(core, cycle), MVP_DROOP_CAL_WINDOW);
   return interval % length == 0;
 }
 
@@ -1007,12 +1114,42 @@ ApbExpect RefModel::read(uint32_t addr) {
     }
     case Kind::CounterClear: return known(0);
     case Kind::Time: {
-      uint32_t interval = static_cast<uint32_t>(s.now / kIntervalCycles) & 0xFFFFu;
-      return known((interval << 16) | period_index(s.now));
+      uint32_t interval = static_cast<uint32_t>(s.now / kIntervalCycles);
+      return known(MVP_FIELD_PUT(MVP_TIME_INTERVAL_COUNT, interval) |
+                   MVP_FIELD_PUT(MVP_TIME_PERIOD_INDEX, period_index(s.now)));
     }
     case Kind::Plain: return known(s.plain[d.index]);
     case Kind::RailStatus: return live();
-    case Kind::ZeroRo: return known(0);
+    case Kind::ZeroRo:
+      if (s.result_reader) {
+        if (auto e = s.result_reader(addr & 0xFFFu, s.now)) return *e;
+      }
+      return known(0, ~result_fields(addr & 0xFFFu));
+    case Kind::MaxTemp: {
+      const TelemetryModel* tm = s.telemetry;
+      if (!tm || !tm->decided()) return live();
+      if (!tm->built()) return known(0);
+      bool     sure  = false;
+      uint32_t value = tm->max_temp(s.now, &sure);
+      return known(value, sure ? 0xFFFFFFFFu : ~MVP_MAX_TEMP_TEMP_MASK);
+    }
+    case Kind::TempStatus: {
+      const TelemetryModel* tm = s.telemetry;
+      if (!tm || !tm->decided()) return live();
+      if (!tm->built()) return known(0);
+      uint32_t sure  = 0;
+      uint32_t value = tm->temp_status(d.core, s.now, &sure);
+      if (sure) sure = 0xFFFFFFFFu;
+      return known(value, sure);
+    }
+    case Kind::SnapStatus: {
+      const TelemetryModel* tm = s.telemetry;
+      if (!tm || !tm->decided()) return live();
+      if (!tm->built()) return known(0);
+      uint32_t sure  = 0;
+      uint32_t value = tm->snap_status(d.core, s.now, &sure);
+      return known(value, sure | ~(MVP_SNAP_STATUS_STALE_MASK | MVP_SNAP_STATUS_STALE_COUNT_MASK));
+    }
     case Kind::LimitShadow: return known(s.limit_shadow[d.index]);
     case Kind::LimitActive: return known(s.limit_active[d.index]);
     case Kind::VfShadow: return known(vf_word(s.vf_shadow, d.index));
@@ -1025,7 +1162,11 @@ ApbExpect RefModel::read(uint32_t addr) {
     case Kind::DroopCal: return known(s.cores[d.core].droop_cal);
     case Kind::CoreReq: return known(s.cores[d.core].core_req);
     case Kind::DvfsStatus: return live();
-    case Kind::CoreZeroRo: return known(0);
+    case Kind::CoreZeroRo:
+      if (s.result_reader) {
+        if (auto e = s.result_reader(addr & 0xFFFu, s.now)) return *e;
+      }
+      return known(0, ~result_fields(addr & 0xFFFu));
     default: break;
   }
 
@@ -1038,45 +1179,55 @@ ApbExpect RefModel::read(uint32_t addr) {
   switch (d.kind) {
     case Kind::SensorStatus: {
       uint32_t value = 0;
-      uint32_t mask  = 0xFFFC0000u | 0x0000C0C0u;
-      if (quiet) mask |= 3u << 16;
+      constexpr uint32_t kTrips = MVP_SENSOR_STATUS_L1_TRIP_MASK | MVP_SENSOR_STATUS_L2_TRIP_MASK;
+      uint32_t mask = ~(MVP_SENSOR_STATUS_CODE_MASK | MVP_SENSOR_STATUS_WINMIN_MASK | kTrips);
+      if (quiet) mask |= kTrips;
       if (fed && core.out.constant(read - kTripWindow, read)) {
         uint32_t out = core.out.at(static_cast<uint64_t>(read));
-        value |= ((out >> 4) & 1u) << 16 | ((out >> 5) & 1u) << 17;
-        mask |= 3u << 16;
+        value |= MVP_FIELD_PUT(MVP_SENSOR_STATUS_L1_TRIP, (out >> 4) & 1u) |
+                 MVP_FIELD_PUT(MVP_SENSOR_STATUS_L2_TRIP, (out >> 5) & 1u);
+        mask |= kTrips;
       }
       if (fed && read >= kCodeSkipped && core.shown.end() > static_cast<uint64_t>(read)) {
-        value |= core.shown.at(static_cast<uint64_t>(read)) & 0x3Fu;
-        mask |= 0x3Fu;
+        value |= MVP_FIELD_PUT(MVP_SENSOR_STATUS_CODE, core.shown.at(static_cast<uint64_t>(read)));
+        mask |= MVP_SENSOR_STATUS_CODE_MASK;
       }
       auto winmin = window_minimum(core, read);
       if (winmin) {
-        value |= *winmin << 8;
-        mask |= 0x3Fu << 8;
+        value |= MVP_FIELD_PUT(MVP_SENSOR_STATUS_WINMIN, *winmin);
+        mask |= MVP_SENSOR_STATUS_WINMIN_MASK;
       }
       return known(value, mask);
     }
 
     case Kind::SensorFlags: {
-      if (!fed) return known(0, ~3u);
+      constexpr uint32_t kFlags = MVP_SENSOR_FLAGS_ALL_ONES | MVP_SENSOR_FLAGS_ALL_ZEROS;
+      if (!fed) return known(0, ~kFlags);
       uint32_t value = 0;
-      if (sticky_bit(core.all_ones, core.flag_clears[0], read, kFlagDelay)) value |= 1u;
-      if (sticky_bit(core.all_zeros, core.flag_clears[1], read, kFlagDelay)) value |= 2u;
+      if (sticky_bit(core.all_ones, core.flag_clears[0], read, kFlagDelay)) value |= MVP_SENSOR_FLAGS_ALL_ONES;
+      if (sticky_bit(core.all_zeros, core.flag_clears[1], read, kFlagDelay)) value |= MVP_SENSOR_FLAGS_ALL_ZEROS;
       return known(value);
     }
 
     case Kind::ThrottleStatus: {
-      // Only the droop source is built; the status is predicted once the
-      // droop request has been steady for longer than the dwell
-      if (quiet) return known(0);
-      if (!fed) return live();
+      // The droop source is modelled here; current, thermal and cap come
+      // from other models, so the level is predicted only with the droop
+      // request steady for longer than the dwell, and the cause only while
+      // droop is active, since it comes first
+      constexpr uint32_t kCauseDroop = 1;
+      constexpr uint32_t kFields     = MVP_THROTTLE_STATUS_LEVEL_MASK | MVP_THROTTLE_STATUS_CAUSE_MASK |
+                                   MVP_THROTTLE_STATUS_STRETCH_MASK;
+      if (!fed && !quiet) return live();
       int64_t steady = static_cast<int64_t>(dwell()) + 16;
       int64_t last   = read - lat;
-      if (last < 0 || !core.out.constant(last - steady, last)) return live();
-      uint32_t out    = core.out.at(static_cast<uint64_t>(last));
+      if (!quiet && (last < 0 || !core.out.constant(last - steady, last))) return live();
+      uint32_t out    = quiet ? 0u : core.out.at(static_cast<uint64_t>(last));
       bool     active = out & 1u;
-      uint32_t level  = (out >> 1) & 7u;
-      return known(level | (active ? 1u << 4 : 0u) | (active ? 1u << 8 : 0u));
+      uint32_t mask   = ~kFields | MVP_THROTTLE_STATUS_STRETCH_MASK;
+      if (active) mask |= MVP_THROTTLE_STATUS_CAUSE_MASK;
+      return known(MVP_FIELD_PUT(MVP_THROTTLE_STATUS_CAUSE, active ? kCauseDroop : 0u) |
+                       MVP_FIELD_PUT(MVP_THROTTLE_STATUS_STRETCH, active ? 1u : 0u),
+                   mask);
     }
 
     case Kind::DroopCount1:
@@ -1089,7 +1240,10 @@ ApbExpect RefModel::read(uint32_t addr) {
     }
 
     case Kind::Residency: {
-      // Droop is the only source built, so only RES_DROOP counts
+      // RES_DROOP follows the droop model; current and cap belong to the
+      // interval and control paths, and thermal to the telemetry model
+      if (d.index == 2 && thermal_active(s, d.core)) return live();
+      if (d.index == 1 || d.index == 3) return live();
       if (d.index != 0) return known(0);
       if (quiet) return known(0);
       if (!fed) return live();
@@ -1130,7 +1284,8 @@ unsigned RefModel::rmax() const {
 unsigned RefModel::target(int core) const {
   // Without an allocator the automatic target set holds the boot ratio
   constexpr unsigned kBootRatio = 8;
-  unsigned request = state_->auto_mode ? kBootRatio : state_->cores[core].core_req & 0x3Fu;
+  unsigned request =
+      state_->auto_mode ? kBootRatio : MVP_FIELD_GET(state_->cores[core].core_req, MVP_CORE_REQ_RATIO);
   return std::min(std::max(request, ratio_min()), rmax());
 }
 

@@ -5,11 +5,13 @@
 
 #include <array>
 #include <cstdint>
+#include <functional>
 #include <memory>
 #include <optional>
 #include <vector>
 
 struct BuildConfig;
+class TelemetryModel;
 
 // Expected outcome of one APB access
 struct ApbExpect {
@@ -17,6 +19,10 @@ struct ApbExpect {
   uint32_t                mask = 0xFFFFFFFFu;  // bits of data that are predicted
   bool                    slverr = false;
 };
+
+// Prediction of a result register read in a cycle, empty to fall back on
+// the rule for units not yet built
+using ResultReader = std::function<std::optional<ApbExpect>(uint32_t addr, uint64_t cycle)>;
 
 class RefModel {
  public:
@@ -113,6 +119,20 @@ class RefModel {
   bool     writable(uint32_t addr) const;  // RW, W1S, W1C or WO
   bool     removed(uint32_t addr) const;   // feature left out by a build option
   uint32_t dwell() const;
+  // Value of a plain RW register (PERIOD, IRQ_EN, the timeouts and the
+  // configuration registers) as the model holds it
+  uint32_t plain_reg(uint32_t offset) const;
+
+  // ---------------------------------------------------------------------------
+  // Units modelled elsewhere
+  // ---------------------------------------------------------------------------
+  // TEMP_STATUS, SNAP_STATUS, MAX_TEMP and STATUS.HOT, CRITICAL and STALE
+  // come from the telemetry model; without one they are not predicted
+  void attach_telemetry(const TelemetryModel* telemetry);
+  // The interval path's result registers (global 0x080 to INTERVAL_STATUS
+  // except MAX_TEMP, per-core ACT_SUM_LO to ALLOC_STATUS) come from the
+  // reader where it gives a value
+  void set_result_reader(ResultReader reader);
 
   // ---------------------------------------------------------------------------
   // DVFS outcome, from the active V/F group and the targets
@@ -139,9 +159,12 @@ class RefModel {
   // Register values once the sequencer has settled on the present targets
   uint32_t dvfs_status_settled(int core) const;
   uint32_t rail_status_settled() const;
-  // Checks a V/F group as a commit would
+  // Checks a V/F group on its own
   static bool vf_group_ok(const std::array<uint8_t, kRatios>& codes, unsigned guard,
                           unsigned vmax, unsigned ratio_min);
+  // Checks a V/F group as a commit would, against the active group too
+  bool vf_commit_ok(const std::array<uint8_t, kRatios>& codes, unsigned guard, unsigned vmax,
+                    unsigned ratio_min) const;
 
   // ---------------------------------------------------------------------------
   // Droop path, per sample

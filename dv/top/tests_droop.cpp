@@ -19,39 +19,43 @@ namespace {
 // ----------------------------------------------------------------------------
 // Register map
 // ----------------------------------------------------------------------------
-constexpr uint32_t kRegStatus       = 0x010;
-constexpr uint32_t kRegCounterClear = 0x018;
-constexpr uint32_t kRegRailStatus   = 0x024;
-constexpr uint32_t kRegThrottleCfg  = 0x028;
-constexpr uint32_t kCoreBase        = 0x800;
-constexpr uint32_t kCoreStride      = 0x080;
-constexpr uint32_t kDroopCfg        = 0x00;
-constexpr uint32_t kDroopCal        = 0x04;
-constexpr uint32_t kCoreReq         = 0x08;
-constexpr uint32_t kSensorStatus    = 0x10;
-constexpr uint32_t kSensorFlags     = 0x14;
-constexpr uint32_t kThrottleStatus  = 0x1C;
-constexpr uint32_t kDroopCount1     = 0x20;
-constexpr uint32_t kDroopCount2     = 0x24;
-constexpr unsigned kStatusDroop     = 1u << 3;
-constexpr unsigned kStatusSensor    = 1u << 4;
+constexpr uint32_t kRegStatus       = MVP_STATUS;
+constexpr uint32_t kRegCounterClear = MVP_COUNTER_CLEAR;
+constexpr uint32_t kRegRailStatus   = MVP_RAIL_STATUS;
+constexpr uint32_t kRegThrottleCfg  = MVP_THROTTLE_CFG;
+constexpr uint32_t kCoreBase        = MVP_CORE_BASE;
+constexpr uint32_t kCoreStride      = MVP_CORE_STRIDE;
+constexpr uint32_t kDroopCfg        = MVP_DROOP_CFG;
+constexpr uint32_t kDroopCal        = MVP_DROOP_CAL;
+constexpr uint32_t kCoreReq         = MVP_CORE_REQ;
+constexpr uint32_t kSensorStatus    = MVP_SENSOR_STATUS;
+constexpr uint32_t kSensorFlags     = MVP_SENSOR_FLAGS;
+constexpr uint32_t kThrottleStatus  = MVP_THROTTLE_STATUS;
+constexpr uint32_t kDroopCount1     = MVP_DROOP_COUNT1;
+constexpr uint32_t kDroopCount2     = MVP_DROOP_COUNT2;
+constexpr unsigned kStatusDroop     = MVP_ST_DROOP;
+constexpr unsigned kStatusSensor    = MVP_ST_SENSOR;
 constexpr int      kLatency         = 3;
 constexpr int      kClaimWindow     = 8;
 
-uint32_t core_reg(int core, uint32_t offset) { return kCoreBase + kCoreStride * core + offset; }
+uint32_t core_reg(int core, uint32_t offset) { return MVP_CORE_REG(core, offset); }
 
 uint32_t droop_cfg(unsigned level1, unsigned level2, unsigned hyst, unsigned throttle, bool l1_en,
                    bool l2_en) {
-  return (level1 & 0x3F) | (level2 & 0x3F) << 8 | (hyst & 0x3F) << 16 | (throttle & 7) << 24 |
-         (l1_en ? 1u << 30 : 0u) | (l2_en ? 1u << 31 : 0u);
+  return MVP_FIELD_PUT(MVP_DROOP_CFG_LEVEL1, level1) | MVP_FIELD_PUT(MVP_DROOP_CFG_LEVEL2, level2) |
+         MVP_FIELD_PUT(MVP_DROOP_CFG_HYST, hyst) | MVP_FIELD_PUT(MVP_DROOP_CFG_THROTTLE, throttle) |
+         MVP_FIELD_PUT(MVP_DROOP_CFG_L1_EN, l1_en ? 1u : 0u) |
+         MVP_FIELD_PUT(MVP_DROOP_CFG_L2_EN, l2_en ? 1u : 0u);
 }
 
 uint32_t droop_cal(int offset, unsigned window, unsigned release) {
-  return (static_cast<uint32_t>(offset) & 0x3F) | (window & 7) << 8 | (release & 0xFF) << 16;
+  return MVP_FIELD_PUT(MVP_DROOP_CAL_OFFSET, static_cast<uint32_t>(offset)) |
+         MVP_FIELD_PUT(MVP_DROOP_CAL_WINDOW, window) | MVP_FIELD_PUT(MVP_DROOP_CAL_RELEASE, release);
 }
 
 uint32_t core_req(unsigned ratio, unsigned floor, unsigned weight) {
-  return (ratio & 0x3F) | (floor & 0x3F) << 8 | (weight & 0xFF) << 16;
+  return MVP_FIELD_PUT(MVP_CORE_REQ_RATIO, ratio) | MVP_FIELD_PUT(MVP_CORE_REQ_FLOOR, floor) |
+         MVP_FIELD_PUT(MVP_CORE_REQ_WEIGHT, weight);
 }
 
 // ----------------------------------------------------------------------------
@@ -102,6 +106,7 @@ LatencyStats& run_totals() {
 class DroopChecker {
  public:
   explicit DroopChecker(Harness& h) : h_(h), model_(h.build()), cores_(h.build().num_cores) {
+    model_.attach_telemetry(&h.telemetry());
     model_.reset();
     if (h.cycles_since_reset() != 0 || h.in_reset()) h.fail("droop checker attached after cycle 0");
     restart();
@@ -468,7 +473,7 @@ void quiesce_and_check_counts(Harness& h, DroopChecker& checker) {
   int n = h.build().num_cores;
   for (int c = 0; c < n; ++c) {
     uint32_t cfg = h.read(core_reg(c, kDroopCfg)).data;
-    h.write(core_reg(c, kDroopCfg), cfg & 0x3FFFFFFFu);
+    h.write(core_reg(c, kDroopCfg), cfg & ~(MVP_DROOP_CFG_L1_EN_MASK | MVP_DROOP_CFG_L2_EN_MASK));
   }
   h.step(40);
   bool any = false;
@@ -586,7 +591,8 @@ MVP_TEST(droop_apb) {
           apb.push_write(core_reg(core, kDroopCal), setting.cal);
           break;
         case 1:
-          apb.push_write(core_reg(core, kDroopCfg), setting.cfg & ~(p.uniform(0, 1) ? 1u << 30 : 0u));
+          apb.push_write(core_reg(core, kDroopCfg),
+                         setting.cfg & ~(p.uniform(0, 1) ? MVP_DROOP_CFG_L1_EN_MASK : 0u));
           break;
         case 2:
           apb.push_read(core_reg(core, kSensorStatus));
@@ -670,11 +676,11 @@ MVP_TEST(droop_codes) {
   // Sticky flags, independent of the model
   for (int c = 0; c < n; ++c) {
     uint32_t flags = h.read(core_reg(c, kSensorFlags)).data;
-    if (saw_ones[c] && !(flags & 1)) h.fail("core %d: SENSOR_FLAGS.ALL_ONES clear", c);
-    if (saw_zeros[c] && !(flags & 2)) h.fail("core %d: SENSOR_FLAGS.ALL_ZEROS clear", c);
-    h.write(core_reg(c, kSensorFlags), 3);
+    if (saw_ones[c] && !(flags & MVP_SENSOR_FLAGS_ALL_ONES)) h.fail("core %d: SENSOR_FLAGS.ALL_ONES clear", c);
+    if (saw_zeros[c] && !(flags & MVP_SENSOR_FLAGS_ALL_ZEROS)) h.fail("core %d: SENSOR_FLAGS.ALL_ZEROS clear", c);
+    h.write(core_reg(c, kSensorFlags), MVP_SENSOR_FLAGS_ALL_ONES | MVP_SENSOR_FLAGS_ALL_ZEROS);
     flags = h.read(core_reg(c, kSensorFlags)).data;
-    if (flags & 3) h.fail("core %d: SENSOR_FLAGS 0x%x after clearing", c, flags);
+    if (flags & (MVP_SENSOR_FLAGS_ALL_ONES | MVP_SENSOR_FLAGS_ALL_ZEROS)) h.fail("core %d: SENSOR_FLAGS 0x%x after clearing", c, flags);
   }
   uint32_t status = h.read(kRegStatus).data;
   if (!(status & kStatusSensor)) h.fail("STATUS.SENSOR clear after all-ones and all-zeros codes");

@@ -18,37 +18,42 @@ namespace {
 // ----------------------------------------------------------------------------
 // Register map
 // ----------------------------------------------------------------------------
-constexpr uint32_t kRegCommit      = 0x008;
-constexpr uint32_t kRegPeriod      = 0x00C;
-constexpr uint32_t kRegStatus      = 0x010;
-constexpr uint32_t kRegIrqEn       = 0x014;
-constexpr uint32_t kRegDvfsTimeout = 0x020;
-constexpr uint32_t kRegRailStatus  = 0x024;
-constexpr uint32_t kVfShadow       = 0x200;
-constexpr uint32_t kVfCfgShadow    = 0x240;
-constexpr uint32_t kVfActive       = 0x280;
-constexpr uint32_t kVfCfgActive    = 0x2C0;
-constexpr uint32_t kCoreBase       = 0x800;
-constexpr uint32_t kCoreStride     = 0x080;
-constexpr uint32_t kCoreReq        = 0x08;
-constexpr uint32_t kDvfsStatus     = 0x18;
+constexpr uint32_t kRegCommit      = MVP_COMMIT;
+constexpr uint32_t kRegPeriod      = MVP_PERIOD;
+constexpr uint32_t kRegStatus      = MVP_STATUS;
+constexpr uint32_t kRegIrqEn       = MVP_IRQ_EN;
+constexpr uint32_t kRegDvfsTimeout = MVP_DVFS_TIMEOUT;
+constexpr uint32_t kRegRailStatus  = MVP_RAIL_STATUS;
+constexpr uint32_t kVfShadow       = MVP_VF_SHADOW(0);
+constexpr uint32_t kVfCfgShadow    = MVP_VF_CFG_SHADOW;
+constexpr uint32_t kVfActive       = MVP_VF_ACTIVE(0);
+constexpr uint32_t kVfCfgActive    = MVP_VF_CFG_ACTIVE;
+constexpr uint32_t kCoreReq        = MVP_CORE_REQ;
+constexpr uint32_t kDvfsStatus     = MVP_DVFS_STATUS;
 
-constexpr unsigned kStVfTableErr = 1u << 0;
-constexpr unsigned kStRegFault   = 1u << 1;
-constexpr unsigned kStClkFault   = 1u << 2;
-constexpr unsigned kPendingBit   = 1u << 24;
-constexpr unsigned kTimedOutBit  = 1u << 25;
-constexpr unsigned kBootDoneBit  = 1u << 25;
+constexpr unsigned kStVfTableErr = MVP_ST_VF_TABLE_ERR;
+constexpr unsigned kStRegFault   = MVP_ST_REG_FAULT;
+constexpr unsigned kStClkFault   = MVP_ST_CLK_FAULT;
+constexpr unsigned kPendingBit   = MVP_DVFS_STATUS_PENDING_MASK;
+constexpr unsigned kTimedOutBit  = MVP_DVFS_STATUS_TIMED_OUT_MASK;
+constexpr unsigned kBootDoneBit  = MVP_RAIL_STATUS_BOOT_DONE_MASK;
+constexpr unsigned kAdoptingBit  = MVP_RAIL_STATUS_ADOPTING_MASK;
 
 constexpr unsigned kBootRatio = 8;
 constexpr unsigned kBootVcode = 120;
 
 using Table = std::array<uint8_t, 64>;
 
-uint32_t core_reg(int core, uint32_t offset) { return kCoreBase + kCoreStride * core + offset; }
+uint32_t core_reg(int core, uint32_t offset) { return MVP_CORE_REG(core, offset); }
 
 uint32_t core_req(unsigned ratio, unsigned floor, unsigned weight) {
-  return (ratio & 0x3F) | (floor & 0x3F) << 8 | (weight & 0xFF) << 16;
+  return MVP_FIELD_PUT(MVP_CORE_REQ_RATIO, ratio) | MVP_FIELD_PUT(MVP_CORE_REQ_FLOOR, floor) |
+         MVP_FIELD_PUT(MVP_CORE_REQ_WEIGHT, weight);
+}
+
+uint32_t vf_cfg(unsigned guard, unsigned vmax, unsigned ratio_min) {
+  return MVP_FIELD_PUT(MVP_VF_CFG_GUARD, guard) | MVP_FIELD_PUT(MVP_VF_CFG_VMAX, vmax) |
+         MVP_FIELD_PUT(MVP_VF_CFG_RATIO_MIN, ratio_min);
 }
 
 void request(Harness& h, int core, unsigned ratio) {
@@ -186,17 +191,17 @@ VfGroup reset_group() {
 bool commit_group(Harness& h, const VfGroup& group) {
   for (unsigned w = 0; w < 16; ++w) {
     uint32_t word = 0;
-    for (unsigned k = 0; k < 4; ++k) word |= static_cast<uint32_t>(group.codes[4 * w + k]) << (8 * k);
+    for (unsigned k = 0; k < 4; ++k) word |= static_cast<uint32_t>(group.codes[4 * w + k]) << MVP_VF_CODE_SHIFT(k);
     if (h.write(kVfShadow + 4 * w, word).slverr) h.fail("VF_SHADOW[%u] write refused", w);
   }
-  uint32_t cfg = group.guard | group.vmax << 8 | group.ratio_min << 16;
+  uint32_t cfg = vf_cfg(group.guard, group.vmax, group.ratio_min);
   if (h.write(kVfCfgShadow, cfg).slverr) h.fail("VF_CFG_SHADOW write refused");
-  bool good = RefModel::vf_group_ok(group.codes, group.guard, group.vmax, group.ratio_min);
-  h.write(kRegCommit, 1);
+  bool good = h.model().vf_commit_ok(group.codes, group.guard, group.vmax, group.ratio_min);
+  h.write(kRegCommit, MVP_COMMIT_VF_MASK);
   uint32_t commit = h.read(kRegCommit).data;
   uint32_t status = h.read(kRegStatus).data;
-  if (good && !(commit & 1)) h.fail("commit of a valid V/F group not pending");
-  if (!good && (commit & 1)) h.fail("commit of an invalid V/F group pending");
+  if (good && !(commit & MVP_COMMIT_VF_MASK)) h.fail("commit of a valid V/F group not pending");
+  if (!good && (commit & MVP_COMMIT_VF_MASK)) h.fail("commit of an invalid V/F group pending");
   if (!good && !(status & kStVfTableErr)) h.fail("STATUS.VF_TABLE_ERR clear after a refused commit");
   if (good && (status & kStVfTableErr)) h.fail("STATUS.VF_TABLE_ERR set after a valid commit");
   if (status & kStVfTableErr) h.write(kRegStatus, kStVfTableErr);
@@ -209,7 +214,7 @@ bool wait_adopted(Harness& h, const VfGroup& group, uint64_t max_cycles = 30000)
   while (h.cycle() - start < max_cycles) {
     h.step(40);
     uint32_t commit = h.read(kRegCommit).data;
-    if (!(commit & 1)) {
+    if (!(commit & MVP_COMMIT_VF_MASK)) {
       if (h.model().vf_pending()) {
         h.fail("COMMIT.VF cleared before the model's adoption was due");
         return false;
@@ -217,16 +222,16 @@ bool wait_adopted(Harness& h, const VfGroup& group, uint64_t max_cycles = 30000)
       for (unsigned w = 0; w < 16; ++w) {
         uint32_t word = h.read(kVfActive + 4 * w).data;
         for (unsigned k = 0; k < 4; ++k) {
-          unsigned code = (word >> (8 * k)) & 0xFF;
+          unsigned code = (word & MVP_VF_CODE_MASK(k)) >> MVP_VF_CODE_SHIFT(k);
           if (code != group.codes[4 * w + k])
             h.fail("VF_ACTIVE code %u is %u, committed %u", 4 * w + k, code, group.codes[4 * w + k]);
         }
       }
       uint32_t cfg = h.read(kVfCfgActive).data;
-      if (cfg != (group.guard | group.vmax << 8 | group.ratio_min << 16))
+      if (cfg != vf_cfg(group.guard, group.vmax, group.ratio_min))
         h.fail("VF_CFG_ACTIVE 0x%08x after adoption", cfg);
       uint32_t rail = h.read(kRegRailStatus).data;
-      if (rail & (1u << 26)) h.fail("RAIL_STATUS.ADOPTING set after adoption");
+      if (rail & kAdoptingBit) h.fail("RAIL_STATUS.ADOPTING set after adoption");
       return true;
     }
   }
@@ -295,7 +300,7 @@ MVP_TEST(dvfs_reg_fault) {
   if (n < 4) return h.fail("needs four cores");
   const unsigned timeout = 300;
   wait_boot(h);
-  h.write(kRegDvfsTimeout, 0x0400u << 16 | timeout);
+  h.write(kRegDvfsTimeout, MVP_FIELD_PUT(MVP_DVFS_TIMEOUT_CLK, 0x0400u) | MVP_FIELD_PUT(MVP_DVFS_TIMEOUT_REG, timeout));
   h.write(kRegIrqEn, kStRegFault | kStClkFault);
   request(h, 3, 30);
   settle(h);
@@ -368,7 +373,7 @@ MVP_TEST(dvfs_clk_fault) {
   if (n < 3) return h.fail("needs three cores");
   const unsigned timeout = 200;
   wait_boot(h);
-  h.write(kRegDvfsTimeout, timeout << 16 | 0x2000u);
+  h.write(kRegDvfsTimeout, MVP_FIELD_PUT(MVP_DVFS_TIMEOUT_CLK, timeout) | MVP_FIELD_PUT(MVP_DVFS_TIMEOUT_REG, 0x2000u));
   h.write(kRegIrqEn, kStClkFault);
   request(h, 0, 20);
   request(h, 1, 40);
@@ -517,7 +522,7 @@ MVP_TEST(dvfs_table_update) {
   over.vmax    = 150;
   commit_group(h, over);
   h.step(1200);
-  if (h.read(kRegCommit).data & 1) h.fail("COMMIT.VF pending after refused commits");
+  if (h.read(kRegCommit).data & MVP_COMMIT_VF_MASK) h.fail("COMMIT.VF pending after refused commits");
 
   // Commit with transitions in flight
   for (int round = 0; round < 6; ++round) {
@@ -550,6 +555,171 @@ MVP_TEST(dvfs_reset_below_boot) {
   if (p.regulator.present != 104) h.fail("rail at %u under the low group, expected 104", p.regulator.present);
   h.reset(4);
   if (!wait_boot(h)) return;
+  settle(h);
+}
+
+// Software targets rewritten back to back for the whole of every rail
+// decrease, so the targets move while the rail is being lowered; the
+// frequency and voltage invariant is checked every cycle by the harness
+MVP_TEST(dvfs_targets_during_decrease) {
+  Plants& p = h.plants();
+  int     n = h.build().num_cores;
+  wait_boot(h);
+  auto lowering = [](Harness& hh) {
+    const Plants& plants = hh.plants();
+    bool requested = hh.rail_req() && hh.rail_vcode() < plants.regulator.present;
+    bool slewing   = plants.regulator.busy && plants.regulator.target < plants.regulator.present;
+    return requested || slewing;
+  };
+  uint64_t decrease_cycles = 0;
+  uint64_t writes_inside   = 0;
+  int      decreases       = 0;
+  for (int round = 0; round < 12; ++round) {
+    randomize_plants(h);
+    p.regulator.slew_cycles = p.uniform(4, 10);
+    for (int c = 0; c < n; ++c) request(h, c, p.uniform(40, 60));
+    settle(h);
+    for (int c = 0; c < n; ++c) request(h, c, p.uniform(8, 20));
+    if (!h.wait_until(lowering, 5000, "a rail decrease")) continue;
+    ++decreases;
+
+    // One CORE_REQ write after another while the rail comes down
+    int guard = 0;
+    while (lowering(h) && guard++ < 3000) {
+      int      core  = p.uniform(0, n - 1);
+      unsigned ratio = p.uniform(0, 7) == 0 ? p.uniform(8, 63) : p.uniform(4, 24);
+      h.apb_begin(true, core_reg(core, kCoreReq), core_req(ratio, p.uniform(0, 63), p.uniform(0, 255)));
+      while (h.apb_busy()) {
+        h.step();
+        if (lowering(h)) ++decrease_cycles;
+      }
+      if (lowering(h)) ++writes_inside;
+    }
+    settle(h);
+  }
+  h.info("%d rail decreases, %llu cycles of decrease, %llu target writes completed inside them", decreases,
+         static_cast<unsigned long long>(decrease_cycles), static_cast<unsigned long long>(writes_inside));
+  if (decreases < 6 || writes_inside < 100) h.fail("too few target writes during rail decreases");
+}
+
+// A V/F group for which no ratio fits both tables under the lower VMAX is
+// refused at commit; an accepted group with a lower VMAX never has the rail
+// raised above either VMAX while it is adopted
+MVP_TEST(dvfs_vf_pair_refused) {
+  Plants&   p = h.plants();
+  RefModel& m = h.model();
+  int       n = h.build().num_cores;
+  wait_boot(h);
+  h.write(kRegPeriod, 0);
+
+  // Rail raises recorded during every adoption window, and RAIL_STATUS
+  // polled back to back so each raise can be placed inside or outside
+  // ADOPTING
+  struct Raise {
+    uint64_t cycle;
+    unsigned from;
+    unsigned to;
+  };
+  bool               watching = false;
+  bool               req_prev = false;
+  std::vector<Raise> raises;
+  unsigned           inside   = 0;
+  h.add_checker([&](Harness& hh) {
+    bool req = hh.rail_req();
+    if (watching && req && !req_prev && hh.rail_vcode() > hh.plants().regulator.present)
+      raises.push_back({hh.cycle(), hh.plants().regulator.present, hh.rail_vcode()});
+    req_prev = req;
+  });
+  auto adopt = [&](const VfGroup& group) {
+    unsigned cap = std::min(m.vmax(), group.vmax);
+    raises.clear();
+    watching = true;
+    if (!commit_group(h, group)) {
+      watching = false;
+      return false;
+    }
+    std::vector<std::pair<uint64_t, bool>> samples;
+    uint64_t start = h.cycle();
+    while (h.cycle() - start < 30000) {
+      uint32_t rail = h.read(kRegRailStatus).data;
+      samples.push_back({h.cycle(), (rail & kAdoptingBit) != 0});
+      if (h.model().vf_adoption_due() && !(rail & kAdoptingBit) &&
+          !(h.read(kRegCommit).data & MVP_COMMIT_VF_MASK))
+        break;
+    }
+    watching = false;
+    for (const Raise& raise : raises) {
+      bool before = false, after = false;
+      for (const auto& sample : samples) {
+        if (sample.first <= raise.cycle) before = sample.second;
+        if (sample.first > raise.cycle) {
+          after = sample.second;
+          break;
+        }
+      }
+      if (!(before && after)) continue;
+      ++inside;
+      if (raise.to > cap)
+        h.fail("rail raised from %u to %u during an adoption, lower VMAX %u", raise.from, raise.to, cap);
+    }
+    return wait_adopted(h, group);
+  };
+
+  // Shadow VMAX below the active ratio-0 need: refused
+  VfGroup low;
+  for (unsigned r = 0; r < 64; ++r) low.codes[r] = static_cast<uint8_t>(60 + r);
+  low.guard     = 4;
+  low.vmax      = 100;
+  low.ratio_min = 8;
+  if (!RefModel::vf_group_ok(low.codes, low.guard, low.vmax, low.ratio_min))
+    h.fail("test group is not valid on its own");
+  if (m.vf_commit_ok(low.codes, low.guard, low.vmax, low.ratio_min))
+    h.fail("model accepts a group whose VMAX is below the active ratio-0 need");
+  commit_group(h, low);
+
+  // Active VMAX below the shadow ratio-0 need: refused after a group with a
+  // low VMAX is active
+  for (int c = 0; c < n; ++c) request(h, c, p.uniform(20, 30));
+  settle(h);
+  VfGroup capped = reset_group();
+  capped.vmax    = 180;
+  adopt(capped);
+  settle(h);
+  VfGroup high;
+  for (unsigned r = 0; r < 64; ++r) high.codes[r] = static_cast<uint8_t>(std::min(235u, 178 + r));
+  high.guard     = 3;
+  high.vmax      = 240;
+  high.ratio_min = 1;
+  commit_group(h, high);
+  if (h.read(MVP_COMMIT).data & MVP_COMMIT_VF_MASK) h.fail("group above the active VMAX pending");
+
+  // Exactly at the lower VMAX: accepted, and the adoption raises the rail
+  // no higher than 180
+  VfGroup edge = reset_group();
+  for (unsigned r = 0; r < 64; ++r) edge.codes[r] = static_cast<uint8_t>(std::min(230u, 176 + r));
+  edge.guard     = 4;
+  edge.vmax      = 230;
+  edge.ratio_min = 0;
+  if (!m.vf_commit_ok(edge.codes, edge.guard, edge.vmax, edge.ratio_min))
+    h.fail("model refuses the group at exactly the lower VMAX");
+  adopt(edge);
+  settle(h);
+
+  // Random accepted groups with lower and higher VMAX, cores moving
+  for (int round = 0; round < 8; ++round) {
+    randomize_plants(h);
+    for (int c = 0; c < n; ++c) request(h, c, p.uniform(8, 60));
+    VfGroup group = random_group(p);
+    if (m.vf_commit_ok(group.codes, group.guard, group.vmax, group.ratio_min)) {
+      adopt(group);
+    } else {
+      commit_group(h, group);
+    }
+    settle(h);
+  }
+  h.info("%u rail raises inside ADOPTING", inside);
+  VfGroup back = reset_group();
+  adopt(back);
   settle(h);
 }
 
@@ -675,8 +845,68 @@ MVP_TEST(plants_models) {
     }
     if (beats != 24) h.fail("snapshot mode %d: %d beats", static_cast<int>(mode), beats);
     if (mode == SnapMode::kSlow && first + 1 < p.snaps[0].slow_delay) h.fail("slow responder answered at %d", first);
-    if (mode == SnapMode::kStalled && longest_gap < p.snaps[0].stall_cycles) h.fail("no stall in the snapshot");
+    if (mode == SnapMode::kStalled && longest_gap < p.snaps[0].stall_total) h.fail("no stall in the snapshot");
     if (mode == SnapMode::kSaturated && !saturated_all) h.fail("saturated responder sent a count below 0xFFFF");
+  }
+
+  // Responder faults, ready always high: beats taken up to and including the
+  // first one marked last, or until the responder goes quiet
+  auto answer = [&](std::vector<bool>& lasts) {
+    lasts.clear();
+    view.snap_req[0] = true;
+    p.tick(view, drive);
+    view.snap_req[0]   = false;
+    view.snap_ready[0] = true;
+    int quiet          = 0;
+    for (int i = 0; i < 600 && quiet < 80; ++i) {
+      if (drive.snap_valid[0]) {
+        lasts.push_back(drive.snap_last[0]);
+        quiet = 0;
+      } else if (!lasts.empty()) {
+        ++quiet;
+      }
+      p.tick(view, drive);
+    }
+    view.snap_ready[0] = false;
+  };
+  std::vector<bool> lasts;
+  SnapResponder&    snap = p.snaps[0];
+  snap.mode              = SnapMode::kSelfReset;
+  snap.reset_after       = 10;
+  answer(lasts);
+  if (lasts.size() != 10 || snap.resets != 1) h.fail("self-reset responder sent %zu beats", lasts.size());
+  answer(lasts);
+  if (lasts.size() != 24 || !lasts.back()) h.fail("responder after its reset sent %zu beats", lasts.size());
+  struct Shape {
+    Misframe kind;
+    int      beat;
+    size_t   beats;
+    int      first_last;  // index of the first beat marked last, -1 none
+  };
+  const Shape shapes[] = {{Misframe::kEarlyLast, 7, 24, 6},
+                          {Misframe::kShort, 9, 9, 8},
+                          {Misframe::kNoLast, 0, 24, -1},
+                          {Misframe::kLong, 27, 27, 26}};
+  for (const Shape& shape : shapes) {
+    snap.mode          = SnapMode::kMisframed;
+    snap.misframe      = shape.kind;
+    snap.misframe_beat = shape.beat;
+    answer(lasts);
+    int first_last = -1;
+    for (size_t i = 0; i < lasts.size() && first_last < 0; ++i) {
+      if (lasts[i]) first_last = static_cast<int>(i);
+    }
+    if (lasts.size() != shape.beats || first_last != shape.first_last)
+      h.fail("misframe %d: %zu beats, first last on %d", static_cast<int>(shape.kind), lasts.size(), first_last);
+  }
+  snap.mode = SnapMode::kPrompt;
+
+  // Invalid thermal codes land outside 0x01 to 0xBE
+  for (int code = 1; code <= 0xBE; ++code) {
+    for (BadCode kind : {BadCode::kZero, BadCode::kAbove, BadCode::kBitFlip}) {
+      uint8_t bad = ThermalSensor::bad_code(static_cast<uint8_t>(code), kind, p.rng);
+      if (bad != 0 && bad <= 0xBE) h.fail("bad code 0x%02x from 0x%02x is valid", bad, code);
+    }
   }
 }
 

@@ -17,49 +17,60 @@ namespace {
 // ============================================================================
 // Register offsets
 // ============================================================================
-constexpr uint32_t kId            = 0x000;
-constexpr uint32_t kCtrl          = 0x004;
-constexpr uint32_t kCommit        = 0x008;
-constexpr uint32_t kPeriod        = 0x00C;
-constexpr uint32_t kStatus        = 0x010;
-constexpr uint32_t kIrqEn         = 0x014;
-constexpr uint32_t kCounterClear  = 0x018;
-constexpr uint32_t kTime          = 0x01C;
-constexpr uint32_t kDvfsTimeout   = 0x020;
-constexpr uint32_t kRailStatus    = 0x024;
-constexpr uint32_t kLimitShadow   = 0x100;
-constexpr uint32_t kLimitActive   = 0x140;
-constexpr uint32_t kVfShadow      = 0x200;
-constexpr uint32_t kVfCfgShadow   = 0x240;
-constexpr uint32_t kVfActive      = 0x280;
-constexpr uint32_t kVfCfgActive   = 0x2C0;
-constexpr uint32_t kWeightShadow  = 0x300;
-constexpr uint32_t kWeightActive  = 0x380;
-constexpr uint32_t kCoreBase      = 0x800;
-constexpr uint32_t kCoreStride    = 0x080;
+constexpr uint32_t kId            = MVP_ID;
+constexpr uint32_t kCtrl          = MVP_CTRL;
+constexpr uint32_t kCommit        = MVP_COMMIT;
+constexpr uint32_t kPeriod        = MVP_PERIOD;
+constexpr uint32_t kStatus        = MVP_STATUS;
+constexpr uint32_t kIrqEn         = MVP_IRQ_EN;
+constexpr uint32_t kCounterClear  = MVP_COUNTER_CLEAR;
+constexpr uint32_t kTime          = MVP_TIME;
+constexpr uint32_t kDvfsTimeout   = MVP_DVFS_TIMEOUT;
+constexpr uint32_t kRailStatus    = MVP_RAIL_STATUS;
+constexpr uint32_t kLimitShadow   = MVP_LIMIT_SHADOW(0);
+constexpr uint32_t kLimitActive   = MVP_LIMIT_ACTIVE(0);
+constexpr uint32_t kVfShadow      = MVP_VF_SHADOW(0);
+constexpr uint32_t kVfCfgShadow   = MVP_VF_CFG_SHADOW;
+constexpr uint32_t kVfActive      = MVP_VF_ACTIVE(0);
+constexpr uint32_t kVfCfgActive   = MVP_VF_CFG_ACTIVE;
+constexpr uint32_t kWeightShadow  = MVP_WEIGHT_SHADOW(0);
+constexpr uint32_t kWeightActive  = MVP_WEIGHT_ACTIVE(0);
+constexpr uint32_t kCoreBase      = MVP_CORE_BASE;
+constexpr uint32_t kCoreStride    = MVP_CORE_STRIDE;
 
-constexpr uint32_t kDroopCfg       = 0x00;
-constexpr uint32_t kDroopCal       = 0x04;
-constexpr uint32_t kCoreReq        = 0x08;
-constexpr uint32_t kSensorStatus   = 0x10;
-constexpr uint32_t kSensorFlags    = 0x14;
-constexpr uint32_t kDvfsStatus     = 0x18;
-constexpr uint32_t kThrottleStatus = 0x1C;
-constexpr uint32_t kDroopCount1    = 0x20;
-constexpr uint32_t kDroopCount2    = 0x24;
-constexpr uint32_t kResDroop       = 0x28;
+constexpr uint32_t kDroopCfg       = MVP_DROOP_CFG;
+constexpr uint32_t kDroopCal       = MVP_DROOP_CAL;
+constexpr uint32_t kCoreReq        = MVP_CORE_REQ;
+constexpr uint32_t kSensorStatus   = MVP_SENSOR_STATUS;
+constexpr uint32_t kSensorFlags    = MVP_SENSOR_FLAGS;
+constexpr uint32_t kDvfsStatus     = MVP_DVFS_STATUS;
+constexpr uint32_t kThrottleStatus = MVP_THROTTLE_STATUS;
+constexpr uint32_t kDroopCount1    = MVP_DROOP_COUNT1;
+constexpr uint32_t kDroopCount2    = MVP_DROOP_COUNT2;
+constexpr uint32_t kResDroop       = MVP_RES_DROOP;
 
-constexpr unsigned kCommitVf      = 1u << 0;
-constexpr unsigned kCommitWeights = 1u << 1;
-constexpr unsigned kCommitLimits  = 1u << 2;
+constexpr unsigned kCommitVf      = MVP_COMMIT_VF_MASK;
+constexpr unsigned kCommitWeights = MVP_COMMIT_WEIGHTS_MASK;
+constexpr unsigned kCommitLimits  = MVP_COMMIT_LIMITS_MASK;
 
-constexpr uint32_t kRailBootDone  = 1u << 25;
-constexpr uint32_t kRailAdopting  = 1u << 26;
-constexpr uint32_t kFaultBits     = (1u << RefModel::kStRegFault) | (1u << RefModel::kStClkFault);
+constexpr uint32_t kRailBootDone  = MVP_RAIL_STATUS_BOOT_DONE_MASK;
+constexpr uint32_t kRailAdopting  = MVP_RAIL_STATUS_ADOPTING_MASK;
+constexpr uint32_t kRailCodes     = MVP_RAIL_STATUS_ACK_CODE_MASK | MVP_RAIL_STATUS_REQ_CODE_MASK |
+                                MVP_RAIL_STATUS_TARGET_CODE_MASK;
+constexpr uint32_t kDvfsRatios    = MVP_DVFS_STATUS_ACK_RATIO_MASK | MVP_DVFS_STATUS_REQ_RATIO_MASK |
+                                 MVP_DVFS_STATUS_TARGET_MASK;
+constexpr uint32_t kLevelEnables  = MVP_DROOP_CFG_L1_EN_MASK | MVP_DROOP_CFG_L2_EN_MASK;
+constexpr uint32_t kFaultBits     = MVP_ST_REG_FAULT | MVP_ST_CLK_FAULT;
 constexpr uint64_t kInterval      = RefModel::kIntervalCycles;
 constexpr uint64_t kBootTimeout   = 20000;
 
-uint32_t core_addr(int core, uint32_t offset) { return kCoreBase + kCoreStride * core + offset; }
+uint32_t core_addr(int core, uint32_t offset) { return MVP_CORE_REG(core, offset); }
+
+// CORE_REQ with the reset floor and weight
+uint32_t core_req(unsigned ratio) {
+  return MVP_FIELD_PUT(MVP_CORE_REQ_RATIO, ratio) | MVP_FIELD_PUT(MVP_CORE_REQ_FLOOR, 8u) |
+         MVP_FIELD_PUT(MVP_CORE_REQ_WEIGHT, 1u);
+}
 
 // ============================================================================
 // Bench: a model of its own, fed with every access and every sensor sample
@@ -67,6 +78,7 @@ uint32_t core_addr(int core, uint32_t offset) { return kCoreBase + kCoreStride *
 class Bench {
  public:
   explicit Bench(Harness& harness) : h(harness), m(harness.build()) {
+    m.attach_telemetry(&harness.telemetry());
     m.reset();
     m.track_status(kFaultBits);
     h.add_apb_observer([this](Harness&, const ApbTransfer& t) { observe(t); });
@@ -292,10 +304,14 @@ struct VfGroup {
   unsigned guard = 4, vmax = 240, ratio_min = 8;
 
   uint32_t word(int i) const {
-    return code[4 * i] | code[4 * i + 1] << 8 | code[4 * i + 2] << 16 |
-           static_cast<uint32_t>(code[4 * i + 3]) << 24;
+    uint32_t value = 0;
+    for (int k = 0; k < 4; ++k) value |= static_cast<uint32_t>(code[4 * i + k]) << MVP_VF_CODE_SHIFT(k);
+    return value;
   }
-  uint32_t cfg() const { return guard | vmax << 8 | ratio_min << 16; }
+  uint32_t cfg() const {
+    return MVP_FIELD_PUT(MVP_VF_CFG_GUARD, guard) | MVP_FIELD_PUT(MVP_VF_CFG_VMAX, vmax) |
+           MVP_FIELD_PUT(MVP_VF_CFG_RATIO_MIN, ratio_min);
+  }
 };
 
 VfGroup random_vf_group(std::mt19937_64& rng) {
@@ -337,13 +353,13 @@ uint32_t constrained_data(uint32_t addr, std::mt19937_64& rng, bool allow_lock) 
       // Timeouts long enough for the plants, or disabled
       uint32_t reg = rng() % 8 == 0 ? 0 : 0x1000u + (data & 0xEFFFu);
       uint32_t clk = rng() % 8 == 0 ? 0 : 0x1000u + ((data >> 16) & 0xEFFFu);
-      return reg | clk << 16;
+      return MVP_FIELD_PUT(MVP_DVFS_TIMEOUT_REG, reg) | MVP_FIELD_PUT(MVP_DVFS_TIMEOUT_CLK, clk);
     }
     default: break;
   }
   if (addr >= kCoreBase && ((addr - kCoreBase) % kCoreStride) == kDroopCal) {
     // Short release times keep the trips moving
-    return (data & ~0x00FF0000u) | ((rng() % 24) << 16);
+    return (data & ~MVP_DROOP_CAL_RELEASE_MASK) | MVP_FIELD_PUT(MVP_DROOP_CAL_RELEASE, rng() % 24);
   }
   return data;
 }
@@ -419,9 +435,10 @@ MVP_TEST(regs_reset_values) {
 
   // The first access starts in the first cycle after the power-on reset
   ApbResult id = b.rd(kId);
-  uint32_t  expected_id = 0x4D560000u | 1u << 12 | (build.residency_en ? 1u << 9 : 0u) |
-                         (build.current_limit_en ? 1u << 8 : 0u) |
-                         static_cast<uint32_t>(build.num_cores);
+  uint32_t  expected_id = MVP_FIELD_PUT(MVP_ID_MAGIC, MVP_ID_MAGIC_VALUE) | MVP_FIELD_PUT(MVP_ID_VERSION, 1u) |
+                         MVP_FIELD_PUT(MVP_ID_RESIDENCY_EN, build.residency_en ? 1u : 0u) |
+                         MVP_FIELD_PUT(MVP_ID_CURRENT_LIMIT_EN, build.current_limit_en ? 1u : 0u) |
+                         MVP_FIELD_PUT(MVP_ID_NUM_CORES, static_cast<uint32_t>(build.num_cores));
   b.expect(id.data == expected_id, "ID 0x%08llx, expected 0x%08llx", id.data, expected_id);
 
   // Every word of the map
@@ -430,12 +447,12 @@ MVP_TEST(regs_reset_values) {
   // Live status registers still at their reset fields during the boot
   for (int c = 0; c < b.cores(); ++c) {
     uint32_t dvfs = b.rd(core_addr(c, kDvfsStatus)).data;
-    b.expect((dvfs & 0x00FFFFFFu) == 0x00080808u, "DVFS_STATUS fields 0x%08llx during boot",
-             dvfs & 0x00FFFFFFu);
+    b.expect((dvfs & kDvfsRatios) == 0x00080808u, "DVFS_STATUS fields 0x%08llx during boot",
+             dvfs & kDvfsRatios);
   }
   uint32_t rail = b.rd(kRailStatus).data;
-  b.expect((rail & 0x00FFFFFFu) == 0x00787878u, "RAIL_STATUS codes 0x%08llx, expected 0x00787878",
-           rail & 0x00FFFFFFu);
+  b.expect((rail & kRailCodes) == 0x00787878u, "RAIL_STATUS codes 0x%08llx, expected 0x00787878",
+           rail & kRailCodes);
   int mapped = 0;
   for (uint32_t a : all_addresses()) mapped += b.m.mapped(a);
   h.info("%d mapped words of 1024", mapped);
@@ -536,13 +553,13 @@ MVP_TEST(regs_lock) {
     if (a == kCtrl || a == kCommit || a == kCounterClear || a == kStatus) continue;
     if (!b.m.writable(a)) continue;
     uint32_t data = constrained_data(a, rng, false);
-    if (a >= kCoreBase && (a - kCoreBase) % kCoreStride == kDroopCfg) data &= ~0xC0000000u;
+    if (a >= kCoreBase && (a - kCoreBase) % kCoreStride == kDroopCfg) data &= ~kLevelEnables;
     b.wr(a, data);
   }
   b.wr(kPeriod, 1);
   b.wr(kVfShadow, 0x00FF0000u);  // decreasing
   b.wr(kCommit, kCommitVf);
-  b.expect(b.rd(kStatus).data & 1u, "VF_TABLE_ERR not set by a refused commit");
+  b.expect(b.rd(kStatus).data & MVP_ST_VF_TABLE_ERR, "VF_TABLE_ERR not set by a refused commit");
   b.wr(kLimitShadow, 0x1234);
   b.wr(kCommit, kCommitLimits);
 
@@ -562,7 +579,7 @@ MVP_TEST(regs_lock) {
 
   // W1C and COUNTER_CLEAR still accepted
   b.expect(!b.wr(kStatus, 1).slverr, "STATUS W1C refused under lock");
-  b.expect((b.rd(kStatus).data & 1u) == 0, "VF_TABLE_ERR not cleared under lock");
+  b.expect((b.rd(kStatus).data & MVP_ST_VF_TABLE_ERR) == 0, "VF_TABLE_ERR not cleared under lock");
   b.expect(!b.wr(kCounterClear, 3).slverr, "COUNTER_CLEAR refused under lock");
   b.expect(!b.wr(core_addr(0, kSensorFlags), 3).slverr, "SENSOR_FLAGS W1C refused under lock");
 
@@ -698,6 +715,75 @@ MVP_TEST(regs_commit_timing) {
   b.expect(b.rd(kCommit).data == 0, "COMMIT 0x%llx after adopting weights and limits", b.rd(kCommit).data);
 }
 
+// Accesses on the edges of the rule that the state in the access cycle
+// decides: a shadow write set up in the adopting boundary cycle, one whose
+// access cycle is that boundary, a write at once after the lock and a
+// shadow write at once after a commit
+MVP_TEST(regs_apb_edges) {
+  Bench b(h);
+  std::mt19937_64& rng = h.rng();
+  b.wr(kPeriod, 1);
+
+  struct Group {
+    unsigned bit;
+    uint32_t shadow;
+    uint32_t active;
+  };
+  const Group groups[] = {{kCommitLimits, kLimitShadow, kLimitActive},
+                          {kCommitWeights, kWeightShadow, kWeightActive}};
+  for (const Group& g : groups) {
+    // Access cycle on the boundary: still pending, refused
+    uint64_t boundary = b.boundary_after(40);
+    b.write_at(boundary - 20, kCommit, g.bit);
+    ApbResult r = b.write_at(boundary, g.shadow, 0x11);
+    b.expect(r.slverr, "shadow write 0x%03llx with its access cycle on the boundary accepted", g.shadow);
+
+    // Setup cycle on the boundary, access cycle after it: adopted, accepted
+    boundary = b.boundary_after(40);
+    b.write_at(boundary - 20, kCommit, g.bit);
+    r = b.write_at(boundary + 1, g.shadow, 0x22);
+    b.expect(!r.slverr, "shadow write 0x%03llx set up in the adopting boundary cycle refused", g.shadow);
+    b.expect(b.rd(g.shadow).data == 0x22, "shadow 0x%03llx reads 0x%llx, expected 0x22", g.shadow,
+             b.rd(g.shadow).data);
+
+    // Commit, then a shadow write at once: pending, refused
+    b.step_to(b.boundary_after(60) - 40);
+    b.wr(kCommit, g.bit);
+    r = b.wr(g.shadow, 0x33);
+    b.expect(r.slverr, "shadow write 0x%03llx right after its commit accepted", g.shadow);
+
+    // Commit in the cycle before a boundary, shadow write at once after it:
+    // the access cycle follows the adoption, accepted
+    boundary = b.boundary_after(40);
+    b.write_at(boundary - 1, kCommit, g.bit);
+    r = b.wr(g.shadow, 0x44);
+    b.expect(!r.slverr, "shadow write 0x%03llx after the boundary that adopted its commit refused", g.shadow);
+
+    // Commit in the boundary cycle, shadow write at once after it: pending
+    // until the next boundary, refused
+    boundary = b.boundary_after(40);
+    b.write_at(boundary, kCommit, g.bit);
+    r = b.wr(g.shadow, 0x55);
+    b.expect(r.slverr, "shadow write 0x%03llx after a commit in the boundary cycle accepted", g.shadow);
+    b.step_to(b.m.next_boundary(b.now()) + 2);
+    b.rd(g.active);
+    b.rd(kCommit);
+  }
+
+  // Lock, then an RW write at once: refused, and so is every later one
+  for (int round = 0; round < 3; ++round) {
+    b.expect(!b.wr(kCtrl, 1).slverr, "lock write refused");
+    uint32_t targets[] = {kPeriod, kIrqEn, kLimitShadow, core_addr(0, kCoreReq)};
+    uint32_t addr      = targets[rng() % 4];
+    ApbResult r        = b.wr(addr, 3);
+    b.expect(r.slverr, "RW write to 0x%03llx right after the lock accepted", addr);
+    b.expect(b.wr(kCommit, kCommitLimits).slverr, "commit after the lock accepted");
+    b.rd(addr);
+    b.reset(1 + static_cast<int>(rng() % 3));
+    b.wr(kPeriod, 1);
+  }
+}
+
 MVP_TEST(regs_pending_refused) {
   Bench b(h);
   std::mt19937_64& rng = h.rng();
@@ -764,7 +850,7 @@ MVP_TEST(regs_vf_commit) {
   b.expect(b.rd(kVfCfgActive).data == g.cfg(), "VF_CFG_ACTIVE 0x%08llx, expected 0x%08llx",
            b.rd(kVfCfgActive).data, g.cfg());
   b.expect((b.rd(kRailStatus).data & kRailAdopting) == 0, "ADOPTING still set after adoption");
-  b.expect((b.rd(kStatus).data & 1u) == 0, "VF_TABLE_ERR set by a valid commit");
+  b.expect((b.rd(kStatus).data & MVP_ST_VF_TABLE_ERR) == 0, "VF_TABLE_ERR set by a valid commit");
   b.check_irq("after a valid V/F commit");
   b.check_settled("after adoption");
 
@@ -775,12 +861,12 @@ MVP_TEST(regs_vf_commit) {
     b.expect(!r.slverr, "refused V/F commit returned PSLVERR");
     b.expect((b.rd(kCommit).data & kCommitVf) == 0, "refused V/F commit left COMMIT.VF set");
     uint32_t status = b.rd(kStatus).data;
-    if (!(status & 1u)) h.fail("%s: VF_TABLE_ERR not set (STATUS 0x%08x)", what, status);
+    if (!(status & MVP_ST_VF_TABLE_ERR)) h.fail("%s: VF_TABLE_ERR not set (STATUS 0x%08x)", what, status);
     b.check_irq(what);
     b.wr(kStatus, 0xFFFFFFFEu);  // zero in bit 0 leaves it set
-    b.expect(b.rd(kStatus).data & 1u, "VF_TABLE_ERR cleared by a zero bit");
+    b.expect(b.rd(kStatus).data & MVP_ST_VF_TABLE_ERR, "VF_TABLE_ERR cleared by a zero bit");
     b.wr(kStatus, 1);
-    b.expect((b.rd(kStatus).data & 1u) == 0, "VF_TABLE_ERR not cleared by W1C");
+    b.expect((b.rd(kStatus).data & MVP_ST_VF_TABLE_ERR) == 0, "VF_TABLE_ERR not cleared by W1C");
     b.check_irq("after W1C");
     for (int i = 0; i < 16; ++i) b.rd(kVfActive + 4 * i);
     b.rd(kVfCfgActive);
@@ -810,7 +896,7 @@ MVP_TEST(regs_vf_commit) {
   b.expect(b.rd(kCommit).data & kCommitVf, "table at exactly VMAX refused");
   b.sync_vf();
   b.rd(kVfCfgActive);
-  b.expect((b.rd(kStatus).data & 1u) == 0, "VF_TABLE_ERR set by a table at VMAX");
+  b.expect((b.rd(kStatus).data & MVP_ST_VF_TABLE_ERR) == 0, "VF_TABLE_ERR set by a table at VMAX");
   b.check_settled("after the table at VMAX");
 }
 
@@ -819,15 +905,18 @@ MVP_TEST(regs_vf_commit) {
 // ============================================================================
 MVP_TEST(regs_status_irq) {
   Bench b(h);
-  // Clean sensor codes keep STATUS.SENSOR out of the interrupt
+  // Clean sensor codes keep STATUS.SENSOR out of the interrupt. The bits of
+  // the interval and control paths are left to their own tests, because
+  // this model does not predict them.
+  const uint32_t predicted = MVP_ST_ALL_MASK & ~(MVP_ST_FLOOR_CONFLICT | MVP_ST_CURRENT | MVP_ST_CAP);
   h.plants().set_fault_all(SensorFault::kForce);
   b.wr(kIrqEn, 0);
   b.wr(kVfShadow, 0x0000FF00u);
   b.wr(kCommit, kCommitVf);
   b.check_irq("status set, interrupt disabled");
-  b.wr(kIrqEn, 0x7FE);
+  b.wr(kIrqEn, predicted & ~MVP_ST_VF_TABLE_ERR);
   b.check_irq("other enables");
-  b.wr(kIrqEn, 0x7FF);
+  b.wr(kIrqEn, predicted);
   b.check_irq("enabled");
   b.rd(kIrqEn);
   b.wr(kStatus, 0);
@@ -849,8 +938,9 @@ MVP_TEST(regs_counter_clear) {
 
   // Level 63 with offset -32 puts both trip positions at 62, so every code
   // short of all ones trips and nothing releases
-  const uint32_t tripped = 63u | 63u << 8 | 5u << 24 | 1u << 30 | 1u << 31;
-  for (int c = 0; c < b.cores(); ++c) b.wr(core_addr(c, kDroopCal), 0x20);
+  const uint32_t tripped = MVP_FIELD_PUT(MVP_DROOP_CFG_LEVEL1, 63u) | MVP_FIELD_PUT(MVP_DROOP_CFG_LEVEL2, 63u) |
+                           MVP_FIELD_PUT(MVP_DROOP_CFG_THROTTLE, 5u) | kLevelEnables;
+  for (int c = 0; c < b.cores(); ++c) b.wr(core_addr(c, kDroopCal), MVP_FIELD_PUT(MVP_DROOP_CAL_OFFSET, 0x20u));
   for (int c = 0; c < b.cores(); ++c) b.wr(core_addr(c, kDroopCfg), tripped);
   h.step(400);
   for (int c = 0; c < b.cores(); ++c) {
@@ -858,12 +948,15 @@ MVP_TEST(regs_counter_clear) {
     b.expect(count1 == 1, "core %llu DROOP_COUNT1 %llu, expected 1", c, count1);
     b.rd(core_addr(c, kDroopCount2));
     uint32_t status = b.rd(core_addr(c, kThrottleStatus)).data;
-    b.expect(status == (5u | 1u << 4 | 1u << 8), "THROTTLE_STATUS 0x%llx", status);
+    const uint32_t tripped_status = MVP_FIELD_PUT(MVP_THROTTLE_STATUS_LEVEL, 5u) |
+                                    MVP_FIELD_PUT(MVP_THROTTLE_STATUS_CAUSE, 1u) |
+                                    MVP_THROTTLE_STATUS_STRETCH_MASK;
+    b.expect(status == tripped_status, "THROTTLE_STATUS 0x%llx", status);
     b.expect(h.stretch(c) && h.throttle(c) == 5, "core %llu outputs not tripped", c);
     b.rd(core_addr(c, kResDroop));
     b.rd(core_addr(c, kSensorStatus));
   }
-  b.expect(b.rd(kStatus).data & (1u << RefModel::kStDroop), "STATUS.DROOP not set");
+  b.expect(b.rd(kStatus).data & MVP_ST_DROOP, "STATUS.DROOP not set");
 
   // The clear reaches the counters in the cycle after the write, which still
   // counts, so a read right after it sees one cycle
@@ -881,7 +974,7 @@ MVP_TEST(regs_counter_clear) {
 
   // New onsets count again
   for (int round = 0; round < 3; ++round) {
-    b.wr(core_addr(1, kDroopCfg), tripped & ~(3u << 30));
+    b.wr(core_addr(1, kDroopCfg), tripped & ~kLevelEnables);
     h.step(40);
     b.wr(core_addr(1, kDroopCfg), tripped);
     h.step(40);
@@ -905,8 +998,8 @@ MVP_TEST(regs_counter_clear) {
     b.rd(core_addr(c, kResDroop));
     b.rd(core_addr(c, kSensorStatus));
   }
-  b.wr(kStatus, 1u << RefModel::kStDroop);
-  b.expect((b.rd(kStatus).data & (1u << RefModel::kStDroop)) == 0, "STATUS.DROOP not cleared");
+  b.wr(kStatus, MVP_ST_DROOP);
+  b.expect((b.rd(kStatus).data & MVP_ST_DROOP) == 0, "STATUS.DROOP not cleared");
 }
 
 // Cycle-exact latencies of the droop registers, with forced sensor codes on
@@ -938,12 +1031,14 @@ MVP_TEST(regs_droop_timing) {
 
   // Level one at 35 on core 0: a sample of 30 trips it and the next sample of
   // 40 releases it (RELEASE 0)
-  const uint32_t level1 = 35u | 1u << 30;
+  const uint32_t level1 = MVP_FIELD_PUT(MVP_DROOP_CFG_LEVEL1, 35u) | MVP_DROOP_CFG_L1_EN_MASK;
   b.wr(core_addr(0, kDroopCal), 0);
   b.wr(core_addr(0, kDroopCfg), level1);
   b.step_to(100);
 
-  auto sensor_code = [&](uint64_t t) { return b.read_at(t, core_addr(0, kSensorStatus)).data & 0x3Fu; };
+  auto sensor_code = [&](uint64_t t) {
+    return MVP_FIELD_GET(b.read_at(t, core_addr(0, kSensorStatus)).data, MVP_SENSOR_STATUS_CODE);
+  };
   auto next = [&](uint64_t gap = 12) { return b.now() + gap; };
 
   // SENSOR_STATUS.CODE shows the sample of three cycles before
@@ -961,7 +1056,7 @@ MVP_TEST(regs_droop_timing) {
     uint64_t w = next(20);
     for (uint64_t s = w - 8; s <= w + 8; ++s) counts.push_back({s, 41 + static_cast<int>(s - (w - 8))});
     int offset = round == 0 ? 5 : 0;
-    b.write_at(w, core_addr(0, kDroopCal), static_cast<uint32_t>(offset) & 0x3Fu);
+    b.write_at(w, core_addr(0, kDroopCal), MVP_FIELD_PUT(MVP_DROOP_CAL_OFFSET, static_cast<uint32_t>(offset)));
     uint64_t t        = w + 2 + static_cast<uint64_t>(round);
     unsigned code     = sensor_code(t);
     unsigned expected = static_cast<unsigned>(code_of(t - 3) + offset);
@@ -976,7 +1071,7 @@ MVP_TEST(regs_droop_timing) {
   for (int lag = 1; lag <= 2; ++lag) {
     uint64_t n = next();
     counts.push_back({n, -1});
-    uint32_t value = b.read_at(n + static_cast<uint64_t>(lag), flags).data & 1u;
+    uint32_t value = b.read_at(n + static_cast<uint64_t>(lag), flags).data & MVP_SENSOR_FLAGS_ALL_ONES;
     if (value != (lag == 2 ? 1u : 0u)) h.fail("ALL_ONES %u at sample+%d", value, lag);
     b.step_to(n + 8);
     b.wr(flags, 3);
@@ -985,14 +1080,14 @@ MVP_TEST(regs_droop_timing) {
     uint64_t n = next();
     counts.push_back({n, -1});
     b.write_at(n + static_cast<uint64_t>(lag), flags, 1);
-    uint32_t value = b.rd(flags).data & 1u;
+    uint32_t value = b.rd(flags).data & MVP_SENSOR_FLAGS_ALL_ONES;
     if (value != (lag == 1 ? 1u : 0u))
       h.fail("ALL_ONES %u after a W1C at sample+%d, expected %u", value, lag, lag == 1 ? 1 : 0);
     b.wr(flags, 3);
   }
 
   // STATUS.SENSOR with the same latency
-  const uint32_t sensor_bit = 1u << RefModel::kStSensor;
+  const uint32_t sensor_bit = MVP_ST_SENSOR;
   b.wr(kStatus, sensor_bit);
   for (int lag = 1; lag <= 2; ++lag) {
     uint64_t n = next();
@@ -1037,7 +1132,7 @@ MVP_TEST(regs_droop_timing) {
   }
 
   // STATUS.DROOP changes in sample+3, a W1C in sample+2 loses to the set
-  const uint32_t droop_bit = 1u << RefModel::kStDroop;
+  const uint32_t droop_bit = MVP_ST_DROOP;
   b.wr(kStatus, droop_bit);
   for (int lag = 2; lag <= 3; ++lag) {
     uint64_t n = next();
@@ -1082,7 +1177,7 @@ MVP_TEST(regs_droop_timing) {
   // WINMIN over one-interval windows: the value shown in the last cycle of
   // an interval belongs to it, the one shown in its first cycle to the next
   auto winmin = [&](uint64_t t) {
-    return (b.read_at(t, core_addr(0, kSensorStatus)).data >> 8) & 0x3Fu;
+    return MVP_FIELD_GET(b.read_at(t, core_addr(0, kSensorStatus)).data, MVP_SENSOR_STATUS_WINMIN);
   };
   uint64_t k = b.now() / kInterval + 2;
   counts.push_back({(k + 1) * kInterval - 4, 25});
@@ -1140,7 +1235,7 @@ MVP_TEST(regs_status_settled) {
       uint32_t ratio = rng() % 64;
       if (c == 0) ratio = 2;
       if (c == 1) ratio = 63;
-      b.wr(core_addr(c, kCoreReq), ratio | 0x0108u << 8);
+      b.wr(core_addr(c, kCoreReq), core_req(ratio));
     }
     b.check_settled("software targets");
   }
@@ -1164,7 +1259,7 @@ MVP_TEST(regs_auto_mode) {
   std::mt19937_64& rng = h.rng();
   b.wait_boot();
   for (int c = 0; c < b.cores(); ++c) {
-    b.wr(core_addr(c, kCoreReq), static_cast<uint32_t>(10 + rng() % 30) | 0x0108u << 8);
+    b.wr(core_addr(c, kCoreReq), core_req(static_cast<uint32_t>(10 + rng() % 30)));
   }
   b.check_settled("software targets");
   b.wr(kCtrl, 2);
@@ -1184,7 +1279,7 @@ MVP_TEST(regs_auto_mode) {
   b.sync_vf();
   h.step(200);
   for (int c = 0; c < b.cores(); ++c) {
-    uint32_t target = (b.rd(core_addr(c, kDvfsStatus)).data >> 16) & 0x3Fu;
+    uint32_t target = MVP_FIELD_GET(b.rd(core_addr(c, kDvfsStatus)).data, MVP_DVFS_STATUS_TARGET);
     if (target != b.m.target(c))
       h.fail("core %d DVFS_STATUS.TARGET %u in automatic mode, expected %u", c, target,
              b.m.target(c));
@@ -1192,7 +1287,7 @@ MVP_TEST(regs_auto_mode) {
   b.check_settled("automatic mode, RATIO_MIN 4");
 
   // CORE_REQ written in automatic mode is stored and taken once it ends
-  for (int c = 0; c < b.cores(); ++c) b.wr(core_addr(c, kCoreReq), 12u | 0x0108u << 8);
+  for (int c = 0; c < b.cores(); ++c) b.wr(core_addr(c, kCoreReq), core_req(12u));
   b.check_settled("automatic mode after CORE_REQ writes");
   b.wr(kCtrl, 0);
   b.check_settled("software mode again");

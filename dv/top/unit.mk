@@ -3,16 +3,16 @@
 # ============================================================================
 
 TOP_DIR   := $(MVP_ROOT)/dv/top
-TOP_SRCS  := $(addprefix $(TOP_DIR)/,tb_main.cpp harness.cpp plants.cpp ref_model.cpp \
-               tests_regs.cpp tests_droop.cpp tests_dvfs.cpp)
-TOP_HDRS  := $(addprefix $(TOP_DIR)/,harness.h plants.h ref_model.h)
+TOP_SRCS  := $(addprefix $(TOP_DIR)/,tb_main.cpp harness.cpp plants.cpp ref_model.cpp snap_model.cpp \
+               tests_regs.cpp tests_droop.cpp tests_dvfs.cpp tests_telemetry.cpp func_eval_model.cpp ref_interval.cpp tests_power.cpp ref_control.cpp tests_control.cpp)
+TOP_HDRS  := $(addprefix $(TOP_DIR)/,harness.h plants.h ref_model.h snap_model.h func_eval_model.h ref_interval.h ref_control.h)
 TOP_SEED  ?= 1
 TOP_TESTS ?= all
 
 # Verilator in C++ mode: the harness owns main() and the clock
 TOP_VFLAGS := --cc --exe --build --assert --x-assign unique --x-initial unique \
               -Wno-fatal -Wno-DECLFILENAME -Wno-UNUSEDSIGNAL -j 2 \
-              -CFLAGS "-O1 -std=c++17 -I$(TOP_DIR)" \
+              -CFLAGS "-O1 -std=c++17 -I$(TOP_DIR) -I$(MVP_ROOT)/sw" \
               -f $(RTL_F) --top-module mvp_pcu
 
 # Parameters and the matching harness build configuration

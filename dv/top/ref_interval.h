@@ -1,0 +1,144 @@
+// ============================================================================
+// ref_interval.h : interval power path reference model
+// ============================================================================
+#pragma once
+
+#include <array>
+#include <cstdint>
+#include <vector>
+
+#include "func_eval_model.h"
+
+// ----------------------------------------------------------------------------
+// Inputs of one interval
+// ----------------------------------------------------------------------------
+// Registers the interval path works under
+struct IntervalConfig {
+  static constexpr int kEvents = 24;
+  std::array<uint32_t, kEvents> weights{};  // active event weights
+  uint32_t power_scale  = 0x100;
+  unsigned short_shift  = 0x08;
+  unsigned long_shift   = 0x0E;
+  uint32_t l0           = 0x200;
+  int32_t  coef_t       = 0;  // signed, 16 fraction bits per degree
+  int32_t  coef_v       = 0;  // signed, 16 fraction bits per code
+  unsigned t0           = 0x41;
+  unsigned v0           = 0xB4;
+  uint32_t peak_current = 0x19000;
+  uint32_t current_hyst = 0x00A00;
+
+  static IntervalConfig reset_values();
+  bool operator==(const IntervalConfig& other) const;
+  bool operator!=(const IntervalConfig& other) const { return !(*this == other); }
+};
+
+// Operating point of cycle 0 and the drained snapshots of the interval
+struct IntervalSample {
+  unsigned                                  vcode = 120;
+  std::vector<unsigned>                     ratio;
+  std::vector<unsigned>                     temp;  // filtered, 8.4
+  std::vector<bool>                         complete;
+  std::vector<std::array<uint16_t, 24>>     counts;
+};
+
+// ----------------------------------------------------------------------------
+// Results
+// ----------------------------------------------------------------------------
+// The evaluator datasheet leaves the rounding of the stored slopes and
+// intercepts unstated, so the modelled tables cannot be shown to be the only
+// ones. Each evaluator result is therefore carried with both faithful values
+// (floor and ceiling on the 2^-16 grid), and a design result is accepted when
+// it equals the model run with either of them.
+struct CoreEstimate {
+  uint64_t act_sum    = 0;
+  uint32_t dyn        = 0;
+  uint32_t leak       = 0;  // with the modelled 2^x table
+  uint32_t leak_other = 0;  // with the other faithful value of 2^x
+  bool     stale      = false;
+  unsigned ratio      = 0;
+  int64_t  exponent   = 0;  // X, 16 fraction bits
+};
+
+struct IntervalEstimate {
+  std::vector<CoreEstimate> cores;
+  unsigned                  vcode     = 0;
+  uint64_t                  dyn_sum   = 0;
+  uint64_t                  leak_sum  = 0;  // with the modelled table
+  uint32_t                  pkg_power = 0;  // with the modelled table
+  uint32_t                  current   = 0;  // of pkg_power, modelled table
+};
+
+// Results held at a control-period boundary
+struct HeldSet {
+  std::vector<CoreEstimate> cores;
+  uint32_t                  pkg_power = 0;
+  uint32_t                  current   = 0;
+  uint32_t                  short_avg = 0;
+  uint32_t                  long_avg  = 0;
+  unsigned                  vcode     = 0;
+};
+
+// ============================================================================
+// Model
+// ============================================================================
+class RefInterval {
+ public:
+  static constexpr uint32_t kPowerMax   = (1u << 20) - 1;
+  static constexpr int      kAvgFrac    = 20;
+  static constexpr unsigned kShiftMax   = 20;
+
+  RefInterval(int num_cores, bool current_limit_en);
+
+  // Block reset: sums, averages, energy, throttle and held set cleared
+  void reset();
+
+  // Results of one interval from its sample, without changing the model
+  IntervalEstimate estimate(const IntervalSample& sample, const IntervalConfig& config) const;
+
+  // Whether a package power is reachable from the estimate with either
+  // faithful value of 2^x on each core; leaks returns one such choice
+  bool package_reachable(const IntervalEstimate& estimate, uint32_t pkg_power,
+                         std::vector<uint32_t>* leaks = nullptr) const;
+  // Package current of a package power at a rail code, with the modelled
+  // 1/x table or with the other faithful value
+  uint32_t current(uint32_t pkg_power, unsigned vcode, bool other = false) const;
+  // Throttle state after an interval with this current, from the state now
+  bool throttle_after(uint32_t current, const IntervalConfig& config) const;
+
+  // Closes an interval with its package power and current
+  void commit(const IntervalEstimate& estimate, uint32_t pkg_power, uint32_t current,
+              const IntervalConfig& config);
+  // Copies the last closed interval into the held set
+  void boundary();
+
+  // State
+  uint64_t       last_sum(int core) const { return last_sum_[core]; }
+  uint32_t       short_avg() const { return static_cast<uint32_t>(short_acc_ >> kAvgFrac); }
+  uint32_t       long_avg() const { return static_cast<uint32_t>(long_acc_ >> kAvgFrac); }
+  uint64_t       energy() const { return energy_; }
+  bool           throttle_on() const { return throttle_on_; }
+  uint32_t       pkg_power() const { return last_.pkg_power; }
+  uint32_t       pkg_current() const { return last_.current; }
+  const HeldSet& held() const { return held_; }
+  uint64_t       intervals() const { return intervals_; }
+  const FuncEvalModel& evaluator() const { return evaluator_; }
+
+  // Arithmetic steps, exposed for the tests that aim at their edges
+  static uint32_t dynamic_power(uint64_t act_sum, unsigned vcode, unsigned ratio, uint32_t power_scale);
+  static int64_t  exponent(unsigned temp, unsigned vcode, const IntervalConfig& config);
+  static uint32_t leakage(uint32_t l0, uint32_t exp2, int64_t exponent);
+  static uint32_t sat20(uint64_t value) { return value > kPowerMax ? kPowerMax : static_cast<uint32_t>(value); }
+
+ private:
+  int                   num_cores_;
+  bool                  current_limit_en_;
+  FuncEvalModel         evaluator_;
+  std::vector<uint64_t> last_sum_;
+  int64_t               short_acc_   = 0;
+  int64_t               long_acc_    = 0;
+  uint64_t              energy_      = 0;
+  bool                  throttle_on_ = false;
+  uint64_t              intervals_   = 0;
+  HeldSet               last_;  // results of the last closed interval
+  HeldSet               held_;
+};

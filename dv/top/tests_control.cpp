@@ -1,0 +1,985 @@
+// ============================================================================
+// tests_control.cpp : capping controller and budget allocator tests
+// ============================================================================
+#include <algorithm>
+#include <array>
+#include <cinttypes>
+#include <cmath>
+#include <cstdarg>
+#include <cstdint>
+#include <cstdio>
+#include <functional>
+#include <map>
+#include <string>
+#include <vector>
+
+#include "func_eval_model.h"
+#include "harness.h"
+#include "plants.h"
+#include "ref_control.h"
+
+namespace {
+
+// ============================================================================
+// Constants
+// ============================================================================
+constexpr uint64_t kInterval     = 575;
+constexpr int      kRatios       = 64;
+constexpr int      kEvents       = 24;
+constexpr uint32_t kPowerMax     = (1u << 20) - 1;
+constexpr uint64_t kResultRead   = 1400;  // after the latest publication at 16 cores
+constexpr uint64_t kAverageRead  = 561;   // first cycle showing the new averages
+constexpr uint64_t kHeldRead     = 8;
+constexpr uint64_t kAckSlack     = 3;     // cycles around a sample where an ack is ambiguous
+constexpr int      kDetail       = 8;
+
+constexpr uint32_t kCoreReqReset = MVP_CORE_REQ_RESET;
+constexpr uint32_t kStFloor      = MVP_ST_FLOOR_CONFLICT;
+constexpr uint32_t kStCap        = MVP_ST_CAP;
+
+uint32_t core_req(unsigned ratio, unsigned floor, unsigned weight) {
+  return MVP_FIELD_PUT(MVP_CORE_REQ_RATIO, ratio) | MVP_FIELD_PUT(MVP_CORE_REQ_FLOOR, floor) |
+         MVP_FIELD_PUT(MVP_CORE_REQ_WEIGHT, weight);
+}
+
+uint32_t gain(unsigned kp, unsigned ki) { return (kp << 16) | ki; }
+
+// Register value history: each entry is visible from the cycle after its write
+class Timeline {
+ public:
+  void     set(uint64_t cycle, uint32_t value) { entries_.push_back({cycle, value}); }
+  uint32_t at(uint64_t cycle, uint32_t reset) const {
+    uint32_t value = reset;
+    for (const auto& entry : entries_) {
+      if (entry.first < cycle) value = entry.second;
+    }
+    return value;
+  }
+
+ private:
+  std::vector<std::pair<uint64_t, uint32_t>> entries_;
+};
+
+// V/F group as the allocator reads it
+struct VfGroup {
+  std::array<unsigned, kRatios> code{};
+  unsigned guard = 4, vmax = 240, ratio_min = 8;
+  static VfGroup reset_values() {
+    VfGroup group;
+    for (int r = 0; r < kRatios; ++r) group.code[r] = 100 + 2 * r;
+    return group;
+  }
+};
+
+// ============================================================================
+// Bench: the held set and the results of every control period
+// ============================================================================
+class ControlBench {
+ public:
+  // Results of one period as read and as modelled
+  struct Period {
+    uint64_t              boundary = 0;
+    bool                  checked  = false;
+    AllocInputs           in;
+    CapInputs             held;
+    LimitGroup            limits;
+    ControlResult         want;
+    uint32_t              budget = 0, granted = 0, min_feasible = 0, cap_status = 0, status = 0;
+    std::vector<unsigned> ratio;
+    uint32_t              dyn_sum = 0, leak_sum = 0;  // of the held set
+  };
+
+  explicit ControlBench(Harness& harness)
+      : h(harness),
+        n_(harness.build().num_cores),
+        model_([this](uint16_t arg) { return evaluator_.eval(FuncEvalModel::kExp2, arg); },
+               [this](uint16_t arg) { return evaluator_.eval(FuncEvalModel::kRecip, arg); }) {
+    cap_.reset();
+    vf_active_  = VfGroup::reset_values();
+    vf_shadow_  = VfGroup::reset_values();
+    limit_words_ = {MVP_LIM_SHORT_LIMIT_RESET, MVP_LIM_LONG_LIMIT_RESET,  MVP_LIM_THERMAL_LIMIT_RESET,
+                    MVP_LIM_PEAK_CURRENT_RESET, MVP_LIM_CURRENT_HYST_RESET, MVP_LIM_BUDGET_MAX_RESET,
+                    MVP_LIM_SHORT_GAIN_RESET,  MVP_LIM_LONG_GAIN_RESET,   MVP_LIM_THERMAL_GAIN_RESET,
+                    MVP_LIM_SHORT_MARGIN_RESET, MVP_LIM_LONG_MARGIN_RESET, MVP_LIM_THERMAL_MARGIN_RESET};
+    limit_shadow_ = limit_words_;
+    limit_history_.push_back({0, LimitGroup::from_words(limit_words_)});
+    acked_.push_back({0, 120});
+    h.add_cycle_observer([this](Harness& hh, const PortCycle&) { on_cycle(hh); });
+    h.add_apb_observer([this](Harness&, const ApbTransfer& t) { on_apb(t); });
+    h.set_watchdog(3000000);
+    if (now() == 0) on_boundary(0);
+  }
+
+  Harness& h;
+
+  int      cores() const { return n_; }
+  uint64_t now() const { return h.cycles_since_reset(); }
+  const AllocModel&          model() const { return model_; }
+  const std::vector<Period>& periods() const { return periods_; }
+  const std::vector<std::pair<uint64_t, uint32_t>>& short_avgs() const { return short_avgs_; }
+  unsigned period_m1() const { return period_m1_in(now()); }
+  uint64_t next_boundary() const { return next_boundary_; }
+
+  // Steps until the given cycle, reading and checking on the way
+  void run_until(uint64_t cycle) {
+    while (now() < cycle) tick();
+  }
+  void run_periods(int count) {
+    for (int k = 0; k < count; ++k) {
+      uint64_t target = next_boundary_ + 1;
+      run_until(target);
+    }
+  }
+  // To the quiet part of the period, after the results are read
+  void to_quiet() {
+    while (!quiet()) tick();
+  }
+  bool wait_for(const std::function<bool(Harness&)>& cond, uint64_t max_cycles, const char* what) {
+    uint64_t limit = now() + max_cycles;
+    while (now() < limit) {
+      if (cond(h)) return true;
+      tick();
+    }
+    h.fail("%s did not happen within %" PRIu64 " cycles", what, max_cycles);
+    return false;
+  }
+
+  // Writes are placed where they cannot meet a sample
+  ApbResult write(uint32_t addr, uint32_t data) {
+    to_quiet();
+    ApbResult result = h.write(addr, data);
+    if (result.slverr) h.fail("write 0x%03x = 0x%08x refused", addr, data);
+    return result;
+  }
+  ApbResult read(uint32_t addr) {
+    to_quiet();
+    return h.read(addr);
+  }
+  // As write(), but at once unless a scheduled read is about to start, for
+  // writes that must land inside a transition and that no run samples
+  ApbResult write_now(uint32_t addr, uint32_t data) {
+    while (scheduled_soon()) tick();
+    ApbResult result = h.write(addr, data);
+    if (result.slverr) h.fail("write 0x%03x = 0x%08x refused", addr, data);
+    return result;
+  }
+
+  void set_period_m1(unsigned value) { write(MVP_PERIOD, value); }
+  void set_auto(bool on) { write(MVP_CTRL, on ? MVP_CTRL_AUTO_MODE_MASK : 0); }
+
+  // Limit group: shadow words, then the commit, adopted at the next boundary
+  void commit_limits(const std::array<uint32_t, MVP_LIMIT_WORDS>& words) {
+    wait_pending(MVP_COMMIT_LIMITS_MASK);
+    for (unsigned w = 0; w < MVP_LIMIT_WORDS; ++w) write(MVP_LIMIT_SHADOW(w), words[w]);
+    write(MVP_COMMIT, MVP_COMMIT_LIMITS_MASK);
+  }
+  std::array<uint32_t, MVP_LIMIT_WORDS> limit_words() const { return limit_shadow_; }
+
+  void commit_vf(const VfGroup& group) {
+    wait_pending(MVP_COMMIT_VF_MASK);
+    for (unsigned i = 0; i < MVP_VF_WORDS; ++i) {
+      uint32_t word = 0;
+      for (unsigned k = 0; k < 4; ++k) word |= static_cast<uint32_t>(group.code[4 * i + k]) << (8 * k);
+      write(MVP_VF_SHADOW(i), word);
+    }
+    write(MVP_VF_CFG_SHADOW, MVP_FIELD_PUT(MVP_VF_CFG_GUARD, group.guard) | MVP_FIELD_PUT(MVP_VF_CFG_VMAX, group.vmax) |
+                                 MVP_FIELD_PUT(MVP_VF_CFG_RATIO_MIN, group.ratio_min));
+    write(MVP_COMMIT, MVP_COMMIT_VF_MASK);
+  }
+
+  void commit_weights(unsigned weight) {
+    wait_pending(MVP_COMMIT_WEIGHTS_MASK);
+    for (int e = 0; e < kEvents; ++e) write(MVP_WEIGHT_SHADOW(e), weight);
+    write(MVP_COMMIT, MVP_COMMIT_WEIGHTS_MASK);
+  }
+
+  void wait_pending(uint32_t mask) {
+    uint64_t limit = now() + 200 * kInterval;
+    while (now() < limit) {
+      ApbResult result = read(MVP_COMMIT);
+      if ((result.data & mask) == 0) return;
+      run_until(now() + 200);
+    }
+    h.fail("commit 0x%x still pending after 200 intervals", mask);
+  }
+
+  // Cost of ratio r on every core at its own code from a period's held set
+  uint32_t cost_everywhere(const Period& period, unsigned ratio, unsigned vcode_held) const {
+    AllocInputs in = period.in;
+    in.held_vcode  = vcode_held;
+    unsigned code  = AllocModel::need(in, ratio);
+    uint64_t cost  = model_.leakage_at(in, code);
+    for (int i = 0; i < n_; ++i) cost += AllocModel::dynamic_power(in.act_sum[i], code, ratio, in.power_scale);
+    return AllocModel::sat20(cost);
+  }
+
+  // Totals of the run; a run that checked no period fails
+  void finish(const char* what, int min_periods) {
+    int checked = 0;
+    for (const auto& period : periods_) checked += period.checked ? 1 : 0;
+    for (const auto& [kind, count] : mismatches_) {
+      if (count > kDetail) h.fail("%s: %d mismatches in all", kind.c_str(), count);
+    }
+    h.info("%s: %d control periods checked against the model, %d matched by a second candidate, %d with the "
+           "budget at MF, %d floor conflicts, %d cap rises, limiting loop none/short/long/thermal "
+           "%d/%d/%d/%d",
+           what, checked, ambiguous_, at_minimum_, conflicts_, rises_, loops_[0], loops_[1], loops_[2], loops_[3]);
+    if (checked < min_periods) h.fail("%s: %d periods checked, at least %d needed", what, checked, min_periods);
+  }
+
+  void mismatch(const char* kind, const char* fmt, ...) {
+    char    text[1024];
+    va_list args;
+    va_start(args, fmt);
+    vsnprintf(text, sizeof(text), fmt, args);
+    va_end(args);
+    if (++mismatches_[kind] <= kDetail) h.fail("%s: %s", kind, text);
+  }
+
+ private:
+  // --------------------------------------------------------------------------
+  // Timebase and schedule
+  // --------------------------------------------------------------------------
+  void tick() {
+    uint64_t cycle = now();
+    uint64_t phase = cycle % kInterval;
+
+    // Scheduled reads, each started in its setup cycle
+    if (cycle == last_boundary_ + kHeldRead && held_pending_) {
+      read_held();
+    } else if (cycle + 5 == next_boundary_) {
+      temp_before_ = h.read(MVP_MAX_TEMP).data & MVP_MAX_TEMP_TEMP_MASK;
+    } else if (cycle == last_boundary_ + 1 && temp_after_pending_) {
+      temp_after_         = h.read(MVP_MAX_TEMP).data & MVP_MAX_TEMP_TEMP_MASK;
+      temp_after_pending_ = false;
+    } else if (phase == kAverageRead) {
+      uint32_t value = h.read(MVP_SHORT_AVG).data & MVP_POWER_MASK;
+      short_avgs_.push_back({cycle / kInterval, value});
+      last_short_ = value;
+      last_long_  = h.read(MVP_LONG_AVG).data & MVP_POWER_MASK;
+    } else if (cycle == last_boundary_ + kResultRead && result_pending_) {
+      read_results();
+    } else {
+      h.step();
+    }
+  }
+
+  bool scheduled_soon() const {
+    uint64_t cycle = now();
+    uint64_t phase = cycle % kInterval;
+    if (phase + 6 >= kAverageRead && phase <= kAverageRead + 8) return true;
+    if (cycle + 12 >= next_boundary_) return true;
+    if (held_pending_ && cycle + 6 >= last_boundary_ + kHeldRead) return true;
+    if (result_pending_ && cycle + 6 >= last_boundary_ + kResultRead) return true;
+    return temp_after_pending_;
+  }
+
+  bool quiet() const {
+    uint64_t cycle = now();
+    uint64_t phase = cycle % kInterval;
+    if (phase + 16 >= kAverageRead && phase <= kAverageRead + 8) return false;
+    if (cycle + 24 >= next_boundary_) return false;
+    if (held_pending_ || result_pending_ || temp_after_pending_) return false;
+    return true;
+  }
+
+  // Period index and boundaries, with PERIOD_M1 as written
+  void on_cycle(Harness& hh) {
+    uint64_t cycle = hh.cycles_since_reset();
+    if (hh.in_reset()) return;
+
+    // Acknowledged rail code from the handshake ports
+    bool ack = hh.rail_ack();
+    if (ack && !ack_prev_) acked_.push_back({cycle - 1, request_code_});
+    ack_prev_ = ack;
+    if (hh.rail_req()) request_code_ = hh.rail_vcode();
+
+    // Interval starts; the index wraps on PERIOD_M1 of the last cycle
+    if (cycle % kInterval == 0 && cycle != 0) {
+      unsigned limit = period_m1_in(cycle - 1);
+      index_         = index_ >= limit ? 0 : index_ + 1;
+      if (index_ == 0) {
+        on_boundary(cycle);
+      } else {
+        unsigned ahead = std::max(period_m1_in(cycle), index_) - index_ + 1;
+        next_boundary_ = cycle + kInterval * ahead;
+      }
+    }
+  }
+
+  unsigned period_m1_in(uint64_t cycle) const { return period_history_.at(cycle, 7) & 0xFFu; }
+
+  void on_boundary(uint64_t cycle) {
+    // A period whose results were never read is left unchecked
+    pending_period_              = Period{};
+    pending_period_.boundary     = cycle;
+    pending_period_.held.short_avg = cycle == 0 ? 0 : last_short_;
+    pending_period_.held.long_avg  = cycle == 0 ? 0 : last_long_;
+    temp_candidates_.clear();
+    temp_candidates_.push_back(cycle == 0 ? 0 : temp_before_);
+    last_boundary_      = cycle;
+    next_boundary_      = cycle + kInterval * (period_m1_in(cycle) + 1);
+    held_pending_       = true;
+    result_pending_     = true;
+    temp_after_pending_ = cycle != 0;
+  }
+
+  // --------------------------------------------------------------------------
+  // Register writes that the control path samples
+  // --------------------------------------------------------------------------
+  void on_apb(const ApbTransfer& t) {
+    if (!t.write || t.result.slverr || h.in_reset()) return;
+    uint32_t addr = t.addr & 0xFFFu;
+    if (addr == MVP_PERIOD) period_history_.set(t.cycle, t.data);
+    if (addr == MVP_WINDOW_CFG) window_.set(t.cycle, t.data);
+    if (addr == MVP_LEAK_COEF) leak_coef_.set(t.cycle, t.data);
+    if (addr >= MVP_CORE_BASE) {
+      uint32_t core = (addr - MVP_CORE_BASE) / MVP_CORE_STRIDE;
+      if ((addr - MVP_CORE_BASE) % MVP_CORE_STRIDE == MVP_CORE_REQ && core < static_cast<uint32_t>(n_))
+        core_req_[core].set(t.cycle, t.data);
+    }
+    if (addr >= MVP_LIMIT_SHADOW(0) && addr < MVP_LIMIT_SHADOW(MVP_LIMIT_WORDS))
+      limit_shadow_[(addr - MVP_LIMIT_SHADOW(0)) / 4] = t.data;
+    if (addr >= MVP_VF_SHADOW(0) && addr < MVP_VF_SHADOW(MVP_VF_WORDS)) {
+      unsigned i = (addr - MVP_VF_SHADOW(0)) / 4;
+      for (unsigned k = 0; k < 4; ++k) vf_shadow_.code[4 * i + k] = (t.data >> (8 * k)) & 0xFFu;
+    }
+    if (addr == MVP_VF_CFG_SHADOW) {
+      vf_shadow_.guard     = MVP_FIELD_GET(t.data, MVP_VF_CFG_GUARD);
+      vf_shadow_.vmax      = MVP_FIELD_GET(t.data, MVP_VF_CFG_VMAX);
+      vf_shadow_.ratio_min = MVP_FIELD_GET(t.data, MVP_VF_CFG_RATIO_MIN);
+    }
+    if (addr == MVP_COMMIT && (t.data & MVP_COMMIT_LIMITS_MASK)) {
+      limit_history_.push_back({t.cycle, LimitGroup::from_words(limit_shadow_)});
+    }
+    if (addr == MVP_COMMIT && (t.data & MVP_COMMIT_VF_MASK)) {
+      vf_next_      = vf_shadow_;
+      vf_commit_at_ = t.cycle;
+      vf_in_flight_ = true;
+    }
+  }
+
+  // Active limit group for a run started after the boundary
+  LimitGroup limits_at(uint64_t boundary) const {
+    LimitGroup group = limit_history_.front().second;
+    for (const auto& entry : limit_history_) {
+      if (entry.first < boundary) group = entry.second;
+    }
+    return group;
+  }
+
+  // --------------------------------------------------------------------------
+  // Held set, read through the per-core registers
+  // --------------------------------------------------------------------------
+  void read_held() {
+    held_pending_ = false;
+    Period& p     = pending_period_;
+    p.in.resize(n_);
+    for (int c = 0; c < n_; ++c) {
+      uint64_t low  = h.read(MVP_CORE_REG(c, MVP_ACT_SUM_LO)).data;
+      uint64_t high = h.read(MVP_CORE_REG(c, MVP_ACT_SUM_HI)).data & MVP_ACT_SUM_HI_MASK;
+      p.in.act_sum[c] = low | (high << 32);
+      p.in.leak[c]    = h.read(MVP_CORE_REG(c, MVP_LEAK_POWER)).data & MVP_POWER_MASK;
+      p.dyn_sum += h.read(MVP_CORE_REG(c, MVP_DYN_POWER)).data & MVP_POWER_MASK;
+      p.leak_sum += p.in.leak[c];
+    }
+  }
+
+  // --------------------------------------------------------------------------
+  // Results of the period against the model
+  // --------------------------------------------------------------------------
+  void read_results() {
+    result_pending_ = false;
+    Period& p       = pending_period_;
+    p.min_feasible  = h.read(MVP_MIN_FEASIBLE).data & MVP_POWER_MASK;
+    p.budget        = h.read(MVP_BUDGET).data & MVP_POWER_MASK;
+    p.granted       = h.read(MVP_GRANTED_SUM).data & MVP_POWER_MASK;
+    p.cap_status    = h.read(MVP_CAP_STATUS).data;
+    p.status        = h.read(MVP_STATUS).data;
+    uint32_t commit = h.read(MVP_COMMIT).data;
+    p.ratio.assign(n_, 0);
+    for (int c = 0; c < n_; ++c) p.ratio[c] = h.read(MVP_CORE_REG(c, MVP_ALLOC_STATUS)).data & MVP_ALLOC_STATUS_RATIO_MASK;
+    if (p.status & (kStFloor | kStCap)) h.write(MVP_STATUS, p.status & (kStFloor | kStCap));
+
+    // Sampled configuration of the run
+    uint64_t sample = p.boundary + 1;
+    p.in.power_scale = MVP_FIELD_GET(window_.at(sample, MVP_WINDOW_CFG_RESET), MVP_WINDOW_CFG_POWER_SCALE);
+    p.in.coef_v      = static_cast<int16_t>(MVP_FIELD_GET(leak_coef_.at(sample, 0), MVP_LEAK_COEF_COEF_V));
+    for (int c = 0; c < n_; ++c) {
+      uint32_t word   = core_req_[c].at(sample, kCoreReqReset);
+      p.in.request[c] = MVP_FIELD_GET(word, MVP_CORE_REQ_RATIO);
+      p.in.floor[c]   = MVP_FIELD_GET(word, MVP_CORE_REQ_FLOOR);
+      p.in.weight[c]  = MVP_FIELD_GET(word, MVP_CORE_REQ_WEIGHT);
+    }
+    p.limits = limits_at(p.boundary);
+    if (!temp_after_pending_ && temp_after_ != temp_candidates_.front()) temp_candidates_.push_back(temp_after_);
+
+    // Candidates: rail code of the sampled cycle, MAX_TEMP, V/F group
+    std::vector<unsigned> rails = rail_candidates(p.boundary >= kInterval ? p.boundary - kInterval : 0);
+    std::vector<VfGroup>  groups{vf_active_};
+    if (vf_in_flight_ && vf_commit_at_ < p.boundary) groups.push_back(vf_next_);
+
+    // First candidate that explains every result
+    bool      matched = false;
+    CapModel  chosen  = cap_;
+    Period    first;
+    int       tried = 0;
+    for (const VfGroup& group : groups) {
+      for (unsigned rail : rails) {
+        for (uint32_t temp : temp_candidates_) {
+          Period trial       = p;
+          trial.in.code      = group.code;
+          trial.in.guard     = group.guard;
+          trial.in.vmax      = group.vmax;
+          trial.in.ratio_min = group.ratio_min;
+          trial.in.held_vcode = rail;
+          trial.held.max_temp = temp;
+          CapModel cap        = cap_;
+          trial.want          = control_period(model_, cap, trial.in, trial.held, trial.limits);
+          if (tried++ == 0) {
+            first  = trial;
+            chosen = cap;
+          }
+          if (agrees(trial)) {
+            matched = true;
+            p       = trial;
+            chosen  = cap;
+            break;
+          }
+        }
+        if (matched) break;
+      }
+      if (matched) break;
+    }
+    if (tried > 1) ++ambiguous_;
+    if (!matched) p = first;
+    cap_ = chosen;
+    report(p);
+    p.checked = true;
+
+    // The new V/F group is active once COMMIT.VF has cleared
+    if (vf_in_flight_ && !(commit & MVP_COMMIT_VF_MASK) && now() > vf_commit_at_ + 2) {
+      vf_active_    = vf_next_;
+      vf_in_flight_ = false;
+    }
+    periods_.push_back(p);
+  }
+
+  std::vector<unsigned> rail_candidates(uint64_t cycle) const {
+    std::vector<unsigned> result;
+    auto code_at = [&](uint64_t at) {
+      unsigned code = acked_.front().second;
+      for (const auto& entry : acked_) {
+        if (entry.first < at) code = entry.second;
+      }
+      return code;
+    };
+    result.push_back(code_at(cycle + 1));
+    for (uint64_t at : {cycle + 1 + kAckSlack, cycle >= kAckSlack ? cycle + 1 - kAckSlack : 0}) {
+      unsigned code = code_at(at);
+      if (std::find(result.begin(), result.end(), code) == result.end()) result.push_back(code);
+    }
+    return result;
+  }
+
+  bool agrees(const Period& p) const {
+    const AllocResult& a = p.want.alloc;
+    const CapResult&   c = p.want.cap;
+    if (p.min_feasible != a.min_feasible || p.budget != c.budget || p.granted != a.granted_sum) return false;
+    if (MVP_FIELD_GET(p.cap_status, MVP_CAP_STATUS_LIMITING_LOOP) != c.limiting_loop) return false;
+    if (MVP_FIELD_GET(p.cap_status, MVP_CAP_STATUS_CAP_LEVEL) != c.cap_level) return false;
+    if (((p.status & kStFloor) != 0) != a.floor_conflict) return false;
+    if (((p.status & kStCap) != 0) != c.cap_rise) return false;
+    return p.ratio == a.ratio;
+  }
+
+  void report(const Period& p) {
+    const AllocResult& a  = p.want.alloc;
+    const CapResult&   c  = p.want.cap;
+    uint64_t           at = p.boundary;
+    if (p.min_feasible != a.min_feasible)
+      mismatch("min_feasible", "boundary %" PRIu64 ": MIN_FEASIBLE 0x%05x, model 0x%05x", at, p.min_feasible, a.min_feasible);
+    if (p.budget != c.budget)
+      mismatch("budget", "boundary %" PRIu64 ": BUDGET 0x%05x, model 0x%05x (MF 0x%05x, loops %" PRId64 " %" PRId64
+               " %" PRId64 ", short_avg 0x%05x long_avg 0x%05x max_temp 0x%03x)",
+               at, p.budget, c.budget, a.min_feasible, c.output[0], c.output[1], c.output[2], p.held.short_avg,
+               p.held.long_avg, p.held.max_temp);
+    unsigned loop = MVP_FIELD_GET(p.cap_status, MVP_CAP_STATUS_LIMITING_LOOP);
+    unsigned level = MVP_FIELD_GET(p.cap_status, MVP_CAP_STATUS_CAP_LEVEL);
+    if (loop != c.limiting_loop || level != c.cap_level)
+      mismatch("cap_status", "boundary %" PRIu64 ": LIMITING_LOOP %u CAP_LEVEL %u, model %u and %u", at, loop, level,
+               c.limiting_loop, c.cap_level);
+    if (((p.status & kStCap) != 0) != c.cap_rise)
+      mismatch("status_cap", "boundary %" PRIu64 ": STATUS.CAP %d, model rise %d", at, (p.status & kStCap) != 0, c.cap_rise);
+    if (p.granted != a.granted_sum)
+      mismatch("granted_sum", "boundary %" PRIu64 ": GRANTED_SUM 0x%05x, model 0x%05x (budget 0x%05x, rail %u)", at,
+               p.granted, a.granted_sum, c.budget, a.rail);
+    if (((p.status & kStFloor) != 0) != a.floor_conflict)
+      mismatch("floor_conflict", "boundary %" PRIu64 ": STATUS.FLOOR_CONFLICT %d, model %d", at,
+               (p.status & kStFloor) != 0, a.floor_conflict);
+    if (p.ratio != a.ratio) {
+      std::string text;
+      for (int i = 0; i < n_; ++i) {
+        char item[32];
+        snprintf(item, sizeof(item), p.ratio[i] == a.ratio[i] ? " %u" : " %u(%u)", p.ratio[i], a.ratio[i]);
+        text += item;
+      }
+      mismatch("alloc_status", "boundary %" PRIu64 ": ALLOC_STATUS got(model):%s, v_h %u, coef_v %d", at, text.c_str(),
+               p.in.held_vcode, p.in.coef_v);
+    }
+
+    // Allocation invariant, except where leakage alone is above the budget
+    if (p.granted > p.budget && a.granted <= c.budget)
+      mismatch("invariant", "boundary %" PRIu64 ": GRANTED_SUM 0x%05x above BUDGET 0x%05x", at, p.granted, p.budget);
+
+    at_minimum_ += c.budget == a.min_feasible ? 1 : 0;
+    conflicts_ += a.floor_conflict ? 1 : 0;
+    rises_ += c.cap_rise ? 1 : 0;
+    ++loops_[std::min(3u, c.limiting_loop)];
+  }
+
+  int           n_;
+  FuncEvalModel evaluator_;
+  AllocModel    model_;
+  CapModel      cap_;
+
+  // Timebase
+  unsigned index_         = 0;
+  uint64_t last_boundary_ = 0;
+  uint64_t next_boundary_ = 0;
+
+  // Rail handshake
+  std::vector<std::pair<uint64_t, unsigned>> acked_;
+  bool     ack_prev_     = false;
+  unsigned request_code_ = 120;
+
+  // Register histories
+  Timeline                             period_history_;
+  Timeline                             window_;
+  Timeline                             leak_coef_;
+  std::array<Timeline, 16>             core_req_;
+  std::array<uint32_t, MVP_LIMIT_WORDS> limit_words_{};
+  std::array<uint32_t, MVP_LIMIT_WORDS> limit_shadow_{};
+  std::vector<std::pair<uint64_t, LimitGroup>> limit_history_;
+  VfGroup  vf_active_, vf_shadow_, vf_next_;
+  uint64_t vf_commit_at_ = 0;
+  bool     vf_in_flight_ = false;
+
+  // Period in progress
+  Period                pending_period_;
+  bool                  held_pending_       = false;
+  bool                  result_pending_     = false;
+  bool                  temp_after_pending_ = false;
+  uint32_t              temp_before_ = 0, temp_after_ = 0;
+  std::vector<uint32_t> temp_candidates_;
+  uint32_t              last_short_ = 0, last_long_ = 0;
+
+  // Records
+  std::vector<Period>                        periods_;
+  std::vector<std::pair<uint64_t, uint32_t>> short_avgs_;
+  std::map<std::string, int>                 mismatches_;
+  int ambiguous_ = 0, at_minimum_ = 0, conflicts_ = 0, rises_ = 0;
+  std::array<int, 4> loops_{};
+};
+
+// ============================================================================
+// Shared set-up
+// ============================================================================
+// Constant temperatures, so MAX_TEMP is steady at every boundary
+void steady_plants(Harness& h, double celsius) {
+  Plants& p = h.plants();
+  for (auto& sensor : p.thermals) {
+    sensor.forced         = true;
+    sensor.forced_celsius = celsius;
+  }
+}
+
+// Equal event rates on every core, so equal activity gives equal sums
+void equal_cores(Harness& h) {
+  Plants& p = h.plants();
+  for (int c = 1; c < p.num_cores; ++c) p.snaps[c].rate = p.snaps[0].rate;
+}
+
+// Predicted package power at a ratio and rail code from the plant's event rates
+double predicted_power(Harness& h, double activity, unsigned weight, unsigned vcode, unsigned ratio, uint32_t l0) {
+  Plants& p     = h.plants();
+  double  total = 0.0;
+  for (int c = 0; c < p.num_cores; ++c) {
+    double sum = 0.0;
+    for (double rate : p.snaps[c].rate) sum += rate * activity * static_cast<double>(kInterval) * weight;
+    total += AllocModel::dynamic_power(static_cast<uint64_t>(sum), vcode, ratio, 0x100);
+    total += l0;
+  }
+  return total;
+}
+
+std::array<uint32_t, MVP_LIMIT_WORDS> quiet_limits(uint32_t budget_max) {
+  std::array<uint32_t, MVP_LIMIT_WORDS> words = {
+      MVP_LIM_SHORT_LIMIT_RESET, MVP_LIM_LONG_LIMIT_RESET,  MVP_LIM_THERMAL_LIMIT_RESET,
+      MVP_LIM_PEAK_CURRENT_RESET, MVP_LIM_CURRENT_HYST_RESET, MVP_LIM_BUDGET_MAX_RESET,
+      gain(0x1F00, 0),           gain(0x1F00, 0),            gain(0x4000, 0x8000),
+      MVP_LIM_SHORT_MARGIN_RESET, MVP_LIM_LONG_MARGIN_RESET, MVP_LIM_THERMAL_MARGIN_RESET};
+  words[MVP_LIM_SHORT_LIMIT]   = kPowerMax;
+  words[MVP_LIM_LONG_LIMIT]    = kPowerMax;
+  words[MVP_LIM_THERMAL_LIMIT] = 0xBE;
+  words[MVP_LIM_PEAK_CURRENT]  = kPowerMax;
+  words[MVP_LIM_BUDGET_MAX]    = budget_max;
+  return words;
+}
+
+// Boot, then automatic mode with every core requesting the top ratio
+void start_auto(ControlBench& b, unsigned weight) {
+  Harness& h = b.h;
+  b.wait_for([](Harness& hh) { return hh.boot_done(); }, 20000, "boot");
+  b.commit_weights(weight);
+  for (int c = 0; c < b.cores(); ++c) b.write(MVP_CORE_REG(c, MVP_CORE_REQ), core_req(63, 8, 1));
+  b.set_auto(true);
+}
+
+}  // namespace
+
+// ============================================================================
+// Capping loop: a step from 30% to 100% activity under the short limit
+// ============================================================================
+MVP_TEST(control_cap_target) {
+  ControlBench b(h);
+  steady_plants(h, 60.0);
+  h.plants().set_activity_all(0.3);
+
+  // Limit between the power at 30% and half the power at 100%, top point
+  constexpr unsigned kWeight = 16;
+  double   low      = predicted_power(h, 0.3, kWeight, 230, 63, 0x200);
+  double   high     = predicted_power(h, 1.0, kWeight, 230, 63, 0x200);
+  uint32_t limit    = static_cast<uint32_t>((low + high / 2) / 2);
+  uint32_t margin   = limit / 128;
+  h.info("capping target: short limit 0x%05x (%.1f W), margin 0x%03x, power at 30%% %.1f W and at 100%% %.1f W "
+         "at ratio 63 and code 230, %d cores, event weights %u, POWER_SCALE 0x100, L0 0x200, SHORT_SHIFT 8, "
+         "PERIOD_M1 7, KP 31, KI 0x1000",
+         limit, limit / 256.0, margin, low / 256.0, high / 256.0, b.cores(), kWeight);
+
+  // Warm-up with a short window so the average starts the step settled
+  b.write(MVP_WINDOW_CFG, (MVP_WINDOW_CFG_RESET & ~MVP_WINDOW_CFG_SHORT_SHIFT_MASK) | 2);
+  auto words = quiet_limits(0x19000);
+  words[MVP_LIM_SHORT_LIMIT]  = limit;
+  words[MVP_LIM_SHORT_MARGIN] = margin;
+  words[MVP_LIM_SHORT_GAIN]   = gain(0x1F00, 0x1000);
+  b.commit_limits(words);
+  start_auto(b, kWeight);
+  b.run_periods(8);
+  b.write(MVP_WINDOW_CFG, MVP_WINDOW_CFG_RESET);
+  b.run_periods(4);
+
+  // Step at a boundary
+  b.run_until(b.next_boundary());
+  uint64_t step_interval = b.now() / kInterval;
+  uint32_t before        = b.short_avgs().empty() ? 0 : b.short_avgs().back().second;
+  h.plants().set_activity_all(1.0);
+  constexpr int kAfter = 40;
+  b.run_periods(kAfter);
+
+  // Figures after the step
+  unsigned per_period = b.period_m1() + 1;
+  uint32_t peak       = 0;
+  uint64_t settled_at = 0;
+  double   total      = 0.0;
+  int      count      = 0;
+  for (const auto& [interval, value] : b.short_avgs()) {
+    if (interval < step_interval) continue;
+    uint64_t since = interval - step_interval;
+    peak           = std::max(peak, value);
+    if (std::fabs(static_cast<double>(value) - limit) > 0.02 * limit) settled_at = since + 1;
+    if (since >= 24 * per_period) {
+      total += value;
+      ++count;
+    }
+  }
+  double mean = count ? total / count : 0.0;
+  h.info("capping target: average 0x%05x before the step, peak 0x%05x (%+.2f%% of the limit), within 2%% from "
+         "interval %" PRIu64 " (%.1f periods), mean of periods 24 to %d 0x%05x (%+.2f%%)",
+         before, peak, 100.0 * (peak - static_cast<double>(limit)) / limit, settled_at,
+         static_cast<double>(settled_at) / per_period, kAfter, static_cast<uint32_t>(mean),
+         100.0 * (mean - limit) / limit);
+  if (peak > limit * 1.05) h.fail("capping target missed: peak 0x%05x more than 5%% above the limit 0x%05x", peak, limit);
+  if (settled_at > 12 * per_period)
+    h.fail("capping target missed: average outside 2%% of the limit until interval %" PRIu64 " after the step, "
+           "later than 12 periods", settled_at);
+  if (count == 0 || mean > limit || mean < 0.99 * limit)
+    h.fail("capping target missed: steady mean 0x%05x not within 1%% below the limit 0x%05x",
+           static_cast<uint32_t>(mean), limit);
+  b.finish("control_cap_target", kAfter);
+}
+
+// ============================================================================
+// Every register of the control path against the model, random settings
+// ============================================================================
+MVP_TEST(control_alloc_exact) {
+  ControlBench b(h);
+  steady_plants(h, 70.0);
+  b.set_period_m1(2);
+  b.write(MVP_LEAK_L0, 0x300);
+  start_auto(b, 12);
+  for (int round = 0; round < 24; ++round) {
+    Plants& p = h.plants();
+    for (auto& core : p.cores) core.activity = p.uniform_real(0.05, 1.0);
+    for (int c = 0; c < b.cores(); ++c)
+      b.write(MVP_CORE_REG(c, MVP_CORE_REQ), core_req(p.uniform(0, 63), p.uniform(0, 40), p.uniform(0, 255)));
+    if (round % 4 == 0) {
+      auto words = quiet_limits(static_cast<uint32_t>(p.uniform(0x2000, 0x19000)));
+      words[MVP_LIM_SHORT_LIMIT]    = static_cast<uint32_t>(p.uniform(0x1000, 0x10000));
+      words[MVP_LIM_LONG_LIMIT]     = static_cast<uint32_t>(p.uniform(0x1000, 0x10000));
+      words[MVP_LIM_THERMAL_LIMIT]  = static_cast<uint32_t>(p.uniform(0x70, 0xBE));
+      words[MVP_LIM_SHORT_GAIN]     = gain(p.uniform(0, 0xFFFF), p.uniform(0, 0xFFFF));
+      words[MVP_LIM_LONG_GAIN]      = gain(p.uniform(0, 0x2000), p.uniform(0, 0x4000));
+      words[MVP_LIM_THERMAL_GAIN]   = gain(p.uniform(0, 0xFFFF), p.uniform(0, 0xFFFF));
+      words[MVP_LIM_SHORT_MARGIN]   = static_cast<uint32_t>(p.uniform(0, 0x2000));
+      words[MVP_LIM_LONG_MARGIN]    = static_cast<uint32_t>(p.uniform(0, 0x2000));
+      words[MVP_LIM_THERMAL_MARGIN] = static_cast<uint32_t>(p.uniform(0, 20));
+      if (round % 8 == 4) {
+        words[MVP_LIM_SHORT_LIMIT]   = kPowerMax;
+        words[MVP_LIM_LONG_LIMIT]    = kPowerMax;
+        words[MVP_LIM_THERMAL_LIMIT] = 0x6E;  // at the forced 70 C
+      }
+      b.commit_limits(words);
+    }
+    if (round % 3 == 1) {
+      b.write(MVP_WINDOW_CFG, (MVP_WINDOW_CFG_RESET & 0xFFFFu) | (static_cast<uint32_t>(p.uniform(0x40, 0x200)) << 16));
+      b.write(MVP_LEAK_COEF, static_cast<uint32_t>(p.uniform(-3000, 3000) & 0xFFFF) << 16);
+    }
+    b.run_periods(2);
+  }
+  b.finish("control_alloc_exact", 40);
+}
+
+// ============================================================================
+// A short limit below the cost of the core floors
+// ============================================================================
+MVP_TEST(control_floor_conflict) {
+  ControlBench b(h);
+  steady_plants(h, 60.0);
+  b.set_period_m1(3);
+  start_auto(b, 16);
+  h.plants().set_activity_all(0.8);
+  for (int c = 0; c < b.cores(); ++c) b.write(MVP_CORE_REG(c, MVP_CORE_REQ), core_req(63, 40, 1 + c));
+  b.run_periods(4);
+
+  // Floors at ratio 40 cost far more than this limit
+  const auto& last = b.periods().back();
+  uint32_t floors  = b.cost_everywhere(last, 40, AllocModel::need(last.in, 40));
+  uint32_t limit   = floors / 3;
+  h.info("floors at ratio 40 cost 0x%05x, short limit and BUDGET_MAX 0x%05x", floors, limit);
+  auto words = quiet_limits(limit);
+  words[MVP_LIM_SHORT_LIMIT] = limit;
+  words[MVP_LIM_SHORT_GAIN]  = gain(0x1F00, 0x400);
+  b.commit_limits(words);
+  b.run_periods(12);
+  int conflicts = 0;
+  for (const auto& period : b.periods()) conflicts += period.want.alloc.floor_conflict ? 1 : 0;
+  if (conflicts < 6) h.fail("only %d periods with a floor conflict, the limit was meant to force one", conflicts);
+  b.finish("control_floor_conflict", 12);
+}
+
+// ============================================================================
+// The clamp at MF uses the MF of the same period
+// ============================================================================
+MVP_TEST(control_clamp_same_period) {
+  ControlBench b(h);
+  steady_plants(h, 60.0);
+  b.set_period_m1(2);
+  start_auto(b, 16);
+  auto words = quiet_limits(0x19000);
+  words[MVP_LIM_SHORT_LIMIT] = 0x100;
+  b.commit_limits(words);
+  for (int k = 0; k < 16; ++k) {
+    h.plants().set_activity_all(k % 2 ? 1.0 : 0.2);
+    b.run_periods(1);
+  }
+  int changed = 0, clamped = 0;
+  const auto& periods = b.periods();
+  for (size_t k = 1; k < periods.size(); ++k) {
+    if (!periods[k].checked || periods[k].want.cap.budget != periods[k].want.alloc.min_feasible) continue;
+    ++clamped;
+    if (periods[k].min_feasible != periods[k - 1].min_feasible) ++changed;
+    if (periods[k].budget != periods[k].min_feasible)
+      h.fail("boundary %" PRIu64 ": BUDGET 0x%05x, MIN_FEASIBLE of the period 0x%05x", periods[k].boundary,
+             periods[k].budget, periods[k].min_feasible);
+  }
+  h.info("%d periods clamped at MF, %d of them with MF changed from the period before", clamped, changed);
+  if (changed < 4) h.fail("MF changed in %d clamped periods, too few to tell the periods apart", changed);
+  b.finish("control_clamp_same_period", 12);
+}
+
+// ============================================================================
+// Review cases at the top: equal cores at ratio 30 and the top-code table
+// ============================================================================
+MVP_TEST(control_review_ratio30) {
+  ControlBench b(h);
+  steady_plants(h, 60.0);
+  equal_cores(h);
+  b.set_period_m1(3);
+  start_auto(b, 16);
+  h.plants().set_activity_all(0.7);
+  b.run_periods(4);
+
+  // Budget for ratio 30 everywhere with the spare the split needs
+  const auto& last   = b.periods().back();
+  unsigned    need30 = AllocModel::need(last.in, 30);
+  uint32_t    base   = b.cost_everywhere(last, 30, need30);
+  uint32_t    above  = b.cost_everywhere(last, 31, AllocModel::need(last.in, 31));
+  uint32_t    budget = base + (above - base) / 2;
+  h.info("ratio 30 costs 0x%05x, ratio 31 0x%05x, BUDGET_MAX 0x%05x", base, above, budget);
+  b.commit_limits(quiet_limits(budget));
+  b.run_periods(10);
+  const auto& periods = b.periods();
+  for (size_t k = periods.size() - 6; k < periods.size(); ++k) {
+    for (int c = 0; c < b.cores(); ++c) {
+      if (periods[k].ratio[c] != 30) {
+        h.fail("boundary %" PRIu64 ": core %d at ratio %u, the budget buys 30", periods[k].boundary, c, periods[k].ratio[c]);
+        break;
+      }
+    }
+  }
+  b.finish("control_review_ratio30", 10);
+}
+
+MVP_TEST(control_review_top_code) {
+  ControlBench b(h);
+  steady_plants(h, 60.0);
+  equal_cores(h);
+  b.set_period_m1(3);
+  start_auto(b, 16);
+  h.plants().set_activity_all(0.7);
+
+  // Ratios 20 to 30 at 0.75 V, which is the top code
+  VfGroup group = VfGroup::reset_values();
+  for (int r = 0; r < kRatios; ++r) group.code[r] = r < 20 ? 100 + 2 * r : r <= 30 ? 146 : std::min(255, 146 + 3 * (r - 30));
+  group.vmax = 150;
+  b.commit_vf(group);
+  b.run_periods(6);
+
+  const auto& last   = b.periods().back();
+  uint32_t    base   = b.cost_everywhere(last, 25, 150);
+  uint32_t    above  = b.cost_everywhere(last, 26, 150);
+  uint32_t    budget = base + (above - base) / 2;
+  h.info("ratio 25 at the top code costs 0x%05x, ratio 26 0x%05x, BUDGET_MAX 0x%05x", base, above, budget);
+  b.commit_limits(quiet_limits(budget));
+  b.run_periods(8);
+  const auto& periods = b.periods();
+  for (size_t k = periods.size() - 4; k < periods.size(); ++k) {
+    for (int c = 0; c < b.cores(); ++c) {
+      if (periods[k].ratio[c] != 25) {
+        h.fail("boundary %" PRIu64 ": core %d at ratio %u, the budget buys 25", periods[k].boundary, c, periods[k].ratio[c]);
+        break;
+      }
+    }
+  }
+  b.finish("control_review_top_code", 10);
+}
+
+// ============================================================================
+// Steep leakage: doubling per 100 mV, the rail holds still
+// ============================================================================
+MVP_TEST(control_review_steep_leakage) {
+  ControlBench b(h);
+  steady_plants(h, 60.0);
+  b.set_period_m1(3);
+  b.write(MVP_LEAK_L0, 0x400);
+  b.write(MVP_LEAK_COEF, static_cast<uint32_t>(3277) << 16);  // 2^(1/20) per 5 mV code
+  start_auto(b, 16);
+  h.plants().set_activity_all(0.6);
+  b.run_periods(4);
+
+  const auto& last   = b.periods().back();
+  uint32_t    budget = b.cost_everywhere(last, 36, AllocModel::need(last.in, 36));
+  h.info("BUDGET_MAX 0x%05x, the cost of ratio 36 everywhere with its own leakage", budget);
+  b.commit_limits(quiet_limits(budget));
+  b.run_periods(14);
+
+  // The next held set carries the dynamic power and leakage at the chosen point
+  const auto& periods = b.periods();
+  std::vector<unsigned> rails;
+  for (size_t k = periods.size() - 8; k < periods.size(); ++k) {
+    const auto& period = periods[k];
+    rails.push_back(period.in.held_vcode);
+    uint64_t own = static_cast<uint64_t>(period.dyn_sum) + period.leak_sum;
+    if (own > periods[k - 1].budget + periods[k - 1].budget / 100)
+      h.fail("boundary %" PRIu64 ": held dynamic power and leakage 0x%05" PRIx64 " above the budget 0x%05x of the "
+             "period before by more than 1%%", period.boundary, own, periods[k - 1].budget);
+  }
+  std::string text;
+  for (unsigned r : rails) text += " " + std::to_string(r);
+  h.info("held rail codes of the last periods:%s", text.c_str());
+  for (size_t k = 4; k < rails.size(); ++k) {
+    if (rails[k] != rails[k - 1]) {
+      h.fail("rail swings between periods:%s", text.c_str());
+      break;
+    }
+  }
+  b.finish("control_review_steep_leakage", 14);
+}
+
+// ============================================================================
+// Mode changes, table adoption and a regulator fault under automatic mode
+// ============================================================================
+MVP_TEST(control_mode_changes) {
+  ControlBench b(h);
+  steady_plants(h, 60.0);
+  b.set_period_m1(2);
+  start_auto(b, 16);
+  h.plants().set_activity_all(0.9);
+  auto words = quiet_limits(0x19000);
+  words[MVP_LIM_SHORT_LIMIT] = 0x3000;
+  words[MVP_LIM_SHORT_GAIN]  = gain(0x1F00, 0x800);
+  b.commit_limits(words);
+  b.run_periods(6);
+
+  // Automatic to software and back, each in the middle of a transition
+  auto any_request = [](Harness& hh) {
+    for (int c = 0; c < hh.build().num_cores; ++c) {
+      if (hh.ratio_req(c)) return true;
+    }
+    return hh.rail_req();
+  };
+  int switched = 0;
+  for (int k = 0; k < 4; ++k) {
+    for (int c = 0; c < b.cores(); ++c) b.write(MVP_CORE_REG(c, MVP_CORE_REQ), core_req(h.plants().uniform(8, 63), 8, 1));
+    if (b.wait_for(any_request, 4 * 1725, "a transition under the allocator")) {
+      switched += any_request(h) ? 1 : 0;
+      b.write_now(MVP_CTRL, 0);
+    }
+    b.run_periods(1);
+    for (int c = 0; c < b.cores(); ++c)
+      b.write_now(MVP_CORE_REG(c, MVP_CORE_REQ), core_req(h.plants().uniform(8, 63), 8, 1));
+    if (b.wait_for(any_request, 2000, "a transition under software targets")) {
+      switched += any_request(h) ? 1 : 0;
+      b.write_now(MVP_CTRL, MVP_CTRL_AUTO_MODE_MASK);
+    }
+    b.run_periods(1);
+  }
+  h.info("%d mode switches written while a handshake was up", switched);
+
+  // A new table adopted while the allocator runs
+  VfGroup group = VfGroup::reset_values();
+  for (int r = 0; r < kRatios; ++r) group.code[r] = std::min(255, 100 + 2 * r + (r > 30 ? r - 30 : 0));
+  group.vmax      = 236;
+  group.ratio_min = 6;
+  b.commit_vf(group);
+  b.run_periods(6);
+
+  // Regulator fault while the allocator raises the targets from a low budget
+  for (int c = 0; c < b.cores(); ++c) b.write(MVP_CORE_REG(c, MVP_CORE_REQ), core_req(63, 8, 1));
+  words[MVP_LIM_SHORT_LIMIT] = 0x0800;
+  b.commit_limits(words);
+  b.run_periods(6);
+  h.plants().set_activity_all(0.2);
+  h.plants().regulator.mode = AckMode::kNever;
+  words[MVP_LIM_SHORT_LIMIT] = kPowerMax;
+  b.commit_limits(words);
+  b.run_periods(8);
+  uint32_t status = b.read(MVP_STATUS).data;
+  if (!(status & MVP_ST_REG_FAULT)) h.fail("no STATUS.REG_FAULT with the regulator silent for eight periods");
+  h.plants().regulator.mode = AckMode::kNormal;
+  b.run_periods(1);
+  b.write(MVP_STATUS, MVP_ST_REG_FAULT);
+  b.run_periods(4);
+  b.finish("control_mode_changes", 20);
+}

@@ -1,0 +1,1357 @@
+// ============================================================================
+// tests_power.cpp : interval power path tests
+// ============================================================================
+#include <algorithm>
+#include <array>
+#include <cinttypes>
+#include <cstdarg>
+#include <cstdint>
+#include <cstdio>
+#include <functional>
+#include <map>
+#include <optional>
+#include <set>
+#include <string>
+#include <vector>
+
+#include "harness.h"
+#include "plants.h"
+#include "ref_interval.h"
+#include "snap_model.h"
+
+namespace {
+
+// ============================================================================
+// Constants
+// ============================================================================
+constexpr uint64_t kInterval      = TelemetryModel::kInterval;
+constexpr uint64_t kUpdateCycle   = 560;
+constexpr uint64_t kFirstRead     = 2;
+constexpr uint64_t kLastRead      = 500;
+constexpr uint64_t kQuietPhase    = 563;  // configuration writes land after the update
+constexpr int      kEvents        = SnapInterval::kEvents;
+constexpr int      kDetailPerKind = 4;
+constexpr unsigned kBootRatio     = 8;
+constexpr unsigned kBootVcode     = 120;
+constexpr uint64_t kBootTimeout   = 20000;
+constexpr uint32_t kPowerMax      = RefInterval::kPowerMax;
+
+constexpr int kGroupWeights = 1;
+constexpr int kGroupLimits  = 2;
+
+// Fields the datasheet names that have no position in the C header
+#ifdef MVP_THROTTLE_CFG_CURRENT_LEVEL_MASK
+constexpr bool kCurrentLevelKnown = true;
+#else
+constexpr bool kCurrentLevelKnown = false;
+#endif
+#ifdef MVP_INTERVAL_STATUS_BUSY_END_MASK
+constexpr bool kBusyEndKnown = true;
+#else
+constexpr bool kBusyEndKnown = false;
+#endif
+
+int32_t signed16(uint32_t value) { return static_cast<int16_t>(static_cast<uint16_t>(value)); }
+
+// ============================================================================
+// Operating point of cycle 0
+// ============================================================================
+struct OperatingPoint {
+  unsigned              vcode = kBootVcode;
+  std::vector<unsigned> ratio;
+  bool operator==(const OperatingPoint& other) const {
+    return vcode == other.vcode && ratio == other.ratio;
+  }
+};
+
+// ============================================================================
+// Bench: interval model fed from the ports, results read every interval
+// ============================================================================
+class PowerBench {
+ public:
+  struct Options {
+    bool read_cores     = true;   // held-set registers after every boundary
+    bool early_package  = false;  // package results read from cycle 562 of the same interval
+    bool check_throttle = false;  // throttle_o against the current source every cycle
+  };
+
+  PowerBench(Harness& harness, Options options)
+      : h(harness),
+        options_(options),
+        n_(harness.build().num_cores),
+        current_en_(harness.build().current_limit_en),
+        model_(harness.build().num_cores, harness.build().current_limit_en) {
+    check_evaluator();
+    reset_tracking();
+    h.add_cycle_observer([this](Harness& hh, const PortCycle& ports) { on_cycle(hh, ports); });
+    h.add_apb_observer([this](Harness&, const ApbTransfer& t) { on_apb(t); });
+    h.telemetry().add_interval_listener([this](const SnapInterval& record) { on_record(record); });
+  }
+
+  Harness& h;
+
+  int       cores() const { return n_; }
+  uint64_t  now() const { return h.cycles_since_reset(); }
+  uint64_t  phase() const { return now() % kInterval; }
+  uint64_t  interval() const { return now() / kInterval; }
+  RefInterval&           model() { return model_; }
+  uint64_t               indefinite() const { return indefinite_; }
+
+  // Set by a test that needs a record of each interval's package results
+  std::function<void(uint64_t interval, uint32_t pkg, uint32_t current)> on_close;
+
+  // The snapshot input must answer before anything else is worth checking
+  bool ready() {
+    while (now() < 2) step();
+    if (h.telemetry().built()) return true;
+    h.fail("telemetry input not answering: snap_req_o low in cycle 1 after reset, so the interval "
+           "path cannot be checked");
+    return false;
+  }
+
+  void step() {
+    h.step();
+    service();
+  }
+
+  // Until the given number of intervals have begun, then on to the quiet
+  // phase after the update of the last one
+  void run(int intervals) {
+    uint64_t target = interval() + static_cast<uint64_t>(intervals);
+    while (interval() < target || (interval() == target && phase() < kQuietPhase)) {
+      service();
+      h.step();
+    }
+    service();
+  }
+
+  // To the quiet phase of this interval or the next; with early package
+  // reads, to the end of those reads
+  void to_quiet() {
+    for (;;) {
+      uint64_t k = phase();
+      bool quiet = options_.early_package
+                       ? next_close_ == interval() + (k >= kQuietPhase ? 1 : 0) && (k >= kQuietPhase || k < 30)
+                       : k >= kQuietPhase && k <= kQuietPhase + 5;
+      if (quiet) return;
+      step();
+    }
+  }
+
+  ApbResult write(uint32_t addr, uint32_t data) {
+    ApbResult result = h.write(addr, data);
+    if (result.slverr) h.fail("write 0x%03x = 0x%08x refused with PSLVERR", addr, data);
+    return result;
+  }
+
+  // Shadow groups, written in the quiet phase, adopted at the next boundary
+  void commit_weights(const std::array<uint32_t, kEvents>& weights) {
+    settle_commits();
+    for (int e = 0; e < kEvents; ++e) write(MVP_WEIGHT_SHADOW(e), weights[e]);
+    write(MVP_COMMIT, MVP_COMMIT_WEIGHTS_MASK);
+  }
+  void commit_limits(const std::array<uint32_t, MVP_LIMIT_WORDS>& words) {
+    settle_commits();
+    for (unsigned w = 0; w < MVP_LIMIT_WORDS; ++w) write(MVP_LIMIT_SHADOW(w), words[w]);
+    write(MVP_COMMIT, MVP_COMMIT_LIMITS_MASK);
+  }
+  // Steps until no commit is pending in the bench's own tracking
+  void settle_commits() {
+    uint64_t limit = now() + 300 * kInterval;
+    while (pending_ != 0 && now() < limit) step();
+    if (pending_ != 0) h.fail("commit still pending after 300 intervals");
+  }
+
+  void mismatch(const char* kind, const char* fmt, ...) {
+    char    text[768];
+    va_list args;
+    va_start(args, fmt);
+    vsnprintf(text, sizeof(text), fmt, args);
+    va_end(args);
+    if (++mismatches_[kind] <= kDetailPerKind) h.fail("%s: %s", kind, text);
+  }
+
+  // Totals of the run; a run that compared nothing fails
+  void finish(const char* what, uint64_t min_intervals) {
+    for (const auto& [kind, count] : mismatches_) {
+      if (count > kDetailPerKind) h.fail("%s: %" PRIu64 " mismatches in all", kind.c_str(), count);
+    }
+    h.info("%s: %" PRIu64 " intervals closed, %" PRIu64 " checked against the model, %" PRIu64
+           " register values compared (%" PRIu64 " held-set values after %" PRIu64 " boundaries)",
+           what, closed_count_, checked_, compared_, held_compared_, held_boundaries_);
+    h.info("%s: %" PRIu64 " intervals adopted unchecked, %" PRIu64 " closed on a second operating "
+           "point or setting, evaluator: %" PRIu64 " leakage and %" PRIu64
+           " current results where the two faithful values differ, %" PRIu64 " of them took the other",
+           what, unchecked_, variant_used_, eval_open_leak_, eval_open_current_, eval_other_);
+    if (checked_ < min_intervals)
+      h.fail("%s: %" PRIu64 " intervals checked, at least %" PRIu64 " needed", what, checked_, min_intervals);
+  }
+
+ private:
+  // --------------------------------------------------------------------------
+  // Per-interval records
+  // --------------------------------------------------------------------------
+  struct Variant {
+    IntervalEstimate estimate;
+    IntervalConfig   config;
+    bool             second = false;  // not the primary point and setting
+  };
+  struct Pending {
+    std::vector<OperatingPoint>  points;
+    std::vector<unsigned>        temp;
+    bool                         temp_known = true;
+    std::optional<SnapInterval>  record;
+    IntervalConfig               config_start;
+    std::vector<IntervalConfig>  config_changes;  // plain writes inside the interval
+    std::vector<Variant>         variants;
+    bool                         estimated  = false;
+    bool                         checkable  = false;
+    bool                         throttle_definite = true;
+    bool                         throttle_on = false;
+  };
+
+  Options     options_;
+  int         n_;
+  bool        current_en_;
+  RefInterval model_;
+
+  // Registers as written, with the shadow groups
+  IntervalConfig                 plain_;
+  std::array<uint32_t, kEvents>  weight_shadow_{};
+  uint32_t                       peak_shadow_   = 0x19000;
+  uint32_t                       hyst_shadow_   = 0x00A00;
+  unsigned                       pending_       = 0;
+  unsigned                       period_m1_     = 7;
+  unsigned                       period_before_ = 7;
+  uint64_t                       period_write_  = UINT64_MAX;
+  unsigned                       period_index_  = 0;
+  unsigned                       dwell_         = 0x10;
+  unsigned                       current_level_ = 0;
+  std::set<uint64_t>             boundaries_;
+
+  // Acknowledged state from the handshake ports
+  OperatingPoint        acked_;
+  OperatingPoint        acked_before_;
+  OperatingPoint        sample_primary_;
+  OperatingPoint        sample_slow_;
+  unsigned              rail_shown_ = kBootVcode;
+  std::vector<unsigned> ratio_shown_;
+  bool                  rail_ack_prev_ = false;
+  std::vector<bool>     ratio_ack_prev_;
+  std::vector<bool>     sum_known_;
+
+  // Intervals
+  std::map<uint64_t, Pending> pending_intervals_;
+  uint64_t                    next_close_   = 0;
+  uint64_t                    held_checked_ = 0;  // next boundary interval to check
+  std::vector<Variant>        held_variants_;
+  bool                        held_valid_   = false;
+  uint64_t                    held_applied_ = 0;  // boundary interval of the held set
+  uint64_t                    observed_energy_ = 0;
+
+  // Current throttle at the ports
+  bool     request_on_   = false;
+  bool     request_sure_ = true;
+  unsigned applied_      = 0;
+  uint64_t held_cycles_  = 1;
+  int      learned_level_ = -1;
+
+  // Totals
+  std::map<std::string, uint64_t> mismatches_;
+  uint64_t compared_ = 0, held_compared_ = 0, held_boundaries_ = 0, checked_ = 0, unchecked_ = 0;
+  uint64_t closed_count_ = 0, variant_used_ = 0, indefinite_ = 0;
+  uint64_t eval_open_leak_ = 0, eval_open_current_ = 0, eval_other_ = 0;
+
+  // --------------------------------------------------------------------------
+  // Start-up
+  // --------------------------------------------------------------------------
+  void check_evaluator() {
+    static bool printed = false;
+    const FuncEvalModel& evaluator = model_.evaluator();
+    const char*          names[2]  = {"2^x", "1/x"};
+    for (int f = 0; f < 2; ++f) {
+      FuncEvalCheck check = evaluator.check(static_cast<FuncEvalModel::Function>(f));
+      if (check.not_faithful != 0)
+        h.fail("evaluator model: %u of %u %s results not faithful, first at argument 0x%04x",
+               check.not_faithful, check.checked, names[f], check.first_bad);
+      if (!printed)
+        h.info("evaluator model %s: %u arguments faithful, %u next-nearest, maximum error %.4f ulp",
+               names[f], check.checked - check.not_faithful, check.next_nearest, check.max_error);
+    }
+    printed = true;
+  }
+
+  void reset_tracking() {
+    plain_ = IntervalConfig::reset_values();
+    weight_shadow_.fill(1);
+    acked_.vcode = kBootVcode;
+    acked_.ratio.assign(n_, kBootRatio);
+    acked_before_   = acked_;
+    sample_primary_ = acked_;
+    sample_slow_    = acked_;
+    rail_shown_     = h.rail_vcode();
+    ratio_shown_.resize(n_);
+    for (int c = 0; c < n_; ++c) ratio_shown_[c] = h.ratio(c);
+    ratio_ack_prev_.assign(n_, false);
+    sum_known_.assign(n_, true);
+  }
+
+  // --------------------------------------------------------------------------
+  // Register writes the interval path works under
+  // --------------------------------------------------------------------------
+  void on_apb(const ApbTransfer& t) {
+    if (!t.write || t.result.slverr || h.in_reset()) return;
+    uint32_t       offset = t.addr & 0xFFFu;
+    IntervalConfig before = plain_;
+    switch (offset) {
+      case MVP_WINDOW_CFG:
+        plain_.short_shift = MVP_FIELD_GET(t.data, MVP_WINDOW_CFG_SHORT_SHIFT);
+        plain_.long_shift  = MVP_FIELD_GET(t.data, MVP_WINDOW_CFG_LONG_SHIFT);
+        plain_.power_scale = MVP_FIELD_GET(t.data, MVP_WINDOW_CFG_POWER_SCALE);
+        break;
+      case MVP_LEAK_L0: plain_.l0 = MVP_FIELD_GET(t.data, MVP_LEAK_L0_L0); break;
+      case MVP_LEAK_COEF:
+        plain_.coef_t = signed16(MVP_FIELD_GET(t.data, MVP_LEAK_COEF_COEF_T));
+        plain_.coef_v = signed16(MVP_FIELD_GET(t.data, MVP_LEAK_COEF_COEF_V));
+        break;
+      case MVP_LEAK_REF:
+        plain_.t0 = MVP_FIELD_GET(t.data, MVP_LEAK_REF_T0);
+        plain_.v0 = MVP_FIELD_GET(t.data, MVP_LEAK_REF_V0);
+        break;
+      case MVP_PERIOD:
+        period_before_ = period_m1_;
+        period_m1_     = MVP_FIELD_GET(t.data, MVP_PERIOD_PERIOD_M1);
+        period_write_  = t.cycle;
+        break;
+      case MVP_THROTTLE_CFG:
+        dwell_ = MVP_FIELD_GET(t.data, MVP_THROTTLE_CFG_DWELL);
+#ifdef MVP_THROTTLE_CFG_CURRENT_LEVEL_MASK
+        current_level_ = MVP_FIELD_GET(t.data, MVP_THROTTLE_CFG_CURRENT_LEVEL);
+#endif
+        break;
+      case MVP_COMMIT:
+        for (int group : {kGroupWeights, kGroupLimits}) {
+          if ((t.data >> group & 1u) && !(pending_ >> group & 1u)) pending_ |= 1u << group;
+        }
+        break;
+      default:
+        if (offset >= MVP_WEIGHT_SHADOW(0) && offset < MVP_WEIGHT_SHADOW(kEvents)) {
+          weight_shadow_[(offset - MVP_WEIGHT_SHADOW(0)) / 4] = MVP_FIELD_GET(t.data, MVP_WEIGHT_WEIGHT);
+        } else if (offset == MVP_LIMIT_SHADOW(MVP_LIM_PEAK_CURRENT)) {
+          peak_shadow_ = t.data & MVP_LIM_POWER_MASK;
+        } else if (offset == MVP_LIMIT_SHADOW(MVP_LIM_CURRENT_HYST)) {
+          hyst_shadow_ = t.data & MVP_LIM_POWER_MASK;
+        }
+        break;
+    }
+    if (plain_ != before) {
+      uint64_t k = t.cycle % kInterval;
+      if (k <= kUpdateCycle) pending_intervals_[t.cycle / kInterval].config_changes.push_back(plain_);
+    }
+  }
+
+  // --------------------------------------------------------------------------
+  // Every cycle
+  // --------------------------------------------------------------------------
+  void on_cycle(Harness& hh, const PortCycle& ports) {
+    if (ports.in_reset) {
+      acked_.vcode = kBootVcode;
+      acked_.ratio.assign(n_, kBootRatio);
+      acked_before_ = acked_;
+      rail_shown_   = hh.rail_vcode();
+      for (int c = 0; c < n_; ++c) ratio_shown_[c] = hh.ratio(c);
+      return;
+    }
+    const uint64_t t = ports.cycle;
+    const uint64_t k = t % kInterval;
+    const uint64_t n = t / kInterval;
+
+    // Acknowledged codes, updated at each acknowledge rise
+    acked_before_ = acked_;
+    bool rail_ack = hh.rail_ack();
+    if (rail_ack && !rail_ack_prev_) acked_.vcode = rail_shown_;
+    rail_ack_prev_ = rail_ack;
+    rail_shown_    = hh.rail_vcode();
+    for (int c = 0; c < n_; ++c) {
+      bool ack = hh.ratio_ack(c);
+      if (ack && !ratio_ack_prev_[c]) acked_.ratio[c] = ratio_shown_[c];
+      ratio_ack_prev_[c] = ack;
+      ratio_shown_[c]    = hh.ratio(c);
+    }
+
+    if (k == kInterval - 1) {
+      sample_primary_ = acked_;
+      sample_slow_    = acked_before_;
+    }
+    if (k == 0) start_interval(n, t);
+    if (k == kUpdateCycle + 1) predict(n);
+    if (options_.check_throttle) throttle_cycle(hh, t);
+  }
+
+  void start_interval(uint64_t n, uint64_t t) {
+    // Period index, with PERIOD_M1 as it was in the last cycle of the ending interval
+    if (n == 0) {
+      period_index_ = 0;
+      sample_primary_.vcode = kBootVcode;
+      sample_primary_.ratio.assign(n_, kBootRatio);
+      sample_slow_ = sample_primary_;
+    } else {
+      unsigned m1   = period_write_ == t - 1 ? period_before_ : period_m1_;
+      period_index_ = period_index_ >= m1 ? 0 : period_index_ + 1;
+    }
+    if (period_index_ == 0) {
+      boundaries_.insert(n);
+      if (pending_ >> kGroupWeights & 1u) plain_.weights = weight_shadow_;
+      if (pending_ >> kGroupLimits & 1u) {
+        plain_.peak_current = peak_shadow_;
+        plain_.current_hyst = hyst_shadow_;
+      }
+      pending_ = 0;
+      if (n >= 1 && next_close_ == n) apply_boundary(n);
+    }
+
+    Pending& p     = pending_intervals_[n];
+    p.config_start = plain_;
+    auto add_point = [&](const OperatingPoint& point) {
+      if (std::find(p.points.begin(), p.points.end(), point) == p.points.end()) p.points.push_back(point);
+    };
+    add_point(sample_primary_);
+    add_point(sample_slow_);
+    add_point(acked_);
+    if (!h.boot_done()) {
+      OperatingPoint boot;
+      boot.vcode = kBootVcode;
+      boot.ratio.assign(n_, kBootRatio);
+      add_point(boot);
+    }
+
+    // Filtered temperatures as TEMP_STATUS shows them in cycle 0
+    p.temp.resize(n_);
+    for (int c = 0; c < n_; ++c) {
+      uint32_t known = 0;
+      uint32_t value = h.telemetry().temp_status(c, t, &known);
+      p.temp[c]      = MVP_FIELD_GET(value, MVP_TEMP_STATUS_TEMP);
+      if (!(known & MVP_TEMP_STATUS_TEMP_MASK)) p.temp_known = false;
+    }
+  }
+
+  void on_record(const SnapInterval& record) { pending_intervals_[record.interval].record = record; }
+
+  // Estimates of every operating point and setting the interval may have used
+  void predict(uint64_t n) {
+    Pending& p = pending_intervals_[n];
+    std::vector<IntervalConfig> configs{p.config_start};
+    for (const auto& change : p.config_changes) {
+      if (std::find(configs.begin(), configs.end(), change) == configs.end()) configs.push_back(change);
+    }
+
+    IntervalSample sample;
+    sample.temp = p.temp;
+    if (p.record) {
+      sample.complete = p.record->complete;
+      sample.counts   = p.record->counts;
+    } else {
+      sample.complete.assign(n_, false);
+      sample.counts.assign(n_, {});
+    }
+    p.checkable = p.record.has_value() && p.record->certain;
+    for (int c = 0; c < n_; ++c) {
+      if (!sample.complete[c] && !sum_known_[c]) p.checkable = false;
+    }
+    for (const auto& config : configs) {
+      if (config.coef_t != 0 && !p.temp_known) p.checkable = false;
+    }
+
+    p.variants.clear();
+    for (size_t i = 0; i < p.points.size(); ++i) {
+      for (size_t j = 0; j < configs.size(); ++j) {
+        sample.vcode = p.points[i].vcode;
+        sample.ratio = p.points[i].ratio;
+        Variant variant;
+        variant.estimate = model_.estimate(sample, configs[j]);
+        variant.config   = configs[j];
+        variant.second   = i != 0 || j != 0;
+        p.variants.push_back(variant);
+      }
+    }
+    p.estimated = true;
+
+    // Throttle state: the package power spans the faithful leakage choices
+    // and the current the two faithful reciprocals, and the state rule is
+    // monotonic in the current, so the two ends decide it
+    bool first = true;
+    p.throttle_definite = p.checkable;
+    for (const auto& variant : p.variants) {
+      int64_t low  = static_cast<int64_t>(variant.estimate.dyn_sum);
+      int64_t high = low;
+      for (const auto& core : variant.estimate.cores) {
+        low += std::min(core.leak, core.leak_other);
+        high += std::max(core.leak, core.leak_other);
+      }
+      uint32_t p_low  = RefInterval::sat20(static_cast<uint64_t>(low));
+      uint32_t p_high = RefInterval::sat20(static_cast<uint64_t>(high));
+      for (uint32_t pkg : {p_low, p_high}) {
+        for (bool other : {false, true}) {
+          bool on = model_.throttle_after(model_.current(pkg, variant.estimate.vcode, other), variant.config);
+          if (first) p.throttle_on = on;
+          if (on != p.throttle_on) p.throttle_definite = false;
+          first = false;
+        }
+      }
+    }
+    request_on_   = p.throttle_on;
+    request_sure_ = p.throttle_definite;
+    if (!p.throttle_definite) ++indefinite_;
+  }
+
+  // --------------------------------------------------------------------------
+  // Current source through the arbiter, every cycle
+  // --------------------------------------------------------------------------
+  void throttle_cycle(Harness& hh, uint64_t t) {
+    unsigned level = current_level_;
+    if (!kCurrentLevelKnown) {
+      // Level not placed in the C header: taken from the first throttle seen
+      // so that the timing can still be checked; the test fails on the field
+      if (learned_level_ < 0 && request_on_ && hh.throttle(0) != 0) learned_level_ = static_cast<int>(hh.throttle(0));
+      level = learned_level_ < 0 ? 0 : static_cast<unsigned>(learned_level_);
+    }
+    unsigned target = request_on_ ? level : 0;
+    unsigned next   = applied_;
+    if (target > applied_ || (target < applied_ && held_cycles_ >= dwell_ + 1u)) next = target;
+    held_cycles_ = next == applied_ ? held_cycles_ + 1 : 1;
+    applied_     = next;
+    if (!request_sure_) {
+      // Prediction open in this interval: follow the port so later
+      // intervals are still checked
+      applied_     = hh.throttle(0);
+      held_cycles_ = 1;
+      return;
+    }
+    for (int c = 0; c < n_; ++c) {
+      if (hh.throttle(c) != applied_) {
+        mismatch("throttle_o", "core %d cycle %" PRIu64 " of interval %" PRIu64
+                 ": throttle_o %u, expected %u (current throttle %s, level %u)",
+                 c, (t + 1) % kInterval, (t + 1) / kInterval, hh.throttle(c), applied_,
+                 request_on_ ? "on" : "off", level);
+        break;
+      }
+    }
+    compared_ += static_cast<uint64_t>(n_);
+  }
+
+  // --------------------------------------------------------------------------
+  // Reads
+  // --------------------------------------------------------------------------
+  void service() {
+    if (h.in_reset()) return;
+    const uint64_t k = phase();
+    const uint64_t n = interval();
+    if (options_.early_package) {
+      if (k >= kUpdateCycle + 2 && next_close_ == n && pending_intervals_[n].estimated) close(n);
+    } else if (k >= kFirstRead && k <= kLastRead && n >= 1 && next_close_ < n) {
+      if (next_close_ < n - 1) {
+        mismatch("schedule", "intervals %" PRIu64 " to %" PRIu64 " passed without their results read",
+                 next_close_, n - 2);
+        next_close_ = n - 1;
+      }
+      close(n - 1);
+    }
+    if (k >= kFirstRead && k <= kLastRead && n >= 1 && n >= held_checked_ && held_applied_ == n) {
+      held_checked_ = n + 1;
+      if (options_.read_cores && held_valid_) check_held(n);
+    }
+  }
+
+  uint32_t read(uint32_t addr) {
+    ApbResult result = h.read(addr);
+    if (result.slverr) mismatch("pslverr", "read 0x%03x returned PSLVERR", addr);
+    return result.data;
+  }
+
+  void expect(const char* name, uint64_t n, uint32_t got, uint32_t want) {
+    ++compared_;
+    if (got != want)
+      mismatch(name, "interval %" PRIu64 ": read 0x%08x, model 0x%08x", n, got, want);
+  }
+
+  void close(uint64_t n) {
+    ++closed_count_;
+    uint32_t pkg       = read(MVP_PKG_POWER);
+    uint32_t current   = read(MVP_PKG_CURRENT);
+    uint32_t short_avg = read(MVP_SHORT_AVG);
+    uint32_t long_avg  = read(MVP_LONG_AVG);
+    uint32_t energy_lo = read(MVP_ENERGY_LO);
+    uint32_t energy_hi = read(MVP_ENERGY_HI);
+    observed_energy_ += pkg & MVP_POWER_MASK;
+
+    Pending& p = pending_intervals_[n];
+    if (!p.estimated) predict(n);
+    // The first operating point and setting that explain the package
+    // results, preferring one whose window update also matches
+    const Variant* chosen = nullptr;
+    for (const auto& variant : p.variants) {
+      const IntervalEstimate& e = variant.estimate;
+      if (pkg > kPowerMax || !model_.package_reachable(e, pkg)) continue;
+      bool current_ok = current == model_.current(pkg, e.vcode, false) ||
+                        current == model_.current(pkg, e.vcode, true);
+      if (!current_ok) continue;
+      RefInterval trial = model_;
+      trial.commit(e, pkg, current, variant.config);
+      bool window_ok = trial.short_avg() == short_avg && trial.long_avg() == long_avg;
+      if (!chosen || window_ok) chosen = &variant;
+      if (window_ok) break;
+    }
+
+    if (p.checkable) {
+      ++checked_;
+      compared_ += 2;
+      if (!chosen) {
+        const Variant&          v = p.variants.front();
+        const IntervalEstimate& e = v.estimate;
+        mismatch("package", "interval %" PRIu64 ": PKG_POWER 0x%05x PKG_CURRENT 0x%05x, model 0x%05x and "
+                 "0x%05x (rail code %u, dynamic sum 0x%" PRIx64 ", leakage sum 0x%" PRIx64
+                 ", %zu operating points and settings tried)",
+                 n, pkg, current, e.pkg_power, e.current, e.vcode, e.dyn_sum, e.leak_sum, p.variants.size());
+      } else {
+        if (chosen->second) ++variant_used_;
+        count_evaluator(chosen->estimate, pkg, current);
+      }
+    } else {
+      ++unchecked_;
+    }
+
+    // Close on the observed results so a disagreement does not repeat
+    const Variant& used = chosen ? *chosen : p.variants.front();
+    for (int c = 0; c < n_; ++c) {
+      if (used.estimate.cores[c].stale) continue;
+      sum_known_[c] = p.checkable;
+    }
+    uint32_t pkg_used = std::min(pkg & MVP_POWER_MASK, kPowerMax);
+    model_.commit(used.estimate, pkg_used, current & MVP_POWER_MASK, used.config);
+    next_close_ = n + 1;
+
+    expect("SHORT_AVG", n, short_avg, model_.short_avg());
+    expect("LONG_AVG", n, long_avg, model_.long_avg());
+    uint64_t energy = static_cast<uint64_t>(energy_hi) << 32 | energy_lo;
+    ++compared_;
+    if (energy != observed_energy_)
+      mismatch("ENERGY", "interval %" PRIu64 ": ENERGY 0x%016" PRIx64 ", sum of PKG_POWER 0x%016" PRIx64,
+               n, energy, observed_energy_);
+    if (!current_en_) expect("PKG_CURRENT removed", n, current, 0);
+
+    // Held set of the next boundary
+    held_variants_.clear();
+    if (p.checkable) {
+      for (const auto& variant : p.variants) {
+        if (model_.package_reachable(variant.estimate, pkg)) held_variants_.push_back(variant);
+      }
+    }
+    if (boundaries_.count(n + 1)) apply_boundary(n + 1);
+    if (on_close) on_close(n, pkg, current);
+    pending_intervals_.erase(pending_intervals_.begin(), pending_intervals_.lower_bound(n));
+  }
+
+  // Held set of boundary m from interval m - 1, once that interval is closed
+  void apply_boundary(uint64_t m) {
+    if (held_applied_ == m) return;
+    held_applied_ = m;
+    model_.boundary();
+    held_valid_ = !held_variants_.empty();
+  }
+
+  void count_evaluator(const IntervalEstimate& e, uint32_t pkg, uint32_t current) {
+    for (const auto& core : e.cores) {
+      if (core.leak != core.leak_other) ++eval_open_leak_;
+    }
+    uint32_t table = model_.current(pkg, e.vcode, false);
+    uint32_t other = model_.current(pkg, e.vcode, true);
+    if (table != other) {
+      ++eval_open_current_;
+      if (current == other) ++eval_other_;
+    }
+    if (pkg != e.pkg_power) ++eval_other_;
+  }
+
+  // ACT_SUM, DYN_POWER and LEAK_POWER of every core against the held set
+  void check_held(uint64_t n) {
+    ++held_boundaries_;
+    std::vector<std::array<uint32_t, 4>> got(n_);
+    for (int c = 0; c < n_; ++c) {
+      got[c][0] = read(MVP_CORE_REG(c, MVP_ACT_SUM_LO));
+      got[c][1] = read(MVP_CORE_REG(c, MVP_ACT_SUM_HI));
+      got[c][2] = read(MVP_CORE_REG(c, MVP_DYN_POWER));
+      got[c][3] = read(MVP_CORE_REG(c, MVP_LEAK_POWER));
+    }
+    uint64_t observed_sum = 0;
+    for (int c = 0; c < n_; ++c) {
+      bool matched = false;
+      for (const auto& variant : held_variants_) {
+        const CoreEstimate& core = variant.estimate.cores[c];
+        bool ok = got[c][0] == static_cast<uint32_t>(core.act_sum) &&
+                  got[c][1] == static_cast<uint32_t>(core.act_sum >> 32) && got[c][2] == core.dyn &&
+                  (got[c][3] == core.leak || got[c][3] == core.leak_other);
+        if (ok) {
+          matched = true;
+          if (core.leak != core.leak_other && got[c][3] == core.leak_other) ++eval_other_;
+          break;
+        }
+      }
+      compared_ += 4;
+      held_compared_ += 4;
+      observed_sum += static_cast<uint64_t>(got[c][2]) + got[c][3];
+      if (!matched) {
+        const CoreEstimate& core = held_variants_.front().estimate.cores[c];
+        mismatch("held set", "boundary of interval %" PRIu64 ", core %d: ACT_SUM 0x%x_%08x DYN_POWER 0x%05x "
+                 "LEAK_POWER 0x%05x, model 0x%x_%08x 0x%05x 0x%05x or 0x%05x (%s, ratio %u, exponent %" PRId64 ")",
+                 n, c, got[c][1], got[c][0], got[c][2], got[c][3], static_cast<unsigned>(core.act_sum >> 32),
+                 static_cast<uint32_t>(core.act_sum), core.dyn, core.leak, core.leak_other,
+                 core.stale ? "stale" : "complete", core.ratio, core.exponent);
+      }
+    }
+    ++compared_;
+    if (RefInterval::sat20(observed_sum) != model_.held().pkg_power)
+      mismatch("held sum", "boundary of interval %" PRIu64 ": held DYN_POWER and LEAK_POWER sum to 0x%05x, "
+               "PKG_POWER of the interval 0x%05x", n, RefInterval::sat20(observed_sum), model_.held().pkg_power);
+  }
+};
+
+// ============================================================================
+// Stimulus helpers
+// ============================================================================
+bool wait_boot(PowerBench& b) {
+  uint64_t limit = b.now() + kBootTimeout;
+  while (!b.h.boot_done() && b.now() < limit) b.step();
+  if (b.h.boot_done()) return true;
+  b.h.fail("resynchronization not complete after %" PRIu64 " cycles", kBootTimeout);
+  return false;
+}
+
+void force_temps(Harness& h, double low, double high) {
+  for (auto& thermal : h.plants().thermals) {
+    thermal.forced         = true;
+    thermal.forced_celsius = h.plants().uniform_real(low, high);
+  }
+}
+
+std::array<uint32_t, kEvents> random_weights(Harness& h, uint32_t low, uint32_t high) {
+  std::array<uint32_t, kEvents> weights{};
+  for (auto& weight : weights) weight = static_cast<uint32_t>(h.plants().uniform(static_cast<int>(low), static_cast<int>(high)));
+  return weights;
+}
+
+uint32_t window_cfg(unsigned short_shift, unsigned long_shift, uint32_t power_scale) {
+  return MVP_FIELD_PUT(MVP_WINDOW_CFG_SHORT_SHIFT, short_shift) |
+         MVP_FIELD_PUT(MVP_WINDOW_CFG_LONG_SHIFT, long_shift) |
+         MVP_FIELD_PUT(MVP_WINDOW_CFG_POWER_SCALE, power_scale);
+}
+
+uint32_t leak_coef(int32_t coef_t, int32_t coef_v) {
+  return MVP_FIELD_PUT(MVP_LEAK_COEF_COEF_T, static_cast<uint16_t>(coef_t)) |
+         MVP_FIELD_PUT(MVP_LEAK_COEF_COEF_V, static_cast<uint16_t>(coef_v));
+}
+
+uint32_t leak_ref(unsigned t0, unsigned v0) {
+  return MVP_FIELD_PUT(MVP_LEAK_REF_T0, t0) | MVP_FIELD_PUT(MVP_LEAK_REF_V0, v0);
+}
+
+// Limit group at reset, with the power and temperature limits opened so the
+// capping loop stays idle
+std::array<uint32_t, MVP_LIMIT_WORDS> open_limits() {
+  std::array<uint32_t, MVP_LIMIT_WORDS> words = {0x0C800, 0x0AF00, 0x87,       0x19000, 0x00A00, 0x19000,
+                                                 0x001F0000, 0x001F0000, 0x01000000, 0x00100, 0x00100, 0x02};
+  words[MVP_LIM_SHORT_LIMIT]   = kPowerMax;
+  words[MVP_LIM_LONG_LIMIT]    = kPowerMax;
+  words[MVP_LIM_THERMAL_LIMIT] = 0xFF;
+  words[MVP_LIM_BUDGET_MAX]    = kPowerMax;
+  return words;
+}
+
+void set_snap_mode(Harness& h, int core, SnapMode mode) {
+  SnapResponder& snap = h.plants().snaps[core];
+  snap.mode        = mode;
+  snap.first_delay = -1;
+}
+
+// ============================================================================
+// Estimator through the registers
+// ============================================================================
+// Every result register of every interval against the model, over activity
+// steps, stale cores, saturated counts and 33-bit sums, first with a
+// boundary every interval, then with the default period
+MVP_TEST(power_estimator_exact) {
+  PowerBench b(h, {});
+  if (!b.ready()) return;
+  Plants&   p = h.plants();
+  const int n = b.cores();
+  h.set_watchdog(4'000'000);
+  force_temps(h, 35.0, 85.0);
+
+  b.to_quiet();
+  b.write(MVP_PERIOD, 0);
+  b.write(MVP_LEAK_COEF, leak_coef(0x0900, 0x0180));
+  b.write(MVP_LEAK_L0, 0x00300);
+  b.write(MVP_WINDOW_CFG, window_cfg(3, 6, 0x0180));
+  b.commit_limits(open_limits());
+  b.commit_weights(random_weights(h, 1, 0xFFF));
+  b.run(6);
+
+  // Activity steps, POWER_SCALE and leakage reference moved in mid-interval
+  for (int step = 0; step < 8; ++step) {
+    p.set_activity_all(p.uniform_real(0.0, 1.0));
+    if (step % 3 == 1) {
+      b.run(0);
+      while (b.phase() < 300) b.step();
+      b.write(MVP_WINDOW_CFG, window_cfg(p.uniform(0, 22), p.uniform(0, 31), p.uniform(0, 0xFFFF)));
+      b.write(MVP_LEAK_REF, leak_ref(p.uniform(0x30, 0x70), p.uniform(0x60, 0xC0)));
+    }
+    b.run(2);
+  }
+
+  // Stale cores keep their last complete sum; one never answers in time
+  set_snap_mode(h, 1 % n, SnapMode::kSilent);
+  set_snap_mode(h, n - 1, SnapMode::kLate);
+  b.run(4);
+  p.set_activity_all(0.9);
+  b.run(3);
+  set_snap_mode(h, 1 % n, SnapMode::kPrompt);
+  set_snap_mode(h, n - 1, SnapMode::kPrompt);
+  b.run(3);
+
+  // Saturated counts with full weights give sums past 32 bits
+  std::array<uint32_t, kEvents> full{};
+  full.fill(0xFFF);
+  b.commit_weights(full);
+  for (int c = 0; c < n; c += 2) set_snap_mode(h, c, SnapMode::kSaturated);
+  b.write(MVP_WINDOW_CFG, window_cfg(2, 5, 0xFFFF));
+  b.run(6);
+  b.write(MVP_WINDOW_CFG, window_cfg(4, 9, 0x0040));
+  b.run(3);
+
+  // Window shifts at both ends and past the clamp at 20
+  b.write(MVP_WINDOW_CFG, window_cfg(0, 31, 0x0100));
+  b.run(3);
+  p.set_activity_all(0.1);
+  b.write(MVP_WINDOW_CFG, window_cfg(21, 20, 0x0100));
+  b.run(3);
+  for (int c = 0; c < n; c += 2) set_snap_mode(h, c, SnapMode::kPrompt);
+  b.commit_weights(random_weights(h, 0, 0xFFF));
+  b.run(3);
+
+  // Default period: the held set changes at every eighth interval
+  b.write(MVP_PERIOD, 7);
+  for (int step = 0; step < 6; ++step) {
+    p.set_activity_all(p.uniform_real(0.0, 1.0));
+    if (step == 3) set_snap_mode(h, 0, SnapMode::kSilent);
+    if (step == 4) set_snap_mode(h, 0, SnapMode::kPrompt);
+    b.run(5);
+  }
+  b.write(MVP_PERIOD, 2);
+  b.run(9);
+  b.finish("estimator", 80);
+}
+
+// ============================================================================
+// Energy counter across a carry into the high half
+// ============================================================================
+// Leakage is driven to saturation on every core (COEF_V at its maximum and
+// V0 at zero), so the package power is 2^20 - 1 and the low half carries
+// after 4,097 intervals. Two carries are run. A read takes three cycles, so
+// at each carry ENERGY_LO and ENERGY_HI pairs start every six cycles from
+// 548, offset by one cycle at the second carry, and the low-half reads
+// cover cycles 560 and 561.
+MVP_TEST(power_energy_carry) {
+  PowerBench::Options options;
+  options.read_cores = false;
+  PowerBench b(h, options);
+  if (!b.ready()) return;
+  const int kCarries = 2;
+  h.set_watchdog(static_cast<uint64_t>(kCarries * 4100 + 40) * kInterval);
+  force_temps(h, 40.0, 60.0);
+
+  b.to_quiet();
+  b.commit_limits(open_limits());
+  b.write(MVP_LEAK_REF, leak_ref(0x41, 0));
+  b.write(MVP_LEAK_COEF, leak_coef(0, 0x7FFF));
+
+  uint64_t                     sum       = 0;
+  uint64_t                     saturated = 0;
+  std::map<uint64_t, uint64_t> energy_after;  // interval, energy after it
+  std::set<uint64_t>           lo_cycles;
+  b.on_close = [&](uint64_t interval, uint32_t pkg, uint32_t) {
+    sum += pkg & MVP_POWER_MASK;
+    energy_after[interval] = sum;
+    if (pkg == kPowerMax) ++saturated;
+  };
+
+  uint64_t pairs = 0, carries = 0;
+  for (int carry = 0; carry < kCarries; ++carry) {
+    // Run to the interval whose update carries, predicted from the model
+    uint64_t high = (b.model().energy() >> 32) + 1;
+    uint64_t limit = b.interval() + 4200;
+    while (b.interval() < limit) {
+      uint64_t remaining = (high << 32) - b.model().energy();
+      if (remaining <= kPowerMax && b.phase() < 540 && b.phase() > kLastRead) break;
+      b.step();
+    }
+    uint64_t remaining = (high << 32) - b.model().energy();
+    if (remaining > kPowerMax) {
+      h.fail("carry %d not reached within the run: 0x%016" PRIx64 " short", carry, remaining);
+      break;
+    }
+
+    // Pairs around the update of the carry interval, checked once the
+    // interval is closed
+    const uint64_t race_interval = b.interval();
+    const uint64_t before        = b.model().energy();
+    const uint64_t first_access  = 548 + static_cast<uint64_t>(carry % 6);
+    std::vector<std::pair<uint64_t, uint64_t>> reads;  // cycle of the ENERGY_LO read, pair value
+    for (uint64_t start = first_access; start <= 573; start += 6) {
+      while (b.phase() + 1 < start) h.step();
+      uint64_t  lo_cycle = b.phase() + 1;
+      ApbResult lo       = h.read(MVP_ENERGY_LO);
+      ApbResult hi       = h.read(MVP_ENERGY_HI);
+      reads.emplace_back(lo_cycle, static_cast<uint64_t>(hi.data) << 32 | lo.data);
+    }
+    b.run(1);
+    if (energy_after.count(race_interval) == 0) {
+      h.fail("carry interval %" PRIu64 " not closed", race_interval);
+      break;
+    }
+    const uint64_t after = energy_after[race_interval];
+    if ((after >> 32) == (before >> 32)) h.fail("interval %" PRIu64 " did not carry", race_interval);
+    else ++carries;
+    for (const auto& [lo_cycle, got] : reads) {
+      uint64_t want = lo_cycle <= kUpdateCycle ? before : after;
+      ++pairs;
+      lo_cycles.insert(lo_cycle);
+      if (got != want)
+        b.mismatch("ENERGY pair", "carry interval %" PRIu64 ", ENERGY_LO read in cycle %" PRIu64
+                   ": pair 0x%016" PRIx64 ", expected 0x%016" PRIx64, race_interval, lo_cycle, got, want);
+    }
+  }
+
+  b.run(2);
+  h.info("energy: %" PRIu64 " intervals at saturation, %" PRIu64 " carries into ENERGY_HI, %" PRIu64
+         " read pairs around the update, energy 0x%016" PRIx64,
+         saturated, carries, pairs, b.model().energy());
+  if (carries != static_cast<uint64_t>(kCarries)) h.fail("%" PRIu64 " carries reached, %d intended", carries, kCarries);
+  if (!lo_cycles.count(kUpdateCycle) || !lo_cycles.count(kUpdateCycle + 1))
+    h.fail("no ENERGY_LO read in cycle %" PRIu64 " or %" PRIu64 " of a carry interval", kUpdateCycle,
+           kUpdateCycle + 1);
+  b.finish("energy", 4000);
+}
+
+// ============================================================================
+// Peak-current throttle
+// ============================================================================
+// Leakage only (every weight zero, both coefficients zero), so the package
+// power is NUM_CORES x L0 and the current follows L0 exactly. The limit
+// sits on one L0 step and the release point on another, so the run shows
+// the compare at the limit, above it, in the band, at the release point and
+// below it.
+MVP_TEST(power_current_throttle) {
+  PowerBench::Options options;
+  options.check_throttle = h.build().current_limit_en;
+  PowerBench b(h, options);
+  if (!b.ready()) return;
+  const int n = b.cores();
+  h.set_watchdog(2'000'000);
+  force_temps(h, 40.0, 60.0);
+  if (!wait_boot(b)) return;
+
+  // Current of each L0 at the boot rail code, where both faithful
+  // reciprocals agree
+  RefInterval& m = b.model();
+  auto current_of = [&](uint32_t l0) -> std::optional<uint32_t> {
+    uint32_t pkg = RefInterval::sat20(static_cast<uint64_t>(l0) * n);
+    uint32_t a   = m.current(pkg, kBootVcode, false);
+    uint32_t c   = m.current(pkg, kBootVcode, true);
+    if (a != c) return std::nullopt;
+    return a;
+  };
+  // Nearest L0 in one direction whose current is the same with either
+  // reciprocal, so the state at each step is exact
+  auto settle_l0 = [&](uint32_t l0, int direction) {
+    while (!current_of(l0) && l0 > 0 && l0 < kPowerMax) l0 = static_cast<uint32_t>(static_cast<int>(l0) + direction);
+    return l0;
+  };
+  const bool     limit_en   = h.build().current_limit_en;
+  const uint32_t l0_peak    = settle_l0(0x3000 / static_cast<uint32_t>(n), 1);
+  const uint32_t l0_release = settle_l0(l0_peak - l0_peak / 8, -1);
+  const uint32_t l0_above   = settle_l0(l0_peak + 1, 1);
+  const uint32_t l0_band    = settle_l0((l0_peak + l0_release) / 2, 1);
+  const uint32_t l0_under   = settle_l0(l0_release - 1, -1);
+  const uint32_t l0_below   = settle_l0(l0_release - l0_release / 8, -1);
+  const uint32_t peak       = limit_en ? *current_of(l0_peak) : 0;
+  const uint32_t release    = limit_en ? *current_of(l0_release) : 0;
+  if (limit_en) {
+    uint32_t band = *current_of(l0_band);
+    if (!(*current_of(l0_above) > peak && band > release && band < peak && *current_of(l0_under) < release)) {
+      h.fail("L0 steps do not bracket the limit 0x%05x and release point 0x%05x", peak, release);
+      return;
+    }
+  }
+
+  std::array<uint32_t, MVP_LIMIT_WORDS> limits = open_limits();
+  limits[MVP_LIM_PEAK_CURRENT] = peak;
+  limits[MVP_LIM_CURRENT_HYST] = peak - release;
+  const unsigned level = 5;
+  uint32_t throttle_cfg = MVP_FIELD_PUT(MVP_THROTTLE_CFG_DWELL, 0x10);
+#ifdef MVP_THROTTLE_CFG_CURRENT_LEVEL_MASK
+  throttle_cfg |= MVP_FIELD_PUT(MVP_THROTTLE_CFG_CURRENT_LEVEL, level);
+#endif
+
+  b.to_quiet();
+  std::array<uint32_t, kEvents> zero{};
+  b.commit_weights(zero);
+  b.commit_limits(limits);
+  b.write(MVP_THROTTLE_CFG, throttle_cfg);
+  b.write(MVP_LEAK_COEF, 0);
+  b.write(MVP_LEAK_L0, l0_below);
+  b.settle_commits();
+  b.run(2);
+  if (!h.build().current_limit_en) {
+    // Removed feature: writes ignored, reads zero, no current throttle
+    b.to_quiet();
+    h.write(MVP_IRQ_EN, MVP_ST_ALL_MASK);
+    std::vector<uint32_t> removed = {MVP_PKG_CURRENT, MVP_LIMIT_SHADOW(MVP_LIM_PEAK_CURRENT),
+                                     MVP_LIMIT_SHADOW(MVP_LIM_CURRENT_HYST),
+                                     MVP_LIMIT_ACTIVE(MVP_LIM_PEAK_CURRENT),
+                                     MVP_LIMIT_ACTIVE(MVP_LIM_CURRENT_HYST)};
+    for (int c = 0; c < n; ++c) removed.push_back(MVP_CORE_REG(c, MVP_RES_CURRENT));
+    for (uint32_t l0 : {l0_above, kPowerMax, l0_band}) {
+      b.to_quiet();
+      b.write(MVP_LEAK_L0, l0);
+      b.run(3);
+      for (uint32_t addr : removed) {
+        ApbResult r = h.read(addr);
+        if (r.data != 0 || r.slverr) h.fail("0x%03x of the removed current limit reads 0x%08x (pslverr %d)", addr, r.data, r.slverr);
+      }
+      uint32_t status = h.read(MVP_STATUS).data;
+      uint32_t irq_en = h.read(MVP_IRQ_EN).data;
+      uint32_t config = h.read(MVP_THROTTLE_CFG).data;
+      if (config != MVP_FIELD_PUT(MVP_THROTTLE_CFG_DWELL, 0x10))
+        h.fail("THROTTLE_CFG reads 0x%08x after 0x%08x was written, CURRENT_LEVEL is removed", config, throttle_cfg);
+      uint32_t cap    = h.read(MVP_CAP_STATUS).data;
+      if (status & MVP_ST_CURRENT) h.fail("STATUS.CURRENT set without the current limit");
+      if (irq_en & MVP_ST_CURRENT) h.fail("IRQ_EN.CURRENT holds a write without the current limit");
+      if (cap & MVP_CAP_STATUS_CURRENT_THROTTLE_MASK) h.fail("CAP_STATUS.CURRENT_THROTTLE set without the current limit");
+      for (int c = 0; c < n; ++c) {
+        uint32_t cause = MVP_FIELD_GET(h.read(MVP_CORE_REG(c, MVP_THROTTLE_STATUS)).data, MVP_THROTTLE_STATUS_CAUSE);
+        if (cause == 2) h.fail("core %d: THROTTLE_STATUS.CAUSE is current without the current limit", c);
+      }
+    }
+    uint64_t end = b.now() + 4 * kInterval;
+    while (b.now() < end) {
+      b.step();
+      for (int c = 0; c < n; ++c) {
+        if (h.throttle(c) != 0) {
+          h.fail("core %d: throttle_o %u without the current limit", c, h.throttle(c));
+          end = 0;
+          break;
+        }
+      }
+    }
+    b.finish("current throttle removed", 10);
+    return;
+  }
+
+  if (!kCurrentLevelKnown)
+    h.fail("THROTTLE_CFG.CURRENT_LEVEL has no position in sw/mvp_pcu_regs.h; level %u cannot be set, "
+           "the timing is checked with the level seen", level);
+  h.info("limit 0x%05x, release below 0x%05x, L0 steps: at limit 0x%x, above 0x%x, band 0x%x, at release "
+         "0x%x, under 0x%x, below 0x%x", peak, release, l0_peak, l0_above, l0_band, l0_release, l0_under, l0_below);
+
+  // Each step holds for three intervals; the expected state after it
+  struct Step {
+    uint32_t    l0;
+    bool        on;
+    const char* what;
+  };
+  const std::vector<Step> steps = {
+      {l0_peak, false, "at the limit"},      {l0_above, true, "above the limit"},
+      {l0_band, true, "in the band"},        {l0_release, true, "at the release point"},
+      {l0_under, false, "just below release"}, {l0_band, false, "in the band from below"},
+      {l0_above, true, "above again"},       {l0_below, false, "well below"},
+  };
+  uint32_t status_seen = 0;
+  int      onsets      = 0;
+  bool     was_on      = false;
+  for (const Step& step : steps) {
+    b.to_quiet();
+    b.write(MVP_LEAK_L0, step.l0);
+    b.run(3);
+    if (m.throttle_on() != step.on)
+      h.fail("step %s: model state %d, intended %d", step.what, m.throttle_on(), step.on);
+    if (m.throttle_on() && !was_on) ++onsets;
+    was_on = m.throttle_on();
+
+    // Status in the quiet phase, after the update of the interval
+    uint32_t cap    = h.read(MVP_CAP_STATUS).data;
+    uint32_t status = h.read(MVP_STATUS).data;
+    uint32_t cause  = MVP_FIELD_GET(h.read(MVP_CORE_REG(n - 1, MVP_THROTTLE_STATUS)).data, MVP_THROTTLE_STATUS_CAUSE);
+    bool     cap_bit = (cap & MVP_CAP_STATUS_CURRENT_THROTTLE_MASK) != 0;
+    if (cap_bit != m.throttle_on())
+      h.fail("step %s: CAP_STATUS.CURRENT_THROTTLE %d, expected %d", step.what, cap_bit, m.throttle_on());
+    if (MVP_FIELD_GET(cap, MVP_CAP_STATUS_CAP_LEVEL) != 0)
+      h.fail("step %s: cap throttle level %u with every limit open", step.what,
+             MVP_FIELD_GET(cap, MVP_CAP_STATUS_CAP_LEVEL));
+    if ((cause == 2) != m.throttle_on())
+      h.fail("step %s: THROTTLE_STATUS.CAUSE %u with the current throttle %s", step.what, cause,
+             m.throttle_on() ? "on" : "off");
+    bool expect_status = onsets > 0;
+    if (((status & MVP_ST_CURRENT) != 0) != expect_status)
+      h.fail("step %s: STATUS.CURRENT %d, expected %d", step.what, (status & MVP_ST_CURRENT) != 0, expect_status);
+    if (status & MVP_ST_CURRENT) {
+      status_seen |= MVP_ST_CURRENT;
+      h.write(MVP_STATUS, MVP_ST_CURRENT);
+      onsets = 0;
+    }
+  }
+  if (!status_seen) h.fail("STATUS.CURRENT never set");
+  if (b.indefinite() != 0) h.fail("%" PRIu64 " intervals with the throttle state left open", b.indefinite());
+  b.finish("current throttle", 20);
+}
+
+// ============================================================================
+// Worst-case schedule
+// ============================================================================
+// Every core presents its first beat in cycle 1 + FIRST_BEAT_TIMEOUT with
+// the timeout at 63, and its stalls fill the drain up to the deadline; every
+// result must be final from cycle 561
+MVP_TEST(power_worst_schedule) {
+  PowerBench::Options options;
+  options.early_package = true;
+  PowerBench b(h, options);
+  if (!b.ready()) return;
+  Plants&   p = h.plants();
+  const int n = b.cores();
+  h.set_watchdog(2'000'000);
+  force_temps(h, 40.0, 80.0);
+
+  const unsigned timeout = 63;
+  const int      start   = static_cast<int>(timeout) + 2;
+  const int      budget  = 519 - (start + 24 * n - 1);
+  const unsigned limit   = static_cast<unsigned>(std::min(63, budget / n));
+
+  b.to_quiet();
+  b.write(MVP_PERIOD, 0);
+  b.write(MVP_LEAK_COEF, leak_coef(0x0700, 0x0200));
+  b.commit_limits(open_limits());
+  b.commit_weights(random_weights(h, 1, 0xFFF));
+  // Thermal codes held off around the TELEM_CFG write, which the snapshot
+  // model treats as unsynchronizing any code next to it
+  for (auto& thermal : p.thermals) thermal.enabled = false;
+  while (b.phase() < 530) b.step();
+  b.write(MVP_TELEM_CFG, MVP_FIELD_PUT(MVP_TELEM_CFG_FIRST_BEAT_TIMEOUT, timeout) |
+                             MVP_FIELD_PUT(MVP_TELEM_CFG_STALL_LIMIT, limit) |
+                             MVP_FIELD_PUT(MVP_TELEM_CFG_TEMP_FILTER_SHIFT, 2));
+  for (int i = 0; i < 8; ++i) b.step();
+  for (auto& thermal : p.thermals) thermal.enabled = true;
+  for (auto& snap : p.snaps) {
+    snap.mode         = SnapMode::kStalled;
+    snap.first_delay  = static_cast<int>(timeout);
+    snap.stall_total  = static_cast<int>(limit);
+    snap.stall_pieces = 2;
+  }
+  b.run(2);
+
+  int      worst_busy = -1;
+  int      latest_beat = -1;
+  uint64_t status_reads = 0;
+  for (int k = 0; k < 24; ++k) {
+    p.set_activity_all(p.uniform_real(0.2, 1.0));
+    b.run(1);
+    latest_beat = std::max(latest_beat, h.telemetry().last_beat_cycle());
+    uint32_t status = h.read(MVP_INTERVAL_STATUS).data;
+    ++status_reads;
+    if (!kBusyEndKnown) {
+      if (k == 0)
+        h.fail("INTERVAL_STATUS.BUSY_END has no position in sw/mvp_pcu_regs.h; INTERVAL_STATUS reads 0x%08x", status);
+      continue;
+    }
+#ifdef MVP_INTERVAL_STATUS_BUSY_END_MASK
+    int busy = static_cast<int>(MVP_FIELD_GET(status, MVP_INTERVAL_STATUS_BUSY_END));
+    worst_busy = std::max(worst_busy, busy);
+    if (busy >= static_cast<int>(kUpdateCycle) || busy <= latest_beat)
+      h.fail("interval %" PRIu64 ": BUSY_END %d with the last beat in cycle %d", b.interval(), busy,
+             h.telemetry().last_beat_cycle());
+#endif
+  }
+  h.info("FIRST_BEAT_TIMEOUT %u, STALL_LIMIT %u, latest last beat in cycle %d, largest BUSY_END %d over %" PRIu64
+         " reads", timeout, limit, latest_beat, worst_busy, status_reads);
+  if (latest_beat < 519 - n * static_cast<int>(limit) - 30)
+    h.fail("drain ended in cycle %d, not near the deadline", latest_beat);
+  b.finish("worst schedule", 20);
+}
+
+// ============================================================================
+// Both evaluator clients
+// ============================================================================
+// The allocator shares the evaluator as client 1; with it running every
+// period while the leakage unit runs every interval, their requests meet.
+// Leakage and current must stay exact through the collisions.
+MVP_TEST(power_eval_collision) {
+  PowerBench b(h, {});
+  if (!b.ready()) return;
+  Plants& p = h.plants();
+  h.set_watchdog(2'000'000);
+  force_temps(h, 40.0, 80.0);
+  if (!wait_boot(b)) return;
+
+  b.to_quiet();
+  b.write(MVP_LEAK_COEF, leak_coef(0x0A00, 0x0300));
+  b.commit_limits(open_limits());
+  b.write(MVP_PERIOD, 0);
+  h.write(MVP_CTRL, MVP_CTRL_AUTO_MODE_MASK);
+  b.run(6);
+  // The allocator's own results; BUDGET belongs to the capping controller
+  uint32_t granted  = h.read(MVP_GRANTED_SUM).data;
+  uint32_t feasible = h.read(MVP_MIN_FEASIBLE).data;
+  uint32_t ratios   = 0;
+  for (int c = 0; c < b.cores(); ++c) ratios |= h.read(MVP_CORE_REG(c, MVP_ALLOC_STATUS)).data;
+  bool allocator = granted != 0 || feasible != 0 || ratios != 0;
+  h.info("automatic mode: GRANTED_SUM 0x%05x, MIN_FEASIBLE 0x%05x, ALLOC_STATUS ratios or-ed 0x%02x", granted,
+         feasible, ratios);
+  if (!allocator) {
+    h.fail("allocator not built: BUDGET, GRANTED_SUM and ALLOC_STATUS read zero in automatic mode, so "
+           "evaluator client 1 never requests and the collision cannot be run");
+    return;
+  }
+  for (unsigned period : {0u, 1u, 2u, 3u, 0u}) {
+    b.write(MVP_PERIOD, period);
+    for (int k = 0; k < 4; ++k) {
+      p.set_activity_all(p.uniform_real(0.1, 1.0));
+      b.run(3);
+    }
+  }
+  b.finish("evaluator collision", 50);
+}
+
+// ============================================================================
+// Leakage extremes
+// ============================================================================
+// Coefficients at both ends, references at both ends, L0 at its maximum,
+// exponents that saturate, floor to zero and go negative with a fraction
+MVP_TEST(power_leak_extremes) {
+  PowerBench b(h, {});
+  if (!b.ready()) return;
+  Plants&   p = h.plants();
+  h.set_watchdog(2'000'000);
+  for (size_t c = 0; c < p.thermals.size(); ++c) {
+    p.thermals[c].forced         = true;
+    p.thermals[c].forced_celsius = 20.0 + 80.0 * static_cast<double>(c) / static_cast<double>(p.thermals.size());
+  }
+
+  b.to_quiet();
+  b.write(MVP_PERIOD, 0);
+  b.commit_limits(open_limits());
+  b.run(4);
+
+  struct Setting {
+    uint32_t    l0;
+    int32_t     coef_t, coef_v;
+    unsigned    t0, v0;
+    const char* what;
+  };
+  const std::vector<Setting> settings = {
+      {0x00200, 0x7FFF, 0, 0x00, 0xB4, "COEF_T maximum, T0 zero: saturates"},
+      {0x00200, -0x8000, 0, 0x00, 0xB4, "COEF_T minimum, T0 zero: floors to zero"},
+      {0x00200, 0, 0x7FFF, 0x41, 0x00, "COEF_V maximum, V0 zero: saturates"},
+      {0x00200, 0, -0x8000, 0x41, 0x00, "COEF_V minimum, V0 zero: floors to zero"},
+      {0x00200, 0x7FFF, 0x7FFF, 0xFF, 0xFF, "both maximum, references at the top: negative deltas"},
+      {0x00200, -0x8000, -0x8000, 0xFF, 0xFF, "both minimum, references at the top: saturates"},
+      {0xFFFFF, 0, 0, 0x41, 0xB4, "L0 maximum, zero exponent"},
+      {0xFFFFF, 0x0010, 0x0010, 0x00, 0x00, "L0 maximum, small positive exponent"},
+      {0xFFFFF, -0x0400, 0, 0x00, 0xB4, "L0 maximum, negative exponent with a fraction"},
+      {0x00001, 0x0400, 0x0100, 0x00, 0x00, "L0 of one LSB"},
+      {0x12345, -0x0155, 0x0AAA, 0x80, 0x7F, "mixed signs"},
+      {0x00000, 0x7FFF, 0x7FFF, 0x00, 0x00, "L0 zero with a saturating exponent"},
+      {0xFFFFF, -0x0001, 0, 0x00, 0xB4, "COEF_T of minus one: exponent floored, not truncated"},
+      {0xFFFFF, -0x0007, 0x0003, 0x10, 0x90, "small negative COEF_T with a small COEF_V"},
+  };
+  uint64_t saturated = 0, zero = 0, negative = 0;
+  // Temperatures moved at every setting, so the filter leaves fractions in T
+  // and the exponent needs its floor
+  for (const Setting& s : settings) {
+    force_temps(h, 20.0, 100.0);
+    b.write(MVP_LEAK_L0, s.l0);
+    b.write(MVP_LEAK_COEF, leak_coef(s.coef_t, s.coef_v));
+    b.write(MVP_LEAK_REF, leak_ref(s.t0, s.v0));
+    b.run(3);
+    for (const auto& core : b.model().held().cores) {
+      if (core.leak == kPowerMax) ++saturated;
+      if (core.leak == 0) ++zero;
+      if (core.exponent < 0) ++negative;
+    }
+  }
+
+  // Random settings every interval, extremes mixed in
+  for (int k = 0; k < 24; ++k) {
+    auto pick16 = [&]() -> int32_t {
+      switch (p.uniform(0, 4)) {
+        case 0: return 0x7FFF;
+        case 1: return -0x8000;
+        case 2: return 0;
+        default: return p.uniform(-0x1000, 0x1000);
+      }
+    };
+    auto pick8 = [&]() { return p.uniform(0, 3) == 0 ? (p.uniform(0, 1) ? 0xFF : 0x00) : p.uniform(0, 0xFF); };
+    if (k % 4 == 0) force_temps(h, 20.0, 100.0);
+    b.write(MVP_LEAK_L0, p.uniform(0, 1) ? static_cast<uint32_t>(p.uniform(0, 0xFFFFF)) : kPowerMax);
+    b.write(MVP_LEAK_COEF, leak_coef(pick16(), pick16()));
+    b.write(MVP_LEAK_REF, leak_ref(pick8(), pick8()));
+    b.run(1);
+  }
+  h.info("leakage: %" PRIu64 " held core results saturated, %" PRIu64 " zero, %" PRIu64 " with a negative exponent",
+         saturated, zero, negative);
+  if (saturated == 0 || zero == 0 || negative == 0) h.fail("an extreme was not reached");
+  b.finish("leakage extremes", 60);
+}
+
+// ============================================================================
+// Thermal and activity steps on a moving rail
+// ============================================================================
+MVP_TEST(power_thermal_dvfs_steps) {
+  PowerBench b(h, {});
+  if (!b.ready()) return;
+  Plants&   p = h.plants();
+  const int n = b.cores();
+  h.set_watchdog(3'000'000);
+  force_temps(h, 30.0, 60.0);
+  if (!wait_boot(b)) return;
+
+  b.to_quiet();
+  b.write(MVP_LEAK_COEF, leak_coef(0x0600, 0x0400));
+  b.write(MVP_LEAK_L0, 0x00800);
+  b.write(MVP_WINDOW_CFG, window_cfg(2, 7, 0x0200));
+  b.commit_limits(open_limits());
+  b.commit_weights(random_weights(h, 0x100, 0xFFF));
+  b.write(MVP_PERIOD, 0);
+  b.run(3);
+
+  std::set<unsigned> rails;
+  for (int step = 0; step < 30; ++step) {
+    // Software requests in mid-interval, so acknowledges land anywhere
+    while (b.phase() < static_cast<uint64_t>(p.uniform(40, 480))) b.step();
+    int changes = p.uniform(1, n);
+    for (int i = 0; i < changes; ++i) {
+      int c = p.uniform(0, n - 1);
+      b.write(MVP_CORE_REG(c, MVP_CORE_REQ), MVP_FIELD_PUT(MVP_CORE_REQ_RATIO, p.uniform(8, 48)) |
+                                                 MVP_FIELD_PUT(MVP_CORE_REQ_FLOOR, 8) |
+                                                 MVP_FIELD_PUT(MVP_CORE_REQ_WEIGHT, 1));
+    }
+    if (step % 3 == 0) force_temps(h, 25.0, 95.0);
+    if (step % 2 == 0) p.set_activity_all(p.uniform_real(0.0, 1.0));
+    if (step == 15) b.write(MVP_PERIOD, 3);
+    b.run(1);
+    rails.insert(b.model().held().vcode);
+    b.run(1);
+    rails.insert(b.model().held().vcode);
+  }
+  h.info("rail codes seen in the held set: %zu distinct", rails.size());
+  if (rails.size() < 3) h.fail("the rail moved through %zu codes only", rails.size());
+  b.finish("thermal and rail steps", 50);
+}
+
+}  // namespace

@@ -1,0 +1,922 @@
+// ============================================================================
+// tests_telemetry.cpp : snapshot drain and thermal input tests
+// ============================================================================
+#include <algorithm>
+#include <array>
+#include <cstdint>
+#include <map>
+#include <string>
+#include <vector>
+
+#include "harness.h"
+#include "plants.h"
+#include "ref_model.h"
+#include "snap_model.h"
+
+namespace {
+
+constexpr uint64_t kInterval    = TelemetryModel::kInterval;
+constexpr uint64_t kDeadline    = TelemetryModel::kDeadline;
+constexpr int      kEvents      = SnapInterval::kEvents;
+constexpr uint32_t kStaleBit    = MVP_ST_STALE;
+constexpr uint32_t kHotBit      = MVP_ST_HOT;
+constexpr uint32_t kCriticalBit = MVP_ST_CRITICAL;
+constexpr uint64_t kBootTimeout = 20000;
+
+using Counts = std::array<uint16_t, kEvents>;
+
+uint32_t telem_cfg(unsigned first_beat_timeout, unsigned stall_limit, unsigned filter_shift) {
+  return MVP_FIELD_PUT(MVP_TELEM_CFG_FIRST_BEAT_TIMEOUT, first_beat_timeout) |
+         MVP_FIELD_PUT(MVP_TELEM_CFG_STALL_LIMIT, stall_limit) |
+         MVP_FIELD_PUT(MVP_TELEM_CFG_TEMP_FILTER_SHIFT, filter_shift);
+}
+
+uint32_t thermal_cfg(unsigned hot, unsigned critical, unsigned hot_throttle, unsigned hot_hyst) {
+  return MVP_FIELD_PUT(MVP_THERMAL_CFG_HOT, hot) | MVP_FIELD_PUT(MVP_THERMAL_CFG_CRITICAL, critical) |
+         MVP_FIELD_PUT(MVP_THERMAL_CFG_HOT_THROTTLE, hot_throttle) |
+         MVP_FIELD_PUT(MVP_THERMAL_CFG_HOT_HYST, hot_hyst);
+}
+
+// ============================================================================
+// Bench: register checks against a model of its own, snapshot audit
+// ============================================================================
+class TelemetryBench {
+ public:
+  explicit TelemetryBench(Harness& harness) : h(harness), m(harness.build()) {
+    m.attach_telemetry(&harness.telemetry());
+    m.reset();
+    m.track_status(MVP_ST_REG_FAULT | MVP_ST_CLK_FAULT);
+    h.add_apb_observer([this](Harness&, const ApbTransfer& t) { observe(t); });
+    h.add_cycle_observer([this](Harness& hh, const PortCycle& ports) { latch(hh, ports); });
+    h.telemetry().add_interval_listener([this](const SnapInterval& record) { audit(record); });
+  }
+
+  Harness& h;
+  RefModel m;
+  std::map<uint64_t, std::vector<Counts>> latched;  // interval since reset, per core
+  std::vector<SnapInterval>               records;  // since reset
+  std::vector<bool>                       carried;  // snapshot in progress at the last reset
+  uint64_t reads_compared = 0;
+  uint64_t audited        = 0;
+
+  int      cores() const { return h.build().num_cores; }
+  uint64_t now() const { return h.cycles_since_reset(); }
+  uint64_t phase() const { return now() % kInterval; }
+  uint64_t interval() const { return now() / kInterval; }
+
+  // The telemetry input must answer before anything else is worth checking
+  bool built() {
+    if (h.in_reset() || now() < 2) h.step(static_cast<int>(2 - std::min<uint64_t>(now(), 2)));
+    if (h.telemetry().built()) return true;
+    h.fail("telemetry input not answering: snap_req_o low in cycle 1 after reset");
+    return false;
+  }
+
+  // A wrapper that is part way through a snapshot when rst_ni rises and
+  // presents its first beat after it has that snapshot taken for interval
+  // 0, with counts latched before the reset, so interval 0 of such a core is
+  // left out of the audit
+  void reset(int cycles) {
+    carried.assign(cores(), false);
+    for (int c = 0; c < cores(); ++c) carried[c] = h.plants().snaps[c].sending;
+    h.reset(cycles);
+    m.reset();
+    m.track_status(MVP_ST_REG_FAULT | MVP_ST_CLK_FAULT);
+    latched.clear();
+    records.clear();
+  }
+
+  void step_to_phase(uint64_t k) {
+    do {
+      h.step();
+    } while (phase() != k);
+  }
+
+  // Until the given number of intervals more have passed their deadline
+  void run_intervals(int count) {
+    size_t target = records.size() + static_cast<size_t>(count);
+    uint64_t limit = h.cycle() + (static_cast<uint64_t>(count) + 2) * kInterval;
+    while (records.size() < target && h.cycle() < limit) h.step();
+    if (records.size() < target) h.fail("interval records stopped at %zu", records.size());
+  }
+
+  // Configuration writes land after the deadline so a whole interval runs
+  // under one setting
+  void write_telem(uint32_t value) {
+    if (phase() < 530 || phase() > 560) step_to_phase(530);
+    h.write(MVP_TELEM_CFG, value);
+  }
+  void write_thermal(uint32_t value) { h.write(MVP_THERMAL_CFG, value); }
+
+  // Status registers of every core, compared with the model by the observer
+  void read_status() {
+    for (int c = 0; c < cores(); ++c) {
+      h.read(MVP_CORE_REG(c, MVP_SNAP_STATUS));
+      h.read(MVP_CORE_REG(c, MVP_TEMP_STATUS));
+    }
+    h.read(MVP_MAX_TEMP);
+    h.read(MVP_STATUS);
+  }
+
+  bool complete(size_t record, int core) const {
+    return record < records.size() && records[record].complete[core];
+  }
+
+  void report(const char* what) {
+    h.info("%s: %zu intervals, %llu snapshots audited against the latched counts, %llu reads "
+           "compared, last beat of the last interval in cycle %d",
+           what, records.size(), static_cast<unsigned long long>(audited),
+           static_cast<unsigned long long>(reads_compared), h.telemetry().last_beat_cycle());
+    if (h.telemetry().intervals() == 0) h.fail("no interval closed");
+  }
+
+ private:
+  void latch(Harness& hh, const PortCycle& ports) {
+    if (ports.in_reset) return;
+    for (int c = 0; c < cores(); ++c) {
+      if (!ports.snap_req[c]) continue;
+      auto& row = latched[ports.cycle / kInterval];
+      row.resize(cores());
+      row[c] = hh.plants().snaps[c].latched;
+    }
+  }
+
+  // A complete snapshot carries exactly the counts latched at its own
+  // interval's request
+  void audit(const SnapInterval& record) {
+    records.push_back(record);
+    auto it = latched.find(record.interval);
+    for (int c = 0; c < cores(); ++c) {
+      if (!record.complete[c]) continue;
+      if (record.interval == 0 && c < static_cast<int>(carried.size()) && carried[c]) continue;
+      ++audited;
+      if (it == latched.end() || it->second.size() <= static_cast<size_t>(c)) {
+        h.fail("core %d interval %llu: complete without a request", c,
+               static_cast<unsigned long long>(record.interval));
+        continue;
+      }
+      const Counts& want = it->second[c];
+      for (int e = 0; e < kEvents; ++e) {
+        if (record.counts[c][e] != want[e]) {
+          h.fail("core %d interval %llu: event %d drained as 0x%04x, latched 0x%04x at the request", c,
+                 static_cast<unsigned long long>(record.interval), e, record.counts[c][e], want[e]);
+          break;
+        }
+      }
+    }
+    latched.erase(latched.begin(), latched.lower_bound(record.interval));
+  }
+
+  void observe(const ApbTransfer& t) {
+    if (h.in_reset()) return;
+    if (t.write) {
+      m.advance_to(std::max(m.now(), t.cycle));
+      ApbExpect e = m.write(t.addr, t.data, t.strb);
+      if (t.result.slverr != e.slverr)
+        h.fail("write 0x%03x: pslverr %d, expected %d", t.addr, t.result.slverr, e.slverr);
+      return;
+    }
+    m.advance_to(std::max(m.now(), t.cycle == 0 ? 0 : t.cycle - 1));
+    ApbExpect e = m.read(t.addr);
+    if (t.result.slverr != e.slverr)
+      h.fail("read 0x%03x: pslverr %d, expected %d", t.addr, t.result.slverr, e.slverr);
+    if (e.data && e.mask) ++reads_compared;
+    if (e.data && ((t.result.data ^ *e.data) & e.mask))
+      h.fail("read 0x%03x in cycle %llu: 0x%08x, expected 0x%08x under mask 0x%08x", t.addr,
+             static_cast<unsigned long long>(t.cycle - 1), t.result.data, *e.data, e.mask);
+  }
+};
+
+void set_prompt_all(Harness& h) {
+  for (auto& snap : h.plants().snaps) {
+    snap.mode       = SnapMode::kPrompt;
+    snap.reset_once = true;
+  }
+}
+
+bool wait_boot(Harness& h) {
+  return h.wait_until([](Harness& hh) { return hh.boot_done(); }, kBootTimeout, "resynchronization");
+}
+
+// ============================================================================
+// Snapshot tests
+// ============================================================================
+
+// A core that never answers is stale in every interval, and no other core is
+MVP_TEST(telem_silent_core) {
+  TelemetryBench b(h);
+  if (!b.built()) return;
+  Plants& p      = h.plants();
+  const int mute = b.cores() - 1;
+  p.snaps[mute].mode = SnapMode::kSilent;
+  b.run_intervals(2);
+  size_t first = b.records.size();
+  for (int k = 0; k < 6; ++k) {
+    b.run_intervals(1);
+    b.read_status();
+  }
+  for (size_t i = first; i < b.records.size(); ++i) {
+    for (int c = 0; c < b.cores(); ++c) {
+      if (b.complete(i, c) == (c == mute))
+        h.fail("interval %zu core %d: %s", i, c, c == mute ? "silent core complete" : "healthy core stale");
+    }
+  }
+  uint32_t snap = h.read(MVP_CORE_REG(mute, MVP_SNAP_STATUS)).data;
+  if (!(snap & MVP_SNAP_STATUS_STALE_MASK)) h.fail("SNAP_STATUS.STALE clear for the silent core");
+  if (!(h.read(MVP_STATUS).data & kStaleBit)) h.fail("STATUS.STALE clear with a silent core");
+  b.report("silent core");
+}
+
+// First beat in cycle 1 + FIRST_BEAT_TIMEOUT is taken, one cycle later is
+// stale
+MVP_TEST(telem_first_beat_edge) {
+  TelemetryBench b(h);
+  if (!b.built()) return;
+  Plants&  p       = h.plants();
+  const int n      = b.cores();
+  const unsigned timeout = 17 + static_cast<unsigned>(p.uniform(0, 40));
+  b.write_telem(telem_cfg(timeout, 8, 2));
+  const int on_time = 0;
+  const int late    = n - 1;
+  p.snaps[on_time].mode       = SnapMode::kSlow;
+  p.snaps[on_time].slow_delay = static_cast<int>(timeout);
+  p.snaps[late].mode          = SnapMode::kSlow;
+  p.snaps[late].slow_delay    = static_cast<int>(timeout) + 1;
+  b.run_intervals(1);
+  size_t first = b.records.size() + 1;
+  for (int k = 0; k < 2 * n + 2 && k < 10; ++k) {
+    b.run_intervals(1);
+    b.read_status();
+  }
+  h.info("FIRST_BEAT_TIMEOUT %u, first beats in cycles %u and %u", timeout, timeout + 1, timeout + 2);
+  for (size_t i = first; i < b.records.size(); ++i) {
+    if (!b.complete(i, on_time)) h.fail("interval %zu: first beat at the last allowed cycle made core %d stale", i, on_time);
+    if (b.complete(i, late)) h.fail("interval %zu: first beat one cycle late taken for core %d", i, late);
+    for (int c = 1; c < n - 1; ++c) {
+      if (!b.complete(i, c)) h.fail("interval %zu: prompt core %d stale", i, c);
+    }
+  }
+  b.report("first-beat edge");
+}
+
+// Stalls up to STALL_LIMIT in total are taken, one more abandons the
+// snapshot; every other core stays fresh while the drain order rotates
+MVP_TEST(telem_stall_limit) {
+  TelemetryBench b(h);
+  if (!b.built()) return;
+  Plants&        p     = h.plants();
+  const int      n     = b.cores();
+  const unsigned limit = 6 + static_cast<unsigned>(p.uniform(0, 6));
+  b.write_telem(telem_cfg(0x30, limit, 2));
+  struct Role {
+    int  core;
+    int  total;
+    int  pieces;
+    bool fresh;
+  };
+  std::vector<Role> roles = {{0, static_cast<int>(limit), 1, true},
+                             {1, static_cast<int>(limit) + 1, 1, false},
+                             {2, static_cast<int>(limit) + 1, 3, false}};
+  if (n > 4) roles.push_back({3, static_cast<int>(limit), 4, true});
+  for (const Role& role : roles) {
+    SnapResponder& snap = p.snaps[role.core];
+    snap.mode           = SnapMode::kStalled;
+    snap.stall_total    = role.total;
+    snap.stall_pieces   = role.pieces;
+  }
+  b.run_intervals(1);
+  size_t first = b.records.size() + 1;
+  for (int k = 0; k < std::max(n, 6) + 1; ++k) {
+    b.run_intervals(1);
+    b.read_status();
+  }
+  for (size_t i = first; i < b.records.size(); ++i) {
+    for (int c = 0; c < n; ++c) {
+      bool fresh = true;
+      for (const Role& role : roles) {
+        if (role.core == c) fresh = role.fresh;
+      }
+      if (b.complete(i, c) != fresh)
+        h.fail("interval %zu core %d: %s with STALL_LIMIT %u", i, c, fresh ? "stale" : "complete", limit);
+    }
+  }
+  for (const Role& role : roles) {
+    h.info("core %d: %d stall cycles in %d stalls per snapshot, %llu in all", role.core, role.total,
+           role.pieces, static_cast<unsigned long long>(h.telemetry().stall_cycles(role.core)));
+  }
+  b.report("stall limit");
+}
+
+// Every core answers at the last allowed cycle with stalls at the limit, and
+// every snapshot still completes before the deadline
+MVP_TEST(telem_worst_delays) {
+  TelemetryBench b(h);
+  if (!b.built()) return;
+  Plants&        p       = h.plants();
+  const int      n       = b.cores();
+  const unsigned timeout = 63;
+  // Drain from cycle 2 + timeout, 24 beats per core, the stalls on top
+  const int      start  = static_cast<int>(timeout) + 2;
+  const int      budget = static_cast<int>(kDeadline) - 1 - (start + 24 * n - 1);
+  const unsigned limit  = static_cast<unsigned>(std::min(63, budget / n));
+  b.write_telem(telem_cfg(timeout, limit, 2));
+  for (auto& snap : p.snaps) {
+    snap.mode         = SnapMode::kStalled;
+    snap.first_delay  = static_cast<int>(timeout);
+    snap.stall_total  = static_cast<int>(limit);
+    snap.stall_pieces = 2;
+  }
+  const int expected_last = start + 24 * n - 1 + static_cast<int>(limit) * n;
+  b.run_intervals(1);
+  size_t first = b.records.size() + 1;
+  for (int k = 0; k < 4; ++k) {
+    b.run_intervals(1);
+    b.read_status();
+    h.info("interval %llu: last beat drained in cycle %d, expected %d",
+           static_cast<unsigned long long>(b.records.back().interval), h.telemetry().last_beat_cycle(),
+           expected_last);
+    if (h.telemetry().last_beat_cycle() != expected_last)
+      h.fail("last beat in cycle %d, expected %d", h.telemetry().last_beat_cycle(), expected_last);
+  }
+  for (size_t i = first; i < b.records.size(); ++i) {
+    for (int c = 0; c < n; ++c) {
+      if (!b.complete(i, c)) h.fail("interval %zu core %d stale with the worst allowed delays", i, c);
+    }
+  }
+  h.info("FIRST_BEAT_TIMEOUT %u, STALL_LIMIT %u, %d cores", timeout, limit, n);
+  b.report("worst delays");
+}
+
+// Every core at the last first-beat cycle with 63 stall cycles: the drain
+// completes the cores it can reach by cycle 519 in its rotating order and
+// abandons the rest at the deadline
+MVP_TEST(telem_deadline) {
+  TelemetryBench b(h);
+  if (!b.built()) return;
+  Plants&   p = h.plants();
+  const int n = b.cores();
+  b.write_telem(telem_cfg(63, 63, 2));
+  for (auto& snap : p.snaps) {
+    snap.mode         = SnapMode::kStalled;
+    snap.first_delay  = 63;
+    snap.stall_total  = 63;
+    snap.stall_pieces = p.uniform(1, 4);
+  }
+  // 24 beats and 63 stalls a core from cycle 65, the last beat by 519
+  const int fit = std::min(n, (519 - 65 + 1) / (24 + 63));
+  b.run_intervals(1);
+  size_t first = b.records.size() + 1;
+  for (int k = 0; k < 4; ++k) {
+    b.run_intervals(1);
+    b.read_status();
+  }
+  for (size_t i = first; i < b.records.size(); ++i) {
+    int order = static_cast<int>(b.records[i].interval % static_cast<uint64_t>(n));
+    for (int j = 0; j < n; ++j) {
+      int c = (order + j) % n;
+      if (b.complete(i, c) != (j < fit))
+        h.fail("interval %zu: core %d, place %d in the drain order, %s (%d fit)", i, c, j,
+               b.complete(i, c) ? "complete" : "stale", fit);
+    }
+  }
+  h.info("%d of %d cores drained before the deadline, last beat in cycle %d", fit, n,
+         h.telemetry().last_beat_cycle());
+  b.report("deadline");
+}
+
+// rst_ni in the middle of a drain while the wrappers keep presenting their
+// beats; the framing realigns and the snapshot after it is whole
+MVP_TEST(telem_reset_mid_snapshot) {
+  TelemetryBench b(h);
+  if (!b.built()) return;
+  Plants&   p = h.plants();
+  const int n = b.cores();
+  for (int round = 0; round < 4; ++round) {
+    b.run_intervals(1);
+    // Into the drain until some core is part way through its snapshot
+    int  focus = -1;
+    bool found = h.wait_until(
+        [&](Harness& hh) {
+          for (int c = 0; c < n; ++c) {
+            const SnapResponder& snap = hh.plants().snaps[c];
+            if (snap.sending && snap.beat >= 5 + round && snap.beat <= 20) {
+              focus = c;
+              return true;
+            }
+          }
+          return false;
+        },
+        2 * kInterval, "a core in mid-snapshot");
+    if (!found) return;
+    h.info("reset with core %d at beat %d", focus, p.snaps[focus].beat);
+    b.reset(1 + round);
+    b.run_intervals(3);
+    b.read_status();
+    for (int c = 0; c < n; ++c) {
+      if (!b.complete(1, c) || !b.complete(2, c))
+        h.fail("round %d core %d: stale in interval %d after the reset", round, c, b.complete(1, c) ? 2 : 1);
+    }
+    if (b.complete(0, focus))
+      h.fail("round %d core %d: the rest of a frame cut by reset was taken as a snapshot", round, focus);
+  }
+  b.report("reset in mid-snapshot");
+}
+
+// A wrapper reset on its own after 10 beats never sends the rest; its core
+// is stale for at most two intervals
+MVP_TEST(telem_wrapper_reset) {
+  TelemetryBench b(h);
+  if (!b.built()) return;
+  Plants&   p = h.plants();
+  const int n = b.cores();
+  for (int round = 0; round < 3; ++round) {
+    const int core = (1 + 5 * round) % n;
+    b.run_intervals(1);
+    p.snaps[core].mode        = SnapMode::kSelfReset;
+    p.snaps[core].reset_after = 10;
+    p.snaps[core].reset_once  = true;
+    int resets = p.snaps[core].resets;
+    h.wait_until([&](Harness& hh) { return hh.plants().snaps[core].resets > resets; }, 3 * kInterval,
+                 "the wrapper reset");
+    size_t reset_record = b.records.size();
+    b.run_intervals(4);
+    b.read_status();
+    int stale = 0;
+    for (size_t i = reset_record; i < reset_record + 2; ++i) stale += b.complete(i, core) ? 0 : 1;
+    h.info("core %d: stale in %d of the two intervals from its reset", core, stale);
+    for (size_t i = reset_record + 2; i < b.records.size(); ++i) {
+      if (!b.complete(i, core)) h.fail("core %d stale in interval %zu, more than two after its reset", core, i - reset_record);
+    }
+    for (size_t i = reset_record; i < b.records.size(); ++i) {
+      for (int c = 0; c < n; ++c) {
+        if (c != core && !b.complete(i, c)) h.fail("core %d stale in interval %zu while core %d recovered", c, i, core);
+      }
+    }
+  }
+  b.report("wrapper reset");
+}
+
+// A first beat late in every interval: stale every time, and its answers
+// are never used for a later interval
+MVP_TEST(telem_late_every_interval) {
+  TelemetryBench b(h);
+  if (!b.built()) return;
+  Plants&        p       = h.plants();
+  const int      n       = b.cores();
+  const unsigned timeout = 20 + static_cast<unsigned>(p.uniform(0, 20));
+  b.write_telem(telem_cfg(timeout, 8, 2));
+  const int core = n / 2;
+  b.run_intervals(1);
+  size_t first = b.records.size() + 1;
+  for (int k = 0; k < 8; ++k) {
+    p.snaps[core].mode       = SnapMode::kLate;
+    p.snaps[core].late_delay = static_cast<int>(timeout) + 1 + p.uniform(0, 480);
+    b.run_intervals(1);
+    b.read_status();
+  }
+  for (size_t i = first; i < b.records.size(); ++i) {
+    if (b.complete(i, core)) h.fail("interval %zu: late core %d used", i, core);
+    for (int c = 0; c < n; ++c) {
+      if (c != core && !b.complete(i, c)) h.fail("interval %zu: core %d stale next to a late core", i, c);
+    }
+  }
+  uint32_t snap = h.read(MVP_CORE_REG(core, MVP_SNAP_STATUS)).data;
+  h.info("late core SNAP_STATUS 0x%08x, %llu beats discarded", snap,
+         static_cast<unsigned long long>(h.telemetry().discarded_beats(core)));
+  b.report("late every interval");
+}
+
+// Counts saturate at 0xFFFF at full activity and are drained as they are
+MVP_TEST(telem_saturated) {
+  TelemetryBench b(h);
+  if (!b.built()) return;
+  Plants&   p = h.plants();
+  const int n = b.cores();
+  p.set_activity_all(1.0);
+  for (int c = 0; c < n; ++c) {
+    for (auto& rate : p.snaps[c].rate) rate = 150.0;
+    if (c % 2) p.snaps[c].mode = SnapMode::kSaturated;
+  }
+  b.run_intervals(2);
+  size_t first = b.records.size();
+  b.run_intervals(3);
+  for (size_t i = first; i < b.records.size(); ++i) {
+    for (int c = 0; c < n; ++c) {
+      if (!b.complete(i, c)) {
+        h.fail("interval %zu core %d stale at full activity", i, c);
+        continue;
+      }
+      for (int e = 0; e < kEvents; ++e) {
+        if (b.records[i].counts[c][e] != 0xFFFF) {
+          h.fail("interval %zu core %d event %d: 0x%04x at full activity", i, c, e, b.records[i].counts[c][e]);
+          break;
+        }
+      }
+    }
+  }
+  b.read_status();
+  b.report("saturated counts");
+}
+
+// Frames with the last marker on a wrong beat or missing
+MVP_TEST(telem_misframed) {
+  TelemetryBench b(h);
+  if (!b.built()) return;
+  Plants&   p = h.plants();
+  const int n = b.cores();
+  const Misframe kinds[] = {Misframe::kEarlyLast, Misframe::kShort, Misframe::kNoLast, Misframe::kLong};
+  for (Misframe kind : kinds) {
+    const int core = p.uniform(0, n - 1);
+    b.run_intervals(1);
+    p.snaps[core].mode          = SnapMode::kMisframed;
+    p.snaps[core].misframe      = kind;
+    p.snaps[core].misframe_beat = kind == Misframe::kLong ? p.uniform(25, 30) : p.uniform(1, 23);
+    size_t first = b.records.size() + 1;
+    b.run_intervals(3);
+    for (size_t i = first; i < b.records.size(); ++i) {
+      if (b.complete(i, core)) h.fail("misframe %d: core %d complete in interval %zu", static_cast<int>(kind), core, i);
+    }
+    p.snaps[core].mode = SnapMode::kPrompt;
+    b.run_intervals(3);
+    if (!b.complete(b.records.size() - 1, core))
+      h.fail("misframe %d: core %d still stale two intervals after its frames were mended", static_cast<int>(kind), core);
+    b.read_status();
+  }
+  b.report("misframed");
+}
+
+// ============================================================================
+// Thermal tests
+// ============================================================================
+
+// Valid codes with bubbled, zero and out-of-range codes among them: the
+// filter, the invalid count and MAX_TEMP through the registers
+MVP_TEST(telem_thermal_invalid) {
+  TelemetryBench b(h);
+  if (!b.built()) return;
+  Plants&   p = h.plants();
+  const int n = b.cores();
+  for (auto& thermal : p.thermals) thermal.enabled = false;
+  h.step(8);
+  b.write_telem(telem_cfg(0x30, 8, static_cast<unsigned>(p.uniform(0, 7))));
+  h.step(8);
+  std::vector<int> invalid_before(n);
+  for (int c = 0; c < n; ++c) {
+    ThermalSensor& thermal = p.thermals[c];
+    thermal.enabled        = true;
+    thermal.period         = p.uniform(5, 40);
+    thermal.forced         = true;
+    thermal.forced_celsius = p.uniform_real(20.0, 90.0);
+    thermal.invalid_rate   = 0.3;
+    invalid_before[c]      = thermal.invalid_sent;
+  }
+  for (int k = 0; k < 20; ++k) {
+    for (auto& thermal : p.thermals)
+      thermal.forced_celsius = std::clamp(thermal.forced_celsius + p.uniform_real(-8.0, 8.0), 10.0, 95.0);
+    h.step(p.uniform(50, 300));
+    b.read_status();
+  }
+  for (auto& thermal : p.thermals) thermal.enabled = false;
+  h.step(8);
+  for (int c = 0; c < n; ++c) {
+    int sent = p.thermals[c].invalid_sent - invalid_before[c];
+    if (static_cast<int>(h.telemetry().invalid_count(c)) != std::min(sent, 255))
+      h.fail("core %d: model counted %u invalid codes, the sensor sent %d", c, h.telemetry().invalid_count(c), sent);
+    uint32_t status = h.read(MVP_CORE_REG(c, MVP_TEMP_STATUS)).data;
+    if (MVP_FIELD_GET(status, MVP_TEMP_STATUS_INVALID_COUNT) != static_cast<uint32_t>(std::min(sent, 255)))
+      h.fail("core %d: TEMP_STATUS.INVALID_COUNT %u, invalid codes sent %d", c,
+             MVP_FIELD_GET(status, MVP_TEMP_STATUS_INVALID_COUNT), sent);
+  }
+  b.report("thermal invalid codes");
+}
+
+// Hot trip and release through the hysteresis, then a critical trip with
+// shutdown and level 7 on every core until reset
+MVP_TEST(telem_thermal_trips) {
+  TelemetryBench b(h);
+  if (!b.built()) return;
+  Plants&   p = h.plants();
+  const int n = b.cores();
+  wait_boot(h);
+  for (auto& thermal : p.thermals) {
+    thermal.enabled        = true;
+    thermal.forced         = true;
+    thermal.forced_celsius = 50.0;
+    thermal.period         = 23;
+  }
+  const unsigned hot = 0x80, critical = 0x98, level = 3 + static_cast<unsigned>(p.uniform(0, 3));
+  const unsigned hyst = 4;
+  for (auto& thermal : p.thermals) thermal.enabled = false;
+  h.step(8);
+  b.write_thermal(thermal_cfg(hot, critical, level, hyst));
+  b.write_telem(telem_cfg(0x30, 8, 1));
+  h.step(8);
+  for (auto& thermal : p.thermals) thermal.enabled = true;
+  h.telemetry().set_check_throttle(true);
+
+  // Hot on one core, then down into the hysteresis band and below it
+  const int core = n - 1;
+  const double hot_c = static_cast<double>(hot) - 40.0;
+  const double steps[] = {hot_c + 3, hot_c - 2, hot_c - hyst - 3, hot_c + 1, hot_c - hyst};
+  for (double celsius : steps) {
+    p.thermals[core].forced_celsius = celsius;
+    h.step(400);
+    b.read_status();
+    h.info("core %d at %.0f C: model T %u, hot %d, throttle_o %u", core, celsius, h.telemetry().temp(core),
+           h.telemetry().hot(core), h.throttle(core));
+  }
+  if (!(h.read(MVP_STATUS).data & kHotBit)) h.fail("STATUS.HOT clear after a hot trip");
+
+  // Cause and level of the thermal source, with every other source idle
+  constexpr uint32_t kCauseThermal = 3;
+  uint32_t expected = h.telemetry().hot(core)
+                          ? MVP_FIELD_PUT(MVP_THROTTLE_STATUS_LEVEL, level) |
+                                MVP_FIELD_PUT(MVP_THROTTLE_STATUS_CAUSE, kCauseThermal)
+                          : 0u;
+  uint32_t status = h.read(MVP_CORE_REG(core, MVP_THROTTLE_STATUS)).data;
+  if (status != expected) h.fail("core %d THROTTLE_STATUS 0x%08x, expected 0x%08x", core, status, expected);
+  h.write(MVP_STATUS, kHotBit);
+  b.read_status();
+
+  // Critical on another core: shutdown and level 7 everywhere
+  const int other = 0;
+  p.thermals[other].forced_celsius = static_cast<double>(critical) - 40.0 + 2.0;
+  h.wait_until([](Harness& hh) { return hh.shutdown_req(); }, 2000, "shutdown_req_o");
+  h.step(40);
+  for (int c = 0; c < n; ++c) {
+    if (h.throttle(c) != 7) h.fail("core %d throttle %u after a critical trip", c, h.throttle(c));
+    uint32_t status = h.read(MVP_CORE_REG(c, MVP_THROTTLE_STATUS)).data;
+    if (status != (MVP_FIELD_PUT(MVP_THROTTLE_STATUS_LEVEL, 7u) | MVP_FIELD_PUT(MVP_THROTTLE_STATUS_CAUSE, kCauseThermal)))
+      h.fail("core %d THROTTLE_STATUS 0x%08x after a critical trip", c, status);
+  }
+  p.thermals[other].forced_celsius = 40.0;
+  h.step(2000);
+  if (!h.shutdown_req()) h.fail("shutdown_req_o fell before reset");
+  if (!(h.read(MVP_STATUS).data & kCriticalBit)) h.fail("STATUS.CRITICAL clear after a critical trip");
+  b.read_status();
+  h.info("shutdown_req_o rose %d cycles after the critical code", h.telemetry().shutdown_latency());
+
+  // Reset clears the trips
+  b.reset(3);
+  h.telemetry().set_check_throttle(true);
+  h.step(200);
+  if (h.shutdown_req()) h.fail("shutdown_req_o high after reset");
+  b.read_status();
+  b.report("thermal trips");
+}
+
+// ============================================================================
+// Reset and random mixes
+// ============================================================================
+
+// Reset on its own, reset in mid-traffic, and an APB access and a beat in
+// the first cycle after reset
+MVP_TEST(telem_reset_cases) {
+  TelemetryBench b(h);
+  if (!b.built()) return;
+  Plants&   p = h.plants();
+  const int n = b.cores();
+  for (int round = 0; round < 6; ++round) {
+    switch (round % 3) {
+      case 0:
+        // Quiet: after the drain, before the next request
+        b.run_intervals(1);
+        b.step_to_phase(540);
+        break;
+      case 1:
+        // Traffic: drain in progress, thermal codes and APB reads
+        b.run_intervals(1);
+        b.step_to_phase(static_cast<uint64_t>(p.uniform(20, 300)));
+        h.apb_begin(false, MVP_CORE_REG(p.uniform(0, n - 1), MVP_SNAP_STATUS), 0);
+        h.step(1);
+        break;
+      default:
+        // A core holding a beat that is not taken when rst_ni rises
+        p.snaps[0].mode       = SnapMode::kSlow;
+        p.snaps[0].slow_delay = 3;
+        b.run_intervals(1);
+        b.step_to_phase(10);
+        break;
+    }
+    b.reset(p.uniform(1, 5));
+    // Access with its setup in cycle 0
+    h.apb_begin(false, MVP_CORE_REG(0, MVP_SNAP_STATUS), 0);
+    while (h.apb_busy()) h.step();
+    if (h.apb_last().slverr) h.fail("first read after reset returned PSLVERR");
+    p.snaps[0].mode = SnapMode::kPrompt;
+    b.run_intervals(3);
+    b.read_status();
+    for (int c = 0; c < n; ++c) {
+      if (!b.complete(2, c)) h.fail("round %d core %d stale two intervals after reset", round, c);
+    }
+  }
+  b.report("reset cases");
+}
+
+// Random modes per core on fixed seeds, with configuration changes between
+// intervals and thermal codes running
+MVP_TEST(telem_random_mix) {
+  TelemetryBench b(h);
+  if (!b.built()) return;
+  Plants&   p = h.plants();
+  const int n = b.cores();
+  for (auto& thermal : p.thermals) thermal.invalid_rate = 0.05;
+  const SnapMode modes[] = {SnapMode::kPrompt,    SnapMode::kSlow,      SnapMode::kSilent,
+                            SnapMode::kStalled,   SnapMode::kSaturated, SnapMode::kSelfReset,
+                            SnapMode::kLate,      SnapMode::kMisframed};
+  for (int epoch = 0; epoch < 12; ++epoch) {
+    unsigned timeout = static_cast<unsigned>(p.uniform(4, 63));
+    unsigned limit   = static_cast<unsigned>(p.uniform(0, 20));
+    b.write_telem(telem_cfg(timeout, limit, static_cast<unsigned>(p.uniform(0, 4))));
+    for (int c = 0; c < n; ++c) {
+      SnapResponder& snap = p.snaps[c];
+      snap.mode           = p.uniform(0, 2) == 0 ? modes[p.uniform(0, 7)] : SnapMode::kPrompt;
+      snap.slow_delay     = p.uniform(0, 70);
+      snap.late_delay     = static_cast<int>(timeout) + p.uniform(1, 400);
+      snap.first_delay    = p.uniform(0, 1) ? -1 : p.uniform(0, 64);
+      snap.stall_total    = p.uniform(0, 24);
+      snap.stall_pieces   = p.uniform(1, 4);
+      snap.reset_after    = p.uniform(1, 23);
+      snap.misframe       = static_cast<Misframe>(p.uniform(0, 3));
+      snap.misframe_beat  = snap.misframe == Misframe::kLong ? p.uniform(25, 30) : p.uniform(1, 23);
+      p.cores[c].activity = p.uniform_real(0.0, 1.0);
+    }
+    b.run_intervals(p.uniform(1, 3));
+    b.read_status();
+    if (p.uniform(0, 5) == 0) b.reset(p.uniform(1, 4));
+  }
+  uint64_t drained = 0, discarded = 0;
+  for (int c = 0; c < n; ++c) {
+    drained += h.telemetry().drained_beats(c);
+    discarded += h.telemetry().discarded_beats(c);
+  }
+  h.info("%llu beats drained, %llu discarded", static_cast<unsigned long long>(drained),
+         static_cast<unsigned long long>(discarded));
+  b.report("random mix");
+}
+
+// ============================================================================
+// The model on its own
+// ============================================================================
+
+// The snapshot model closed on the plants without the block, with ready
+// taken from the model, against consequences the datasheet states: a silent
+// core is stale, the worst allowed delays fit before the deadline, a wrapper
+// reset costs two intervals at most, a late core is never used, and every
+// complete snapshot carries its own interval's counts
+MVP_TEST(telem_model_closed_loop) {
+  for (int n : {4, 16}) {
+    Plants         p(n, h.seed() + static_cast<uint64_t>(n));
+    TelemetryModel model(n);
+    model.set_fail([&h](const std::string& text) { h.fail("closed loop: %s", text.c_str()); });
+    TelemetryConfig config;
+    PlantView       view;
+    PlantDrive      drive;
+    view.ratio_req.assign(n, false);
+    view.ratio.assign(n, 8);
+    view.snap_req.assign(n, false);
+    view.snap_ready.assign(n, false);
+    std::map<uint64_t, std::vector<Counts>> latched;
+    std::vector<SnapInterval>               records;
+    model.add_interval_listener([&](const SnapInterval& record) { records.push_back(record); });
+
+    auto run_cycle = [&]() {
+      {
+        uint64_t t = model.now();
+        for (int c = 0; c < n; ++c) {
+          view.snap_req[c]   = t % kInterval == 1;
+          view.snap_ready[c] = model.ready_next(c);
+        }
+        p.tick(view, drive);
+        PortCycle ports;
+        ports.cycle      = t;
+        ports.snap_req   = view.snap_req;
+        ports.snap_ready = view.snap_ready;
+        ports.snap_valid = drive.snap_valid;
+        ports.snap_last  = drive.snap_last;
+        ports.snap_count = drive.snap_count;
+        ports.temp_code  = drive.temp_code;
+        ports.temp_valid = drive.temp_valid;
+        ports.throttle.assign(n, 0);
+        if (t % kInterval == 1) {
+          auto& row = latched[t / kInterval];
+          for (int c = 0; c < n; ++c) row.push_back(p.snaps[c].latched);
+        }
+        model.cycle(ports, config);
+      }
+    };
+    auto run = [&](int intervals) {
+      size_t target = records.size() + static_cast<size_t>(intervals);
+      while (records.size() < target) run_cycle();
+    };
+    auto audit = [&](size_t from) {
+      for (size_t i = from; i < records.size(); ++i) {
+        for (int c = 0; c < n; ++c) {
+          if (records[i].complete[c] && records[i].counts[c] != latched[records[i].interval][c])
+            h.fail("closed loop %d cores: interval %zu core %d drained other counts than it latched", n, i, c);
+        }
+      }
+    };
+    auto stale_in = [&](size_t from, int core) {
+      int stale = 0;
+      for (size_t i = from; i < records.size(); ++i) stale += records[i].complete[core] ? 0 : 1;
+      return stale;
+    };
+
+    // Prompt: nothing stale, last beat at 24 cycles a core after the drain
+    run(3);
+    if (stale_in(1, 0) + stale_in(1, n - 1) != 0) h.fail("closed loop %d cores: prompt core stale", n);
+
+    // Silent core
+    p.snaps[1].mode = SnapMode::kSilent;
+    size_t from     = records.size();
+    run(3);
+    if (stale_in(from + 1, 1) != 2) h.fail("closed loop %d cores: silent core not stale", n);
+    for (int c = 0; c < n; ++c) {
+      if (c != 1 && stale_in(from, c) != 0) h.fail("closed loop %d cores: core %d stale next to a silent one", n, c);
+    }
+    p.snaps[1].mode = SnapMode::kPrompt;
+    run(2);
+
+    // Worst allowed delays
+    config.first_beat_timeout = 63;
+    const int start           = 65;
+    config.stall_limit        = static_cast<unsigned>(std::min(63, (519 - (start + 24 * n - 1)) / n));
+    for (auto& snap : p.snaps) {
+      snap.mode         = SnapMode::kStalled;
+      snap.first_delay  = 63;
+      snap.stall_total  = static_cast<int>(config.stall_limit);
+      snap.stall_pieces = 3;
+    }
+    run(1);
+    from = records.size();
+    run(2);
+    int expected = start + 24 * n - 1 + static_cast<int>(config.stall_limit) * n;
+    if (model.last_beat_cycle() != expected)
+      h.fail("closed loop %d cores: last beat in cycle %d, expected %d", n, model.last_beat_cycle(), expected);
+    for (int c = 0; c < n; ++c) {
+      if (stale_in(from, c)) h.fail("closed loop %d cores: core %d stale with the worst delays", n, c);
+    }
+    h.info("closed loop %d cores: worst delays end in cycle %d with STALL_LIMIT %u", n, model.last_beat_cycle(),
+           config.stall_limit);
+    for (auto& snap : p.snaps) {
+      snap.mode        = SnapMode::kPrompt;
+      snap.first_delay = -1;
+    }
+    config = TelemetryConfig();
+
+    // Wrapper reset after 10 beats, then late and misframed cores
+    p.snaps[2].mode        = SnapMode::kSelfReset;
+    p.snaps[2].reset_after = 10;
+    run(1);
+    from = records.size();
+    run(4);
+    if (stale_in(from, 2) > 2 || stale_in(from + 2, 2) != 0)
+      h.fail("closed loop %d cores: wrapper reset left core 2 stale %d times", n, stale_in(from, 2));
+    p.snaps[3].mode       = SnapMode::kLate;
+    p.snaps[3].late_delay = 60;
+    p.snaps[0].mode          = SnapMode::kMisframed;
+    p.snaps[0].misframe      = Misframe::kNoLast;
+    run(1);
+    from = records.size();
+    run(3);
+    if (stale_in(from, 3) != 3) h.fail("closed loop %d cores: late core used", n);
+    if (stale_in(from, 0) != 3) h.fail("closed loop %d cores: frames without last used", n);
+    p.snaps[0].mode = SnapMode::kPrompt;
+    p.snaps[3].mode = SnapMode::kPrompt;
+    run(1);
+    from = records.size();
+    run(3);
+    if (stale_in(from + 1, 0) != 0) h.fail("closed loop %d cores: framing not recovered", n);
+
+    // Reset of the block in mid-drain, the wrappers running on
+    for (int round = 0; round < 3; ++round) {
+      run(1);
+      while (!(p.snaps[round].sending && p.snaps[round].beat >= 5 + round)) run_cycle();
+      for (int c = 0; c < n; ++c) {
+        view.snap_req[c]   = false;
+        view.snap_ready[c] = false;
+      }
+      std::vector<bool> carried(n);
+      for (int c = 0; c < n; ++c) carried[c] = p.snaps[c].sending;
+      for (int i = 0; i < 3; ++i) p.tick(view, drive);
+      model.reset();
+      latched.clear();
+      records.clear();
+      run(3);
+      for (int c = 0; c < n; ++c) {
+        if (stale_in(1, c) != 0) h.fail("closed loop %d cores: core %d stale after interval 0 past a reset", n, c);
+      }
+      if (stale_in(0, round) != 1) h.fail("closed loop %d cores: cut frame of core %d used after reset", n, round);
+      for (int c = 0; c < n; ++c) {
+        if (carried[c]) records[0].complete[c] = false;
+      }
+      audit(0);
+    }
+    audit(0);
+    h.info("closed loop %d cores: %zu intervals, %llu mismatches", n, records.size(),
+           static_cast<unsigned long long>(model.mismatches()));
+  }
+}
+
+}  // namespace

@@ -1,0 +1,84 @@
+// ============================================================================
+// tb_alloc_top.sv : allocator with the function evaluator, for C++
+// ============================================================================
+
+module tb_alloc_top
+  import mvp_pkg::*;
+#(
+    parameter int unsigned NUM_CORES = 16
+) (
+    input  logic                        clk_i,
+    input  logic                        rst_ni,
+    input  logic                        start_i,
+    input  held_set_t                   held_i,
+    input  alloc_cfg_t  [NUM_CORES-1:0] alloc_cfg_i,
+    input  vf_group_t                   vf_active_i,
+    input  logic        [         15:0] power_scale_i,
+    input  logic        [         15:0] coef_v_i,
+    output power_t                      min_feasible_o,
+    output logic                        min_feasible_valid_o,
+    input  power_t                      budget_i,
+    input  logic                        budget_valid_i,
+    output target_set_t                 target_o,
+    output logic                        target_valid_o,
+    output ratio_t      [NUM_CORES-1:0] alloc_ratio_o,
+    output power_t                      granted_sum_o,
+    output logic                        floor_conflict_o,
+    input  logic                        leak_req_valid_i,
+    input  eval_req_t                   leak_req_i,
+    output logic                        alloc_req_valid_o,
+    output logic                        alloc_req_ready_o,
+    output eval_req_t                   alloc_req_o,
+    output logic                        rsp_valid_o,
+    output eval_rsp_t                   rsp_o
+);
+
+  logic      [EvalClients-1:0] req_valid;
+  logic      [EvalClients-1:0] req_ready;
+  eval_req_t [EvalClients-1:0] req;
+
+  // Evaluator clients
+  assign req_valid[ClientLeak]  = leak_req_valid_i;
+  assign req[ClientLeak]        = leak_req_i;
+  assign req_valid[ClientAlloc] = alloc_req_valid_o;
+  assign req[ClientAlloc]       = alloc_req_o;
+  assign alloc_req_ready_o      = req_ready[ClientAlloc];
+
+  mvp_func_eval u_func_eval (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .req_valid_i(req_valid),
+      .req_ready_o(req_ready),
+      .req_i      (req),
+      .rsp_valid_o(rsp_valid_o),
+      .rsp_o      (rsp_o)
+  );
+
+  mvp_budget_alloc #(
+      .NUM_CORES(NUM_CORES)
+  ) u_budget_alloc (
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .start_i             (start_i),
+      .held_i              (held_i),
+      .alloc_cfg_i         (alloc_cfg_i),
+      .vf_active_i         (vf_active_i),
+      .power_scale_i       (power_scale_i),
+      .coef_v_i            (coef_v_i),
+      .min_feasible_o      (min_feasible_o),
+      .min_feasible_valid_o(min_feasible_valid_o),
+      .budget_i            (budget_i),
+      .budget_valid_i      (budget_valid_i),
+      .eval_req_valid_o    (alloc_req_valid_o),
+      .eval_req_ready_i    (req_ready[ClientAlloc]),
+      .eval_req_o          (alloc_req_o),
+      .eval_rsp_valid_i    (rsp_valid_o),
+      .eval_rsp_i          (rsp_o),
+      .target_o            (target_o),
+      .target_valid_o      (target_valid_o),
+      .alloc_ratio_o       (alloc_ratio_o),
+      .granted_sum_o       (granted_sum_o),
+      .floor_conflict_o    (floor_conflict_o)
+  );
+
+endmodule

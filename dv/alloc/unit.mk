@@ -1,0 +1,39 @@
+# ============================================================================
+# unit.mk : budget allocator testbench, 2, 4 and 16 cores
+# ============================================================================
+
+ALLOC_DIR     := $(MVP_ROOT)/dv/alloc
+ALLOC_TOP_DIR := $(MVP_ROOT)/dv/top
+ALLOC_CORES   := 2 4 16
+ALLOC_SEEDS   ?= 1 2
+ALLOC_RUNS    ?= 600
+
+# The allocator, the evaluator and their packages, in source-list order
+ALLOC_RTL := $(shell sed -n -e 's|$${MVP_ROOT}|$(MVP_ROOT)|' \
+               -e '/mvp_\(pkg\|func_eval\|alloc_\|budget_alloc\)/p' $(RTL_F))
+ALLOC_SRCS := $(ALLOC_RTL) $(ALLOC_DIR)/tb_alloc_top.sv $(ALLOC_DIR)/tb_alloc.cpp \
+              $(ALLOC_TOP_DIR)/ref_control.cpp $(ALLOC_TOP_DIR)/func_eval_model.cpp
+
+ALLOC_VFLAGS := --cc --exe --build --assert --x-assign unique --x-initial unique \
+                -Wno-fatal -Wno-DECLFILENAME -Wno-UNUSEDSIGNAL -j 2 \
+                -I$(MVP_ROOT)/rtl --top-module tb_alloc_top \
+                -CFLAGS "-O1 -std=c++17 -I$(ALLOC_TOP_DIR)"
+
+TEST_TARGETS += test-alloc
+
+.PHONY: test-alloc $(addprefix test-alloc-,$(ALLOC_CORES))
+
+test-alloc: $(addprefix test-alloc-,$(ALLOC_CORES))
+
+# Every seed runs even after a failing one
+define ALLOC_RULES
+test-alloc-$(1):
+	mkdir -p $(BUILD)/alloc-$(1)
+	$(VERILATOR) $(ALLOC_VFLAGS) -GNUM_CORES=$(1) -CFLAGS "-DMVP_NUM_CORES=$(1)" \
+	  --Mdir $(BUILD)/alloc-$(1) -o Vtb_alloc_top $(ALLOC_SRCS)
+	status=0; for seed in $(ALLOC_SEEDS); do \
+	  $(BUILD)/alloc-$(1)/Vtb_alloc_top $(SIM_PLUSARGS) +verilator+seed+$$$$seed +seed=$$$$seed \
+	    +runs=$(ALLOC_RUNS) || status=1; \
+	done; exit $$$$status
+endef
+$(foreach cores,$(ALLOC_CORES),$(eval $(call ALLOC_RULES,$(cores))))

@@ -52,6 +52,8 @@ DATA_OPS = [
 
 CONTROL_HINT = re.compile(r"\bif \(|\bcase\b|\?|_valid|_ready|_req|_ack|_en\b|pending|state|_q <= 1'b")
 SKIP = re.compile(r"^\s*(//|`|import|module|endmodule|parameter|localparam|typedef|input|output|logic|for \(genvar|end\b|begin\b|\)|$)")
+# Enumeration members only rename an encoding
+ENUM_MEMBER = re.compile(r"^\s*\w+\s*=\s*\d*'[dbh][0-9a-fA-F_]+\s*,?\s*$")
 # Declarations, and the reset branch of every flop, are never mutated
 DECLARATION = re.compile(r"^\s*\w+(\s*\[[^]]*\])*\s+\w+(\s*\[[^]]*\])*\s*;")
 RESET_BRANCH = re.compile(r"if \(!rst_ni\)")
@@ -111,7 +113,8 @@ def candidates(path):
                 in_assertions = True
             if sim_only is not None or in_assertions:
                 continue
-            if SKIP.match(body) or DECLARATION.match(body) or RESET_BRANCH.search(body):
+            if SKIP.match(body) or DECLARATION.match(body) or RESET_BRANCH.search(body) \
+                    or ENUM_MEMBER.match(body):
                 continue
             if "MVP_" in body or "assert" in body or "|->" in body or "|=>" in body:
                 continue

@@ -20,7 +20,7 @@ VERILATOR_FLAGS := --binary --timing --assert -j $(JOBS) -Wall -Wno-fatal \
 # Every run starts from random initial state
 SIM_PLUSARGS    := +verilator+rand+reset+2
 
-.PHONY: all lint test elab synth pnr gls clean
+.PHONY: all lint test elab synth synth-hier gates pnr gls gls-top clean
 
 all: lint test elab
 
@@ -78,6 +78,12 @@ gls:
 
 gates:
 	$(MAKE) -C syn gates BUILD=$(BUILD)
+
+synth-hier:
+	$(MAKE) -C syn synth-hier BUILD=$(BUILD)
+
+gls-top:
+	$(MAKE) -C syn gls-top BUILD=$(BUILD)
 
 clean:
 	rm -rf $(BUILD)

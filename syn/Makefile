@@ -2,7 +2,7 @@
 # Makefile : synthesis and layout through OpenROAD-flow-scripts
 # ============================================================================
 
-MVP_ROOT  ?= $(abspath ..)
+export MVP_ROOT ?= $(abspath ..)
 BUILD     ?= $(MVP_ROOT)/build
 FLOW_HOME ?= /opt/orfs/flow
 JOBS      ?= $(shell nproc)
@@ -18,7 +18,7 @@ PNR_WORK   := $(BUILD)/pnr
 flow_libs = $(shell MAKEFLAGS= make -s -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CONFIG) \
               WORK_HOME=$(1) print-$(2)_LIB_FILES | sed -n 's/^$(2)_LIB_FILES: //p')
 
-.PHONY: synth pnr
+.PHONY: synth gates pnr
 
 # ----------------------------------------------------------------------------
 # Full-size synthesis, timed at the slow corner
@@ -35,6 +35,13 @@ synth:
 	grep -q '^synth-pass' $(SYNTH_WORK)/synth_timing.log
 
 # ----------------------------------------------------------------------------
+# Generic gates per unit
+# ----------------------------------------------------------------------------
+gates:
+	mkdir -p $(BUILD)/gates
+	cd $(BUILD)/gates && yosys -q -l gates.log -c $(MVP_ROOT)/syn/gates.tcl
+
+# ----------------------------------------------------------------------------
 # Layout at NUM_CORES = 4, checked at both corners
 # ----------------------------------------------------------------------------
 pnr:
@@ -49,19 +56,78 @@ pnr:
 	grep -q '^pnr-pass' $(PNR_WORK)/pnr_signoff.log
 
 # ----------------------------------------------------------------------------
-# Synthesized netlist from unknown state in Icarus
+# Full-size synthesis with the unit hierarchy kept, for cells per unit
 # ----------------------------------------------------------------------------
-GLS_WORK    := $(BUILD)/gls
-CELL_MODELS  = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
-               $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+# Every module is kept, so no optimization crosses a unit boundary and the
+# total comes out above the flat netlist of make synth. Timing figures are
+# taken from make synth only.
+HIER_WORK := $(BUILD)/synth-hier
 
-.PHONY: gls
+.PHONY: synth-hier
 
-gls:
-	mkdir -p $(PNR_WORK) $(GLS_WORK)
+synth-hier:
+	mkdir -p $(HIER_WORK)
+	cd $(HIER_WORK) && $(ORFS) WORK_HOME=$(HIER_WORK) MVP_NUM_CORES=16 \
+	  SYNTH_HIERARCHICAL=1 SYNTH_MINIMUM_KEEP_SIZE=0 synth
+	cd $(HIER_WORK) && \
+	  MVP_LIBS="$(call flow_libs,$(HIER_WORK),WC)" \
+	  MVP_NETLIST=$(HIER_WORK)/results/$(FLOW_PATH)/1_2_yosys.v \
+	  yosys -q -l cells.log -c $(MVP_ROOT)/syn/cells.tcl
+	python3 $(MVP_ROOT)/syn/cells.py $(HIER_WORK)/cells.json | tee $(HIER_WORK)/cells.txt
+	grep -q '^cells-pass' $(HIER_WORK)/cells.txt
+
+# ----------------------------------------------------------------------------
+# Synthesized 4-core netlist
+# ----------------------------------------------------------------------------
+GLS_WORK     := $(BUILD)/gls
+GLS_NETLIST  := $(PNR_WORK)/results/$(FLOW_PATH)/1_2_yosys.v
+CELL_MODELS   = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
+                $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+
+.PHONY: netlist-4 gls gls-top
+
+netlist-4:
+	mkdir -p $(PNR_WORK)
 	cd $(PNR_WORK) && $(ORFS) WORK_HOME=$(PNR_WORK) synth
+
+# ----------------------------------------------------------------------------
+# Netlist from unknown state in Icarus
+# ----------------------------------------------------------------------------
+gls: netlist-4
+	mkdir -p $(GLS_WORK)
 	iverilog -g2012 -s tb_gls -o $(GLS_WORK)/tb_gls.vvp -I$(MVP_ROOT)/rtl \
 	  $(MVP_ROOT)/rtl/mvp_pkg.sv $(MVP_ROOT)/syn/tb_gls.sv \
-	  $(PNR_WORK)/results/$(FLOW_PATH)/1_2_yosys.v $(CELL_MODELS)
+	  $(GLS_NETLIST) $(CELL_MODELS)
 	vvp -n $(GLS_WORK)/tb_gls.vvp | tee $(GLS_WORK)/gls.log
 	grep -q '^gls-pass' $(GLS_WORK)/gls.log
+
+# ----------------------------------------------------------------------------
+# Netlist under the top-level C++ harness in Verilator
+# ----------------------------------------------------------------------------
+# The harness is built unchanged around the netlist in place of the RTL. The
+# netlist is the default build at four cores, so the harness is told the same
+# configuration. The combinational cells are the platform's. The sequential
+# cells come from seq_cells_verilator.v instead, because Verilator updates the
+# platform's UDP flops with blocking assignments and flop-to-flop paths race.
+# A sequential cell missing from that file stops the build.
+GLS_TOP_WORK  := $(BUILD)/gls-top
+GLS_TOP_TESTS ?= dvfs_targets,droop_rail
+GLS_TOP_SEED  ?= 1
+HARNESS_DIR   := $(MVP_ROOT)/dv/top
+GLS_TOP_CELLS  = $(filter-out %_SEQ_RVT_TT_220101.v,$(CELL_MODELS)) \
+                 $(MVP_ROOT)/syn/seq_cells_verilator.v
+
+GLS_TOP_VFLAGS := --cc --exe --build --assert --x-assign unique --x-initial unique \
+                  -Wno-fatal -Wno-lint -Wno-style -Wno-SPECIFYIGN -Wno-TIMESCALEMOD \
+                  --timescale 1ns/1ps -j 2 \
+                  -CFLAGS "-O1 -std=c++17 -I$(HARNESS_DIR) -I$(MVP_ROOT)/sw" \
+                  -CFLAGS "-DMVP_NUM_CORES=4 -DMVP_CURRENT_LIMIT_EN=1 -DMVP_RESIDENCY_EN=1"
+
+gls-top: netlist-4
+	mkdir -p $(GLS_TOP_WORK)
+	verilator $(GLS_TOP_VFLAGS) --top-module mvp_pcu --Mdir $(GLS_TOP_WORK) -o Vmvp_pcu \
+	  $(GLS_NETLIST) $(GLS_TOP_CELLS) $(wildcard $(HARNESS_DIR)/*.cpp) > $(GLS_TOP_WORK)/build.log 2>&1 \
+	  || { tail -40 $(GLS_TOP_WORK)/build.log; exit 1; }
+	$(GLS_TOP_WORK)/Vmvp_pcu +verilator+rand+reset+2 +verilator+seed+$(GLS_TOP_SEED) \
+	  +test=$(GLS_TOP_TESTS) | tee $(GLS_TOP_WORK)/gls-top.log
+	grep -q '^SUMMARY [1-9][0-9]* tests run, 0 failed' $(GLS_TOP_WORK)/gls-top.log

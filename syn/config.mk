@@ -28,6 +28,10 @@ export SDC_FILE           = $(MVP_ROOT)/syn/constraint.sdc
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS         = -noabc
 export ADDER_MAP_FILE     =
+# The evaluator's function tables are constant case statements, which Yosys
+# infers as ROMs of 256 x 24 and 128 x 28 bits before mapping them to gates.
+# The flow's memory check counts ROMs too, so its limit is the larger table.
+export SYNTH_MEMORY_MAX_BITS = 6144
 
 # ----------------------------------------------------------------------------
 # Corners

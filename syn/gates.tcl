@@ -21,11 +21,12 @@ synth -top mvp_pcu -noabc
 # ----------------------------------------------------------------------------
 # Hierarchical counts
 # ----------------------------------------------------------------------------
-# The design hierarchy section gives the top's count including submodules,
-# then every instance below it with its own cells only. An instance of the
-# top carries a one-space gap between count and name, deeper ones a wider
-# gap, and they follow the unit that holds them, so each is added to the
-# unit above it.
+# With the hierarchy kept every instance is its own module, named
+# type$path, and the design hierarchy section lists each with its own cells.
+# An instance belongs to the unit named by the first u_ scope of its path
+# below the top (u_sensor_fe is mvp_sensor_fe), so a unit whose wrapper has
+# no cells of its own, and is then left out of the list, still collects its
+# submodules.
 set report [tee -q -s result.string stat]
 set section [string first "=== design hierarchy ===" $report]
 if {$section < 0} {
@@ -33,35 +34,45 @@ if {$section < 0} {
 }
 
 set total  -1
-set units  [dict create]
-set counts [dict create]
 set blocks 0
+set counts [dict create]
+set paths  [dict create]
 foreach line [split [string range $report $section end] "\n"] {
   if {[string match "*Count including submodules*" $line] && [incr blocks] > 1} {
     break
   }
-  if {[regexp {^\s+(\d+)( +)(mvp_\S+)$} $line -> count gap name]} {
-    if {$name eq "mvp_pcu"} {
-      set total $count
-    } elseif {[string length $gap] == 1} {
-      set unit [lindex [split $name "\$"] 0]
-      dict incr units $unit
-      dict incr counts $unit $count
-    } elseif {[info exists unit]} {
-      dict incr counts $unit $count
-    } else {
-      error "gates: $name comes before any unit"
+  if {![regexp {^\s+(\d+)\s+(mvp_\S+)$} $line -> count name]} {
+    continue
+  }
+  if {$name eq "mvp_pcu"} {
+    set total $count
+    continue
+  }
+  set path [lindex [split $name "\$"] 1]
+  set scopes [lrange [split $path "."] 1 end]
+  set unit ""
+  set prefix "mvp_pcu"
+  foreach scope $scopes {
+    append prefix "." $scope
+    if {[string match "u_*" $scope]} {
+      set unit "mvp_[string range $scope 2 end]"
+      break
     }
   }
+  if {$unit eq ""} {
+    error "gates: no unit scope in $name"
+  }
+  dict incr counts $unit $count
+  dict set paths $unit $prefix 1
 }
-if {$total < 0 || [dict size $units] == 0} {
+if {$total < 0 || [dict size $counts] == 0} {
   error "gates: no unit counts found"
 }
 
 set glue $total
 note [format "gates: %-20s %9s %9s %9s" unit instances each total]
-foreach unit [lsort [dict keys $units]] {
-  set instances [dict get $units $unit]
+foreach unit [lsort [dict keys $counts]] {
+  set instances [dict size [dict get $paths $unit]]
   set sum [dict get $counts $unit]
   set glue [expr {$glue - $sum}]
   note [format "gates: %-20s %9d %9d %9d" $unit $instances [expr {$sum / $instances}] $sum]

@@ -19,10 +19,17 @@ report_checks -path_delay max -group_path_count 10 -digits 1 \
   -fields {slew cap fanout} > $::env(MVP_REPORT)
 report_tns -digits 1
 
+# Every endpoint within 10% of the period, one line each
+set period [get_property [get_clocks clk] period]
+set near_report [file rootname $::env(MVP_REPORT)]_near.rpt
+report_checks -path_delay max -slack_max [expr {0.1 * $period}] \
+  -group_path_count 100000 -format summary > $near_report
+
 set cells [llength [get_cells *]]
 set slack [sta::worst_slack -max]
-puts [format "synth-result: %d cells, worst setup slack %.1f ps at %s ps" \
-  $cells $slack [get_property [get_clocks clk] period]]
+puts [format "synth-result: %d cells, worst setup slack %.1f ps at %.0f ps" \
+  $cells $slack $period]
+puts "synth-info: endpoints within 10% of the period in $near_report"
 if {$slack < 0} {
   puts "synth-fail: negative setup slack, paths in $::env(MVP_REPORT)"
   exit 1

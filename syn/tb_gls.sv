@@ -11,7 +11,11 @@ module tb_gls
 );
 
   localparam int unsigned ResetCycles = 8;
-  localparam int unsigned RunCycles = 64;
+
+  // Two control periods at the reset PERIOD_M1 of 7, so the interval and
+  // control-period units run from their unknown datapath state at least once
+  localparam int unsigned PeriodIntervals = 8;
+  localparam int unsigned RunCycles = 2 * PeriodIntervals * IntervalCycles + 64;
   localparam int unsigned ControlW = 2 + NUM_CORES * (4 + ThrottleW + RatioW) + VcodeW + 3;
 
   logic                         clk;
@@ -89,12 +93,29 @@ module tb_gls
   int unsigned checked;
   int unsigned failures;
 
-  task automatic check_known(input string phase);
+  // Names the unknown groups, so the first failures point at a unit
+  function automatic string unknown_outputs();
+    string names;
+    names = "";
+    if ((^{apb_pready, apb_pslverr}) === 1'bx) names = {names, " apb"};
+    if ((^snap_req) === 1'bx) names = {names, " snap_req_o"};
+    if ((^snap_ready) === 1'bx) names = {names, " snap_ready_o"};
+    if ((^stretch) === 1'bx) names = {names, " stretch_o"};
+    if ((^throttle) === 1'bx) names = {names, " throttle_o"};
+    if ((^ratio) === 1'bx) names = {names, " ratio_o"};
+    if ((^ratio_req) === 1'bx) names = {names, " ratio_req_o"};
+    if ((^{rail_vcode, rail_req}) === 1'bx) names = {names, " rail"};
+    if (irq === 1'bx) names = {names, " irq_o"};
+    if (shutdown_req === 1'bx) names = {names, " shutdown_req_o"};
+    return names;
+  endfunction
+
+  task automatic check_known(input string phase, input int unsigned cycle);
     checked++;
     if ((^control) === 1'bx) begin
       failures++;
       if (failures <= 10) begin
-        $display("gls-error: %s, unknown control output at %0t: %b", phase, $time, control);
+        $display("gls-error: %s, cycle %0d, unknown:%s", phase, cycle, unknown_outputs());
       end
     end
   endtask
@@ -107,17 +128,20 @@ module tb_gls
     // Reset asserted from the first instant, with every flop unknown
     repeat (ResetCycles) @(posedge clk);
     #0.2;
-    check_known("in reset");
+    check_known("in reset", 0);
 
     @(negedge clk);
     rst_n = 1'b1;
 
-    repeat (RunCycles) begin
+    for (int unsigned cycle = 1; cycle <= RunCycles; cycle++) begin
       @(posedge clk);
       #0.2;
-      check_known("after reset");
+      check_known("after reset", cycle);
     end
 
+    if ((^control) === 1'bx) begin
+      $display("gls-info: unknown in the last cycle:%s", unknown_outputs());
+    end
     if ((^apb_prdata) === 1'bx) begin
       $display("gls-info: apb_prdata_o unknown after reset");
     end

@@ -179,6 +179,8 @@ module mvp_alloc_cores
   pool_t            share_pool;
   logic      [15:0] share_recip;
   logic      [ 3:0] share_exp;
+  logic             share_ahead_valid;
+  core_t            share_ahead_core;
   logic             share_valid;
   logic             share_used;
   core_t            share_core;
@@ -227,18 +229,20 @@ module mvp_alloc_cores
       .TagW (IndexW),
       .PoolW(PoolW)
   ) u_share (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
-      .valid_i   (share_issue),
-      .tag_i     (slot_core),
-      .weight_i  (share_weight),
-      .pool_i    (share_pool),
-      .recip_i   (share_recip),
-      .exponent_i(share_exp),
-      .valid_o   (share_valid),
-      .tag_o     (share_core),
-      .share_o   (share),
-      .busy_o    (share_busy)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .valid_i      (share_issue),
+      .tag_i        (slot_core),
+      .weight_i     (share_weight),
+      .pool_i       (share_pool),
+      .recip_i      (share_recip),
+      .exponent_i   (share_exp),
+      .ahead_valid_o(share_ahead_valid),
+      .ahead_tag_o  (share_ahead_core),
+      .valid_o      (share_valid),
+      .tag_o        (share_core),
+      .share_o      (share),
+      .busy_o       (share_busy)
   );
 
   // ==========================================================================
@@ -329,15 +333,30 @@ module mvp_alloc_cores
   ratio_t    ratio_value;
   logic      cap_fits;
   logic      fit_accept;
+  target_t   share_base_q;
+  power_t    share_aux_q;
+  ratio_t    share_request_q;
   target_t   share_target;
   logic      share_yes;
   power_t    step_cost;
   cost_sum_t excess;
 
   assign cap_fits = target_t'(cost) <= target_q[cost_tag.core];
-  assign share_target = target_q[share_core] + target_t'(share);
-  assign share_yes = !rho_i[RatioW] && (rho_i[RatioW-1:0] <= request_q[share_core])
-      && (target_t'(aux_q[share_core]) <= share_target);
+
+  // The core of a share is known a cycle before the share, so its target,
+  // cost and request are read then. No core comes twice in a pass, so the
+  // write of the share before cannot touch them.
+  always_ff @(posedge run_clk) begin
+    if (share_ahead_valid) begin
+      share_base_q    <= target_q[share_ahead_core];
+      share_aux_q     <= aux_q[share_ahead_core];
+      share_request_q <= request_q[share_ahead_core];
+    end
+  end
+
+  assign share_target = share_base_q + target_t'(share);
+  assign share_yes = !rho_i[RatioW] && (rho_i[RatioW-1:0] <= share_request_q)
+      && (target_t'(share_aux_q) <= share_target);
   assign step_cost = aux_q[step_core_q];
   assign excess = granted_q - cost_sum_t'(budget_i);
   assign step_fits_o = cost_sum_t'(step_cost) >= excess;
@@ -532,6 +551,8 @@ module mvp_alloc_cores
 
   `MVP_ASSERT(a_cost_expected, cost_valid && (phase_i != PhasePrep) |-> cost_used, clk_i, rst_ni)
   `MVP_ASSERT(a_share_expected, share_valid && (phase_i != PhasePrep) |-> share_used, clk_i, rst_ni)
+  `MVP_ASSERT(a_share_ahead_other_core,
+              share_ahead_valid && share_valid |-> share_ahead_core != share_core, clk_i, rst_ni)
   `MVP_ASSERT(a_split_within_pool,
               first_split_end |-> (share_total_q < pool_i) || (share_total_q == '0), clk_i, rst_ni)
   `MVP_ASSERT(a_freed_within_pool,

@@ -16,6 +16,8 @@ module mvp_alloc_share
     input  logic [PoolW-1:0] pool_i,
     input  logic [     15:0] recip_i,
     input  logic [      3:0] exponent_i,
+    output logic             ahead_valid_o,
+    output logic [ TagW-1:0] ahead_tag_o,
     output logic             valid_o,
     output logic [ TagW-1:0] tag_o,
     output logic [PoolW-1:0] share_o,
@@ -35,11 +37,13 @@ module mvp_alloc_share
   // ==========================================================================
   // Pipeline
   // ==========================================================================
-  // The pool and the reciprocal hold for a whole pass, so they are read in
-  // the stage that needs them rather than carried along.
+  // The reciprocal and the exponent hold for a whole pass, so they are read
+  // in the stage that needs them. The pool is taken at issue, because its
+  // selection by phase does not fit ahead of the multiplier.
   logic [3:0] valid_q;
   tag_t [3:0] tag_q;
   logic [ScaleW-1:0] scale_q;
+  logic [PoolW-1:0] pool_q;
   logic [PoolW+LowW-1:0] low_product_q;
   logic [PoolW+ScaleW-LowW-1:0] high_product_q;
   sum_t sum_q;
@@ -68,12 +72,13 @@ module mvp_alloc_share
     if (valid_i) begin
       tag_q[0] <= tag_i;
       scale_q  <= weight_i * recip_i;
+      pool_q   <= pool_i;
     end
 
     if (valid_q[0]) begin
       tag_q[1]       <= tag_q[0];
-      low_product_q  <= pool_i * scale_q[LowW-1:0];
-      high_product_q <= pool_i * scale_q[ScaleW-1:LowW];
+      low_product_q  <= pool_q * scale_q[LowW-1:0];
+      high_product_q <= pool_q * scale_q[ScaleW-1:LowW];
     end
 
     if (valid_q[1]) begin
@@ -87,9 +92,11 @@ module mvp_alloc_share
     end
   end
 
-  assign valid_o = valid_q[3];
-  assign tag_o   = tag_q[3];
-  assign share_o = share_q;
-  assign busy_o  = |valid_q;
+  assign ahead_valid_o = valid_q[2];
+  assign ahead_tag_o   = tag_q[2];
+  assign valid_o       = valid_q[3];
+  assign tag_o         = tag_q[3];
+  assign share_o       = share_q;
+  assign busy_o        = |valid_q;
 
 endmodule

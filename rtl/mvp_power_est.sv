@@ -255,9 +255,14 @@ module mvp_power_est
   logic                      norm_clk;
   act_sum_t                  norm_input;
   shift_t                    norm_amount;
+  logic                      sum_write_q;
+  core_idx_t                 sum_core_q;
+  act_sum_t                  sum_q;
 
+  // The first power slot can come while the last activity sum is still on
+  // its way to the per-core registers, so that core is read from sum_q.
   assign norm_en     = (seq_q == SeqPower);
-  assign norm_input  = act_sum[seq_core_q];
+  assign norm_input  = (sum_write_q && (sum_core_q == seq_core_q)) ? sum_q : act_sum[seq_core_q];
   assign norm_amount = norm_shift(norm_input);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -402,6 +407,8 @@ module mvp_power_est
   // ==========================================================================
   // A first beat restarts the sum, which drops the partial sum of a core
   // whose snapshot was abandoned. Only a beat marked last commits a sum.
+  // The sum goes to the per-core registers one cycle later from its own
+  // register, which keeps their load off both the adder and acc_q.
   logic     accumulate;
   logic     commit;
   act_sum_t sum;
@@ -414,6 +421,21 @@ module mvp_power_est
   always_ff @(posedge clk_i) begin
     if (accumulate) begin
       acc_q <= sum;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sum_write_q <= 1'b0;
+    end else if (commit != sum_write_q) begin
+      sum_write_q <= commit;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (commit) begin
+      sum_q      <= sum;
+      sum_core_q <= product_tag_q.core;
     end
   end
 
@@ -446,7 +468,7 @@ module mvp_power_est
     logic     power_en;
     logic     power_clk;
 
-    assign sum_en    = commit && (product_tag_q.core == core_idx_t'(core));
+    assign sum_en    = sum_write_q && (sum_core_q == core_idx_t'(core));
     assign factor_en = factor_write && (product_tag_q.core == core_idx_t'(core));
     assign power_en  = power_write && (product_tag_q.core == core_idx_t'(core));
 
@@ -475,7 +497,7 @@ module mvp_power_est
       if (!rst_ni) begin
         act_sum_q <= '0;
       end else begin
-        act_sum_q <= sum;
+        act_sum_q <= sum_q;
       end
     end
 

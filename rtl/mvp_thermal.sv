@@ -34,9 +34,11 @@ module mvp_thermal
   localparam int unsigned InvalidCountW = 8;
   localparam int unsigned GroupSize = 4;
   localparam int unsigned NumGroups = MaxCores / GroupSize;
+  localparam int unsigned MaxShift = 7;
 
   typedef logic [InvalidCountW-1:0] invalid_count_t;
   typedef logic signed [TempFiltW:0] temp_error_t;
+  typedef logic [MaxShift-1:0] low_bits_t;
 
   localparam temp_t TempCodeMax = 8'hBE;
   localparam throttle_t CriticalLevel = 3'd7;
@@ -76,37 +78,46 @@ module mvp_thermal
   logic       [NUM_CORES-1:0] critical;
   logic       [NUM_CORES-1:0] hot_rise;
   logic       [NUM_CORES-1:0] critical_rise;
+  low_bits_t                  shift_mask;
+
+  assign shift_mask = low_bits_t'((1 << filter_shift_i) - 1);
 
   for (genvar core = 0; core < NUM_CORES; core++) begin : g_core
     logic                     code_ok;
     temp_filt_t               target;
-    temp_error_t              error;
+    temp_error_t              down;
+    temp_filt_t               base;
+    low_bits_t                room;
+    low_bits_t                target_low;
+    logic                     carry;
     temp_filt_t               temp_d;
-    temp_t                    whole_d;
+    temp_t                    whole;
     logic           [TempW:0] release_sum;
     logic                     hot_d;
     logic                     critical_d;
     temp_filt_t               temp_q;
     logic                     loaded_q;
+    logic                     updated_q;
     logic                     hot_q;
     logic                     critical_q;
     invalid_count_t           invalid_count_q;
     logic                     core_clk;
 
     assign code_ok = (temp_code_i[core] != '0) && (temp_code_i[core] <= TempCodeMax);
-    assign target = {temp_code_i[core], TempFracW'(0)};
-    assign error = temp_error_t'({1'b0, target}) - temp_error_t'({1'b0, temp_q});
-    assign temp_d = loaded_q ? temp_q + temp_filt_t'(error >>> filter_shift_i) : target;
-    assign whole_d = temp_d[TempFiltW-1:TempFracW];
+    assign target  = {temp_code_i[core], TempFracW'(0)};
 
-    // Release below HOT - HOT_HYST, which never happens when the hysteresis is
-    // larger than HOT
-    assign release_sum = {1'b0, whole_d} + (TempW + 1)'(thermal_cfg_i.hot_hyst);
-    assign hot_d = (whole_d >= thermal_cfg_i.hot) ||
-        (hot_q && (release_sum >= {1'b0, thermal_cfg_i.hot}));
-    assign critical_d = critical_q || (whole_d >= thermal_cfg_i.critical);
+    // The update T + ((C - T) >>> s) is split as T + (-T >>> s) + (C >> s)
+    // plus the carry out of the bits that both shifts drop. Only the last add
+    // and the carry compare then start at the port, because the input delay
+    // leaves no room for the subtract ahead of them.
+    assign down       = -temp_error_t'({1'b0, temp_q});
+    assign base       = temp_q + temp_filt_t'(down >>> filter_shift_i);
+    assign room       = shift_mask & ~low_bits_t'(down);
+    assign target_low = shift_mask & low_bits_t'(target);
+    assign carry      = (target_low > room);
+    assign temp_d     = loaded_q ? base + (target >> filter_shift_i) + temp_filt_t'(carry) : target;
 
-    // Every field changes only with a presented code
+    // Every filter field changes only with a presented code
     mvp_clock_gate u_gate (
         .clk_i    (clk_i),
         .en_i     (temp_valid_i[core]),
@@ -118,24 +129,48 @@ module mvp_thermal
       if (!rst_ni) begin
         temp_q          <= '0;
         loaded_q        <= 1'b0;
-        hot_q           <= 1'b0;
-        critical_q      <= 1'b0;
         invalid_count_q <= '0;
       end else if (code_ok) begin
-        temp_q     <= temp_d;
-        loaded_q   <= 1'b1;
-        hot_q      <= hot_d;
-        critical_q <= critical_d;
+        temp_q   <= temp_d;
+        loaded_q <= 1'b1;
       end else if (invalid_count_q != InvalidCountMax) begin
         invalid_count_q <= invalid_count_q + invalid_count_t'(1);
       end
     end
 
-    assign hot_rise[core] = temp_valid_i[core] && code_ok && hot_d && !hot_q;
-    assign critical_rise[core] = temp_valid_i[core] && code_ok && critical_d && !critical_q;
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        updated_q <= 1'b0;
+      end else if (updated_q != (temp_valid_i[core] && code_ok)) begin
+        updated_q <= temp_valid_i[core] && code_ok;
+      end
+    end
 
-    assign temp[core] = temp_q;
-    assign hot[core] = hot_q;
+    // Trips, one cycle behind the filter
+    assign whole = temp_q[TempFiltW-1:TempFracW];
+
+    // Release below HOT - HOT_HYST, which never happens when the hysteresis is
+    // larger than HOT
+    assign release_sum = {1'b0, whole} + (TempW + 1)'(thermal_cfg_i.hot_hyst);
+    assign hot_d = (whole >= thermal_cfg_i.hot) ||
+        (hot_q && (release_sum >= {1'b0, thermal_cfg_i.hot}));
+    assign critical_d = critical_q || (whole >= thermal_cfg_i.critical);
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        hot_q      <= 1'b0;
+        critical_q <= 1'b0;
+      end else if (updated_q) begin
+        hot_q      <= hot_d;
+        critical_q <= critical_d;
+      end
+    end
+
+    assign hot_rise[core]      = updated_q && hot_d && !hot_q;
+    assign critical_rise[core] = updated_q && critical_d && !critical_q;
+
+    assign temp[core]     = temp_q;
+    assign hot[core]      = hot_q;
     assign critical[core] = critical_q;
 
     assign core_thermal_o[core] = '{

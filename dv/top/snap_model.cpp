@@ -11,9 +11,9 @@
 
 namespace {
 
-constexpr size_t   kRegHistory   = 12;
-constexpr unsigned kStatusSlack  = 2;  // open latency of STATUS.HOT and CRITICAL
-constexpr size_t   kHistoryDepth = 64;
+constexpr size_t   kRegHistory    = 12;
+constexpr size_t   kHistoryDepth  = 64;
+constexpr int64_t  kShutdownDelay = 3;  // code to shutdown_req_o
 
 }  // namespace
 
@@ -31,6 +31,7 @@ void TelemetryModel::reset() {
   uncertain_         = false;
   critical_any_      = false;
   thermal_seen_      = false;
+  shutdown_code_     = -1;
   shutdown_from_     = -1;
   shutdown_seen_     = false;
   for (auto& events : set_events_) events.clear();
@@ -138,9 +139,9 @@ bool TelemetryModel::ready_expected(int c, uint64_t t) const {
 // ============================================================================
 // Thermal input of one core
 // ============================================================================
-void TelemetryModel::thermal(int c, bool valid, uint8_t code, const TelemetryConfig& config,
-                             uint64_t t) {
-  Core& core = cores_[c];
+void TelemetryModel::thermal(int c, bool valid, uint8_t code, const TelemetryConfig& config) {
+  Core& core   = cores_[c];
+  core.updated = false;
   if (!valid) return;
   if (code == 0 || code > kTempMaxValid) {
     if (core.invalid_count < 255) ++core.invalid_count;
@@ -153,6 +154,17 @@ void TelemetryModel::thermal(int c, bool valid, uint8_t code, const TelemetryCon
     int difference = static_cast<int>(code) * 16 - static_cast<int>(core.temp);
     core.temp      = static_cast<unsigned>(static_cast<int>(core.temp) + (difference >> config.filter_shift));
   }
+  core.updated    = true;
+  core.code_cycle = now_;
+}
+
+// Trips of cycle t from the T updated at the end of cycle t - 1, under the
+// THERMAL_CFG of cycle t. They show from t + 1 and reach STATUS at the end
+// of that cycle.
+void TelemetryModel::trips(int c, const TelemetryConfig& config, uint64_t t) {
+  Core& core = cores_[c];
+  if (!core.updated) return;
+  const int64_t status_set = static_cast<int64_t>(t) + 1;
   int  whole   = static_cast<int>(core.temp >> 4);
   bool was_hot = core.hot;
   if (whole >= static_cast<int>(config.hot)) {
@@ -160,15 +172,16 @@ void TelemetryModel::thermal(int c, bool valid, uint8_t code, const TelemetryCon
   } else if (whole < static_cast<int>(config.hot) - static_cast<int>(config.hot_hyst)) {
     core.hot = false;
   }
-  if (core.hot && !was_hot) set_events_[kHot].push_back(static_cast<int64_t>(t));
+  if (core.hot && !was_hot) set_events_[kHot].push_back(status_set);
   thermal_seen_ = thermal_seen_ || core.hot;
   if (!core.critical && whole >= static_cast<int>(config.critical)) {
     core.critical = true;
     thermal_seen_ = true;
-    set_events_[kCritical].push_back(static_cast<int64_t>(t));
+    set_events_[kCritical].push_back(status_set);
     if (!critical_any_) {
       critical_any_  = true;
-      shutdown_from_ = static_cast<int64_t>(t) + 1;
+      shutdown_code_ = static_cast<int64_t>(core.code_cycle);
+      shutdown_from_ = shutdown_code_ + kShutdownDelay;
     }
   }
 }
@@ -228,21 +241,14 @@ uint32_t TelemetryModel::max_temp(uint64_t t, bool* known) const {
   return regs ? regs->max_temp : 0;
 }
 
+// A set in the cycle of the W1C wins over the clear
 std::optional<bool> TelemetryModel::status_bit(int which, int64_t clear, int64_t t) const {
-  const auto& sets   = set_events_[which];
-  const auto& maybes = maybe_events_[which];
-  int64_t     slack  = which == kStale ? 0 : kStatusSlack;
-  bool        definite = false;
-  bool        possible = false;
-  for (int64_t e : sets) {
-    if (e >= clear && e + slack <= t - 1) definite = true;
-    if (e >= clear - slack && e <= t - 1) possible = true;
+  for (int64_t e : set_events_[which]) {
+    if (e >= clear && e <= t - 1) return true;
   }
-  for (int64_t e : maybes) {
-    if (e >= clear - slack && e <= t - 1) possible = true;
+  for (int64_t e : maybe_events_[which]) {
+    if (e >= clear && e <= t - 1) return std::nullopt;
   }
-  if (definite) return true;
-  if (possible) return std::nullopt;
   return false;
 }
 
@@ -290,18 +296,20 @@ void TelemetryModel::cycle(const PortCycle& ports, const TelemetryConfig& config
     }
   }
   if (check) {
-    // The trip shows from the cycle after the code, shutdown_req_o from the
-    // cycle after the trip
-    bool required = shutdown_from_ >= 0 && static_cast<int64_t>(t) >= shutdown_from_ + 1;
+    bool required = shutdown_from_ >= 0 && static_cast<int64_t>(t) >= shutdown_from_;
     if (ports.shutdown_req && !required)
-      mismatch("shutdown_req_o high in cycle %llu without a critical trip",
+      mismatch("shutdown_req_o high in cycle %llu without a critical trip due by then",
                static_cast<unsigned long long>(t));
     if (!ports.shutdown_req && required)
       mismatch("shutdown_req_o low in cycle %llu, critical trip set by the code of cycle %lld",
-               static_cast<unsigned long long>(t), static_cast<long long>(shutdown_from_ - 1));
-    if (ports.shutdown_req && !shutdown_seen_) shutdown_latency_ = static_cast<int>(t - (shutdown_from_ - 1));
+               static_cast<unsigned long long>(t), static_cast<long long>(shutdown_code_));
+    if (ports.shutdown_req && !shutdown_seen_)
+      shutdown_latency_ = shutdown_code_ >= 0 ? static_cast<int>(static_cast<int64_t>(t) - shutdown_code_) : -1;
     shutdown_seen_ = shutdown_seen_ || ports.shutdown_req;
   }
+
+  // Trips from the codes of the last cycle
+  for (int c = 0; c < num_cores_; ++c) trips(c, config, t);
 
   // Drain decision of this cycle
   const int   drain_core  = (k >= kDrainStart && k <= kDeadline) ? pointer_ : -1;
@@ -361,7 +369,7 @@ void TelemetryModel::cycle(const PortCycle& ports, const TelemetryConfig& config
       }
     }
 
-    thermal(c, ports.temp_valid[c], ports.temp_code[c], config, t);
+    thermal(c, ports.temp_valid[c], ports.temp_code[c], config);
   }
 
   // First-beat timeout at the end of cycle 1 + FIRST_BEAT_TIMEOUT

@@ -82,8 +82,7 @@ class TelemetryModel {
   uint32_t snap_status(int core, uint64_t t, uint32_t* known = nullptr) const;
   uint32_t max_temp(uint64_t t, bool* known = nullptr) const;
   // STATUS.HOT, CRITICAL or STALE in read cycle t after a W1C in cycle
-  // clear, empty where the bit is not predicted (the latency of HOT and
-  // CRITICAL is left open by the datasheet, so reads next to a set are not)
+  // clear, empty where the bit is not predicted
   enum StatusSource { kHot = 0, kCritical = 1, kStale = 2 };
   std::optional<bool> status_bit(int which, int64_t clear, int64_t t) const;
 
@@ -139,6 +138,8 @@ class TelemetryModel {
     uint64_t stall_total     = 0;
     // Thermal
     bool     loaded        = false;
+    bool     updated       = false;  // a valid code updated T in the last cycle
+    uint64_t code_cycle    = 0;      // cycle of the code behind that change
     unsigned temp          = 0;
     bool     hot           = false;
     bool     critical      = false;
@@ -161,7 +162,8 @@ class TelemetryModel {
   void     deadline(uint64_t t);
   bool     ready_expected(int core, uint64_t t) const;
   const Regs* regs_at(uint64_t t) const;
-  void     thermal(int core, bool valid, uint8_t code, const TelemetryConfig& config, uint64_t t);
+  void     thermal(int core, bool valid, uint8_t code, const TelemetryConfig& config);
+  void     trips(int core, const TelemetryConfig& config, uint64_t t);
   void     record_regs(uint64_t t);
 
   int                  num_cores_;
@@ -185,14 +187,15 @@ class TelemetryModel {
 
   // Thermal and status
   bool                  critical_any_ = false;
-  int64_t               shutdown_from_ = -1;  // first cycle shutdown_req_o may rise
+  int64_t               shutdown_code_ = -1;  // cycle of the first critical code
+  int64_t               shutdown_from_ = -1;  // first cycle of shutdown_req_o high
   bool                  shutdown_seen_ = false;
   int                   shutdown_latency_ = -1;
   unsigned              hot_throttle_ = 4;
-  bool                  uncertain_ = false;
-  bool                  thermal_seen_ = false;  // TELEM_CFG moved in this interval
+  bool                  uncertain_ = false;  // TELEM_CFG moved in this interval
+  bool                  thermal_seen_ = false;
   std::vector<unsigned> request_now_;
-  std::vector<int64_t>  set_events_[3];    // cycles whose end sets the bit
+  std::vector<int64_t>  set_events_[3];    // cycles whose end sets the STATUS bit
   std::vector<int64_t>  maybe_events_[3];  // sets in intervals not predicted
   std::deque<Regs>      regs_;
   std::deque<SnapInterval> history_;

@@ -15,13 +15,14 @@
 
 namespace {
 
-constexpr uint64_t kInterval    = TelemetryModel::kInterval;
-constexpr uint64_t kDeadline    = TelemetryModel::kDeadline;
-constexpr int      kEvents      = SnapInterval::kEvents;
-constexpr uint32_t kStaleBit    = MVP_ST_STALE;
-constexpr uint32_t kHotBit      = MVP_ST_HOT;
-constexpr uint32_t kCriticalBit = MVP_ST_CRITICAL;
-constexpr uint64_t kBootTimeout = 20000;
+constexpr uint64_t kInterval        = TelemetryModel::kInterval;
+constexpr uint64_t kDeadline        = TelemetryModel::kDeadline;
+constexpr int      kEvents          = SnapInterval::kEvents;
+constexpr uint32_t kStaleBit        = MVP_ST_STALE;
+constexpr uint32_t kHotBit          = MVP_ST_HOT;
+constexpr uint32_t kCriticalBit     = MVP_ST_CRITICAL;
+constexpr uint64_t kBootTimeout     = 20000;
+constexpr int      kShutdownLatency = 3;  // code to shutdown_req_o
 
 using Counts = std::array<uint16_t, kEvents>;
 
@@ -655,6 +656,9 @@ MVP_TEST(telem_thermal_trips) {
   if (!(h.read(MVP_STATUS).data & kCriticalBit)) h.fail("STATUS.CRITICAL clear after a critical trip");
   b.read_status();
   h.info("shutdown_req_o rose %d cycles after the critical code", h.telemetry().shutdown_latency());
+  if (h.telemetry().shutdown_latency() != kShutdownLatency)
+    h.fail("shutdown_req_o rose %d cycles after the critical code, expected %d", h.telemetry().shutdown_latency(),
+           kShutdownLatency);
 
   // Reset clears the trips
   b.reset(3);
@@ -663,6 +667,64 @@ MVP_TEST(telem_thermal_trips) {
   if (h.shutdown_req()) h.fail("shutdown_req_o high after reset");
   b.read_status();
   b.report("thermal trips");
+}
+
+// A code in every cycle on one core while THERMAL_CFG.HOT moves across its
+// temperature. Each write lands between a code and the evaluation of its
+// trip, which must use the HOT of the evaluation cycle.
+MVP_TEST(telem_thermal_config_edge) {
+  TelemetryBench b(h);
+  if (!b.built()) return;
+  Plants&   p = h.plants();
+  const int n = b.cores();
+  wait_boot(h);
+
+  // One core at a steady code, every other sensor off
+  const int      core    = p.uniform(0, n - 1);
+  const unsigned celsius = static_cast<unsigned>(p.uniform(50, 90));
+  const unsigned code    = ThermalSensor::code_of(celsius);
+  const unsigned level   = 2 + static_cast<unsigned>(p.uniform(0, 4));
+  for (auto& thermal : p.thermals) thermal.enabled = false;
+  h.step(8);
+
+  // Filter shift zero, so T follows the code exactly
+  b.write_telem(telem_cfg(0x30, 8, 0));
+  b.write_thermal(thermal_cfg(code + 1, 0xBE, level, 0));
+  uint32_t throttle_cfg = h.read(MVP_THROTTLE_CFG).data & ~MVP_THROTTLE_CFG_DWELL_MASK;
+  h.write(MVP_THROTTLE_CFG, throttle_cfg | MVP_FIELD_PUT(MVP_THROTTLE_CFG_DWELL, p.uniform(0, 6)));
+  ThermalSensor& sensor = p.thermals[core];
+  sensor.enabled        = true;
+  sensor.forced         = true;
+  sensor.forced_celsius = celsius;
+  sensor.period         = 1;
+  sensor.invalid_rate   = 0.0;
+  h.step(8);
+  h.telemetry().set_check_throttle(true);
+
+  // HOT at the code sets the trip, one above clears it. STATUS.HOT is
+  // cleared while the trip is off, so the reads right after a write see it
+  // rise.
+  int sets = 0;
+  for (int round = 0; round < 24; ++round) {
+    const bool trip = round % 2 == 0;
+    b.write_thermal(thermal_cfg(trip ? code : code + 1, 0xBE, level, 0));
+    h.step(p.uniform(0, 3));
+    for (int k = 0; k < 3; ++k) {
+      h.read(MVP_STATUS);
+      h.read(MVP_CORE_REG(core, MVP_TEMP_STATUS));
+    }
+    h.step(p.uniform(20, 40));
+    if (!trip) h.write(MVP_STATUS, kHotBit);
+    if (trip && h.throttle(core) == level) ++sets;
+    if (h.telemetry().hot(core) != trip)
+      h.fail("round %d: model hot trip %d with HOT %s the code", round, h.telemetry().hot(core),
+             trip ? "at" : "above");
+  }
+  h.info("core %d at code 0x%02x, HOT_THROTTLE %u: %d of 12 hot trips seen at throttle_o", core, code, level, sets);
+  if (sets != 12) h.fail("throttle_o reached HOT_THROTTLE in %d of 12 hot trips", sets);
+  sensor.enabled = false;
+  b.read_status();
+  b.report("thermal config edge");
 }
 
 // ============================================================================

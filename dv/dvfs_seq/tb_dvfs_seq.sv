@@ -19,6 +19,9 @@ module tb_dvfs_seq #(
   localparam int unsigned SettleLimit = 40000;
   localparam int unsigned StableCycles = 16;
   localparam int unsigned CutLatency = 16;
+  // A new target reaches the ratio rules two cycles after it is written, and
+  // a request they issue is on the port one cycle after the decision
+  localparam int unsigned RaiseLatency = 3;
   localparam int unsigned ErrorLimit = 20;
   localparam int unsigned DefaultPeriod = 97;
   localparam int unsigned PreResetLateAck = 200;
@@ -1319,6 +1322,44 @@ module tb_dvfs_seq #(
     set_latency(0, 4);
   endtask
 
+  // A rise that is legal at the acknowledged code must not wait for a rail
+  // raise made for another core
+  task automatic test_raise_during_rail_rise();
+    int unsigned raised;
+    $display("test_raise_during_rail_rise");
+    for (int round = 0; round < 12; round++) begin
+      set_latency(0, 4);
+      set_all_targets(30);
+      sw_target[0] = 6'd12;
+      settle("raise during rail rise setup");
+
+      // Slow regulator, rail raised for the last core
+      rail_lat_min = 300;
+      rail_lat_max = 300;
+      sw_target[NUM_CORES-1] = 6'd50;
+      wait_for("rail raise", rail_req, 100);
+      if (need_of(vf_active, 50) <= tb_rail_ack) fail("setup rail request is not a raise");
+      cycles(pick(0, 200));
+
+      raised = pick(13, 30);
+      if (need_of(vf_active, raised) > tb_rail_ack) fail("setup raise not legal at the acked code");
+      if (!rail_req || ratio_req[0]) fail("setup not idle on core 0 during the rail raise");
+      sw_target[0] = ratio_t'(raised);
+      for (int latency = 1; latency <= RaiseLatency; latency++) begin
+        @(negedge clk);
+        if (ratio_req[0] != (latency == RaiseLatency)) begin
+          fail($sformatf(
+               "core 0 rise to %0d: request %0b %0d cycles after its target", raised,
+               ratio_req[0], latency));
+        end
+      end
+      if (ratio[0] != raised) fail($sformatf("core 0 requested %0d, target %0d", ratio[0], raised));
+      if (!rail_req) fail("rail raise ended before the rise was checked");
+      settle("raise during rail rise");
+    end
+    set_latency(0, 4);
+  endtask
+
   // A third target set lands at every cycle offset of a transition, with
   // fixed latencies so that each offset is a distinct interleaving
   task automatic test_target_race();
@@ -1604,6 +1645,7 @@ module tb_dvfs_seq #(
     test_adoption_caps();
     test_mode_switch();
     test_targets_during_rise();
+    test_raise_during_rail_rise();
     test_target_race();
     test_lower_race();
     test_reset_mid_transition();

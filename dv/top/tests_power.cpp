@@ -114,6 +114,16 @@ class PowerBench {
     service();
   }
 
+  // Block reset in mid-run: the model and every record start again
+  void reset(int cycles) {
+    h.reset(cycles);
+    model_.reset();
+    reset_tracking();
+  }
+
+  uint64_t checked() const { return checked_; }
+  uint64_t held_boundaries() const { return held_boundaries_; }
+
   // Until the given number of intervals have begun, then on to the quiet
   // phase after the update of the last one
   void run(int intervals) {
@@ -180,7 +190,7 @@ class PowerBench {
            " register values compared (%" PRIu64 " held-set values after %" PRIu64 " boundaries)",
            what, closed_count_, checked_, compared_, held_compared_, held_boundaries_);
     h.info("%s: %" PRIu64 " intervals adopted unchecked, %" PRIu64 " closed on a second operating "
-           "point or setting, evaluator: %" PRIu64 " leakage and %" PRIu64
+           "point, evaluator: %" PRIu64 " leakage and %" PRIu64
            " current results where the two faithful values differ, %" PRIu64 " of them took the other",
            what, unchecked_, variant_used_, eval_open_leak_, eval_open_current_, eval_other_);
     if (checked_ < min_intervals)
@@ -194,7 +204,7 @@ class PowerBench {
   struct Variant {
     IntervalEstimate estimate;
     IntervalConfig   config;
-    bool             second = false;  // not the primary point and setting
+    bool             second = false;  // not the primary operating point
   };
   struct Pending {
     std::vector<OperatingPoint>  points;
@@ -202,7 +212,6 @@ class PowerBench {
     bool                         temp_known = true;
     std::optional<SnapInterval>  record;
     IntervalConfig               config_start;
-    std::vector<IntervalConfig>  config_changes;  // plain writes inside the interval
     std::vector<Variant>         variants;
     bool                         estimated  = false;
     bool                         checkable  = false;
@@ -284,6 +293,28 @@ class PowerBench {
   void reset_tracking() {
     plain_ = IntervalConfig::reset_values();
     weight_shadow_.fill(1);
+    peak_shadow_     = plain_.peak_current;
+    hyst_shadow_     = plain_.current_hyst;
+    pending_         = 0;
+    period_m1_       = 7;
+    period_before_   = 7;
+    period_write_    = UINT64_MAX;
+    period_index_    = 0;
+    dwell_           = 0x10;
+    current_level_   = 0;
+    boundaries_.clear();
+    pending_intervals_.clear();
+    next_close_      = 0;
+    held_checked_    = 0;
+    held_variants_.clear();
+    held_valid_      = false;
+    held_applied_    = 0;
+    observed_energy_ = 0;
+    request_on_      = false;
+    request_sure_    = true;
+    applied_         = 0;
+    held_cycles_     = 1;
+    rail_ack_prev_   = false;
     acked_.vcode = kBootVcode;
     acked_.ratio.assign(n_, kBootRatio);
     acked_before_   = acked_;
@@ -302,7 +333,6 @@ class PowerBench {
   void on_apb(const ApbTransfer& t) {
     if (!t.write || t.result.slverr || h.in_reset()) return;
     uint32_t       offset = t.addr & 0xFFFu;
-    IntervalConfig before = plain_;
     switch (offset) {
       case MVP_WINDOW_CFG:
         plain_.short_shift = MVP_FIELD_GET(t.data, MVP_WINDOW_CFG_SHORT_SHIFT);
@@ -343,10 +373,6 @@ class PowerBench {
           hyst_shadow_ = t.data & MVP_LIM_POWER_MASK;
         }
         break;
-    }
-    if (plain_ != before) {
-      uint64_t k = t.cycle % kInterval;
-      if (k <= kUpdateCycle) pending_intervals_[t.cycle / kInterval].config_changes.push_back(plain_);
     }
   }
 
@@ -410,6 +436,8 @@ class PowerBench {
       if (n >= 1 && next_close_ == n) apply_boundary(n);
     }
 
+    // A write completing in cycle 0 is seen after this, so it applies from
+    // the next interval
     Pending& p     = pending_intervals_[n];
     p.config_start = plain_;
     auto add_point = [&](const OperatingPoint& point) {
@@ -437,13 +465,14 @@ class PowerBench {
 
   void on_record(const SnapInterval& record) { pending_intervals_[record.interval].record = record; }
 
-  // Estimates of every operating point and setting the interval may have used
+  // Estimates of every operating point the interval may have used. The
+  // settings are those of cycle 0, which the datasheet fixes exactly. The
+  // points stay open by one cycle around an acknowledge, and during the
+  // resynchronization, because ACK_CODE and ACK_RATIO are not tied to a
+  // cycle of the acknowledge rise there.
   void predict(uint64_t n) {
     Pending& p = pending_intervals_[n];
-    std::vector<IntervalConfig> configs{p.config_start};
-    for (const auto& change : p.config_changes) {
-      if (std::find(configs.begin(), configs.end(), change) == configs.end()) configs.push_back(change);
-    }
+    const IntervalConfig& config = p.config_start;
 
     IntervalSample sample;
     sample.temp = p.temp;
@@ -458,21 +487,17 @@ class PowerBench {
     for (int c = 0; c < n_; ++c) {
       if (!sample.complete[c] && !sum_known_[c]) p.checkable = false;
     }
-    for (const auto& config : configs) {
-      if (config.coef_t != 0 && !p.temp_known) p.checkable = false;
-    }
+    if (config.coef_t != 0 && !p.temp_known) p.checkable = false;
 
     p.variants.clear();
     for (size_t i = 0; i < p.points.size(); ++i) {
-      for (size_t j = 0; j < configs.size(); ++j) {
-        sample.vcode = p.points[i].vcode;
-        sample.ratio = p.points[i].ratio;
-        Variant variant;
-        variant.estimate = model_.estimate(sample, configs[j]);
-        variant.config   = configs[j];
-        variant.second   = i != 0 || j != 0;
-        p.variants.push_back(variant);
-      }
+      sample.vcode = p.points[i].vcode;
+      sample.ratio = p.points[i].ratio;
+      Variant variant;
+      variant.estimate = model_.estimate(sample, config);
+      variant.config   = config;
+      variant.second   = i != 0;
+      p.variants.push_back(variant);
     }
     p.estimated = true;
 
@@ -1352,6 +1377,177 @@ MVP_TEST(power_thermal_dvfs_steps) {
   h.info("rail codes seen in the held set: %zu distinct", rails.size());
   if (rails.size() < 3) h.fail("the rail moved through %zu codes only", rails.size());
   b.finish("thermal and rail steps", 50);
+}
+
+// ============================================================================
+// Settings written inside intervals
+// ============================================================================
+// WINDOW_CFG and the LEAK_* registers are written at random cycles, with
+// writes aimed at the last cycle of an interval and at cycle 0. A write that
+// completes in the last cycle is used by the next interval, one that
+// completes in cycle 0 only by the interval after it.
+MVP_TEST(power_config_in_interval) {
+  PowerBench b(h, {});
+  if (!b.ready()) return;
+  Plants& p = h.plants();
+  h.set_watchdog(2'000'000);
+  force_temps(h, 30.0, 90.0);
+
+  b.to_quiet();
+  b.write(MVP_PERIOD, 0);
+  b.commit_limits(open_limits());
+  b.commit_weights(random_weights(h, 1, 0xFFF));
+  b.run(2);
+
+  // Write cycles seen at the port
+  const std::set<uint32_t> settings = {MVP_WINDOW_CFG, MVP_LEAK_L0, MVP_LEAK_COEF, MVP_LEAK_REF};
+  uint64_t at_end = 0, at_start = 0, inside = 0;
+  std::set<uint32_t> written;
+  h.add_apb_observer([&](Harness&, const ApbTransfer& t) {
+    if (!t.write || t.result.slverr || !settings.count(t.addr & 0xFFFu)) return;
+    uint64_t k = t.cycle % kInterval;
+    if (k == kInterval - 1) ++at_end;
+    else if (k == 0) ++at_start;
+    else ++inside;
+    written.insert(t.addr & 0xFFFu);
+  });
+
+  auto random_setting = [&]() {
+    switch (p.uniform(0, 3)) {
+      case 0:
+        b.write(MVP_WINDOW_CFG, window_cfg(p.uniform(0, 22), p.uniform(0, 31), p.uniform(0x0040, 0x0400)));
+        break;
+      case 1: b.write(MVP_LEAK_L0, p.uniform(0, 0x3000)); break;
+      case 2: b.write(MVP_LEAK_COEF, leak_coef(p.uniform(-0x0C00, 0x0C00), p.uniform(-0x0400, 0x0400))); break;
+      default: b.write(MVP_LEAK_REF, leak_ref(p.uniform(0x30, 0x70), p.uniform(0x60, 0xC0))); break;
+    }
+  };
+
+  // Steps to the cycle before a write that completes in the given cycle.
+  // The bench reads the last interval's results from cycle 2, so it is held
+  // off until after a write aimed early in the interval.
+  auto advance_to = [&](uint64_t cycle) {
+    while (b.now() + 1 < cycle) {
+      bool hold_reads = b.interval() == cycle / kInterval && cycle % kInterval < 300;
+      if (hold_reads) h.step();
+      else b.step();
+    }
+  };
+
+  for (int round = 0; round < 48; ++round) {
+    if (round % 4 == 0) p.set_activity_all(p.uniform_real(0.1, 1.0));
+    int writes = p.uniform(1, 3);
+    for (int w = 0; w < writes; ++w) {
+      uint64_t phase;
+      switch (p.uniform(0, 7)) {
+        case 0:
+        case 1: phase = kInterval - 1; break;
+        case 2:
+        case 3: phase = 0; break;
+        case 4: phase = 1; break;
+        default: phase = static_cast<uint64_t>(p.uniform(2, static_cast<int>(kInterval) - 2)); break;
+      }
+      uint64_t cycle = b.interval() * kInterval + phase;
+      while (cycle < b.now() + 1) cycle += kInterval;
+      advance_to(cycle);
+      random_setting();
+    }
+  }
+  b.run(2);
+
+  h.info("settings: %" PRIu64 " writes in the last cycle of an interval, %" PRIu64 " in cycle 0, %" PRIu64
+         " elsewhere, %zu registers", at_end, at_start, inside, written.size());
+  if (at_end == 0 || at_start == 0 || inside == 0 || written.size() != settings.size())
+    h.fail("writes did not reach the last cycle, cycle 0 and the rest of the interval on every register");
+  b.finish("settings inside intervals", 60);
+}
+
+// ============================================================================
+// First intervals after a reset
+// ============================================================================
+// After the power-on reset and after resets in every stage of a busy
+// interval, the reset values are read in interval 0 and the results of
+// intervals 0 and 1 are checked. Interval 0 runs on the reset settings and
+// interval 1 on settings written during interval 0.
+MVP_TEST(power_reset_first_intervals) {
+  PowerBench b(h, {});
+  if (!b.ready()) return;
+  Plants&   p = h.plants();
+  const int n = b.cores();
+  const int kRandomResets = 8;
+  h.set_watchdog(6'000'000);
+  force_temps(h, 35.0, 85.0);
+
+  int rounds = 0;
+  auto first_intervals = [&](const char* what) {
+    const uint64_t checked = b.checked();
+    const uint64_t held    = b.held_boundaries();
+    b.write(MVP_PERIOD, 0);
+
+    // Reset values before the first update
+    auto expect_zero = [&](uint32_t addr, const char* name, int core) {
+      uint32_t value = h.read(addr).data;
+      if (value == 0) return;
+      if (core < 0) h.fail("%s: %s reads 0x%08x in interval 0, reset value 0", what, name, value);
+      else h.fail("%s: %s of core %d reads 0x%08x in interval 0, reset value 0", what, name, core, value);
+    };
+    expect_zero(MVP_ENERGY_LO, "ENERGY_LO", -1);
+    expect_zero(MVP_ENERGY_HI, "ENERGY_HI", -1);
+    expect_zero(MVP_SHORT_AVG, "SHORT_AVG", -1);
+    expect_zero(MVP_LONG_AVG, "LONG_AVG", -1);
+    for (int c = 0; c < n; ++c) {
+      expect_zero(MVP_CORE_REG(c, MVP_ACT_SUM_LO), "ACT_SUM_LO", c);
+      expect_zero(MVP_CORE_REG(c, MVP_ACT_SUM_HI), "ACT_SUM_HI", c);
+      expect_zero(MVP_CORE_REG(c, MVP_DYN_POWER), "DYN_POWER", c);
+      expect_zero(MVP_CORE_REG(c, MVP_LEAK_POWER), "LEAK_POWER", c);
+    }
+    if (b.interval() != 0) {
+      h.fail("%s: reset values read past interval 0", what);
+      return;
+    }
+
+    // Settings of interval 1
+    b.commit_weights(random_weights(h, 1, 0xFFF));
+    b.write(MVP_WINDOW_CFG, window_cfg(p.uniform(0, 12), p.uniform(0, 20), p.uniform(0x0080, 0x0300)));
+    b.write(MVP_LEAK_L0, p.uniform(0x100, 0x2000));
+    b.write(MVP_LEAK_COEF, leak_coef(p.uniform(-0x0800, 0x0800), p.uniform(-0x0300, 0x0300)));
+    b.write(MVP_LEAK_REF, leak_ref(p.uniform(0x30, 0x70), p.uniform(0x60, 0xC0)));
+    b.run(2);
+
+    if (b.checked() != checked + 2 || b.held_boundaries() != held + 2)
+      h.fail("%s: %" PRIu64 " of intervals 0 and 1 checked, %" PRIu64 " of their held sets", what,
+             b.checked() - checked, b.held_boundaries() - held);
+    ++rounds;
+  };
+
+  p.set_activity_all(0.8);
+  first_intervals("power-on reset");
+
+  // Reset cycles spread over the schedule of the interval (start, drain,
+  // deadline, power slots, update and the cycles after it), then random ones
+  std::vector<uint64_t> reset_phases = {0,   1,   2,   3,   4,   6,   12,  21,  200, 519, 521,
+                                        530, 540, 550, 557, 559, 560, 561, 566, 573, 574};
+  for (int r = 0; r < kRandomResets; ++r) reset_phases.push_back(static_cast<uint64_t>(p.uniform(0, kInterval - 1)));
+  for (size_t r = 0; r < reset_phases.size(); ++r) {
+    const uint64_t phase = reset_phases[r];
+    p.set_activity_all(p.uniform_real(0.2, 1.0));
+    b.write(MVP_WINDOW_CFG, window_cfg(p.uniform(0, 12), p.uniform(0, 20), p.uniform(0x0080, 0x0300)));
+    b.write(MVP_LEAK_COEF, leak_coef(p.uniform(-0x0800, 0x0800), p.uniform(-0x0300, 0x0300)));
+    b.run(p.uniform(0, 2));
+
+    // Results of the interval before are left unread
+    while (b.phase() != phase) h.step();
+    // Every other reset spans a single clock edge
+    const int length = r % 2 == 0 ? 1 : p.uniform(2, 8);
+    p.set_activity_all(p.uniform_real(0.2, 1.0));
+    b.reset(length);
+    if (!b.ready()) return;
+    char what[64];
+    snprintf(what, sizeof(what), "reset of %d cycles in cycle %" PRIu64, length, phase);
+    first_intervals(what);
+  }
+  h.info("reset: %d resets checked", rounds);
+  b.finish("first intervals after reset", 2 * (reset_phases.size() + 1));
 }
 
 }  // namespace

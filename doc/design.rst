@@ -2,9 +2,9 @@
 .. design.rst : block design and unit partition
 .. ============================================================================
 
-###########################
+############################
 Murnavo-PCU Design Datasheet
-###########################
+############################
 
 .. sectnum::
 
@@ -36,25 +36,29 @@ Units
 =====
 
 The block is split into twelve units and four shared modules. The table
-below lists them with their state in this release.
+below lists them with their submodules.
 
-==================== ====================== ============== ==================
-Unit                 Module                 Rate           State
-==================== ====================== ============== ==================
-Register file        ``mvp_regfile``        APB access     Built
-Sensor front end     ``mvp_sensor_fe``      every cycle    Built
-Droop detector       ``mvp_droop_det``      every cycle    Built
-Throttle arbiter     ``mvp_throttle_arb``   every cycle    Built
-DVFS sequencer       ``mvp_dvfs_seq``       event          Built
-Function evaluator   ``mvp_func_eval``      on request     Built, not yet
-                                                           connected
-Telemetry input      ``mvp_telemetry_in``   interval       Not yet built
-Power estimator      ``mvp_power_est``      interval       Not yet built
-Leakage and current  ``mvp_leak_current``   interval       Not yet built
-Window monitor       ``mvp_window_mon``     interval       Not yet built
-Capping controller   ``mvp_cap_ctrl``       control period Not yet built
-Budget allocator     ``mvp_budget_alloc``   control period Not yet built
-==================== ====================== ============== ==================
+==================== ====================== ============== =====================
+Unit                 Module                 Rate           Submodules
+==================== ====================== ============== =====================
+Register file        ``mvp_regfile``        APB access     ``mvp_regfile_core``,
+                                                           ``mvp_regfile_groups``
+Sensor front end     ``mvp_sensor_fe``      every cycle
+Droop detector       ``mvp_droop_det``      every cycle
+Throttle arbiter     ``mvp_throttle_arb``   every cycle
+Telemetry input      ``mvp_telemetry_in``   interval       ``mvp_snap_engine``,
+                                                           ``mvp_thermal``
+Power estimator      ``mvp_power_est``      interval
+Function evaluator   ``mvp_func_eval``      on request     table package
+Leakage and current  ``mvp_leak_current``   interval
+Window monitor       ``mvp_window_mon``     interval       ``mvp_held_set``
+Capping controller   ``mvp_cap_ctrl``       control period
+Budget allocator     ``mvp_budget_alloc``   control period ``mvp_alloc_cores``,
+                                                           ``mvp_alloc_cost``,
+                                                           ``mvp_alloc_share``,
+                                                           ``mvp_alloc_leak``
+DVFS sequencer       ``mvp_dvfs_seq``       event          ``mvp_dvfs_table``
+==================== ====================== ============== =====================
 
 The shared modules are the package ``mvp_pkg`` with every type and constant
 that crosses a unit boundary, ``mvp_timebase`` with the interval and
@@ -84,6 +88,61 @@ code, selecting bit k is the same as comparing the calibrated code with the
 level. The ones count, the calibration add and the windowed minimum form a
 pipelined side path for software that never holds the raw 63 bits.
 
+Interval Path
+=============
+
+The telemetry input keeps, per core, only what must be seen every cycle: a
+two-bit snapshot state, a five-bit frame count, the ready flop and one
+early-frame bit. The drain pointer, the one stall counter (only the core
+under the pointer can stall), the deadline and the beat multiplexer are
+shared. Drained beats go to the estimator at one per cycle with no
+backpressure. The thermal file filters each core's code when its strobe
+comes, and a two-level tree of four-way compares forms the maximum.
+
+The power estimator has one 16x12 multiplier built as two 16x6 halves in the
+first stage and their sum in the second, followed by an exact 33-bit
+accumulate. The rail factor and the per-core factors take the multiplier in
+cycles 0 to 20, the 384 weighted counts follow as they are drained, and after
+the drain each core's activity sum is normalized to its top 16 bits and
+scaled in one slot per core. The last dynamic power is out 22 cycles after
+the drain ends, by cycle 542 at the latest.
+
+Leakage and current share one 21x17 signed multiplier, split into two half
+products in one stage and a three-input add in the next. It forms both
+exponent terms and the L0 product of every core early in the interval, with
+2 to the fraction of the exponent from the evaluator, and all leakages are
+written by about cycle 43. When the estimator is done the unit adds the
+package power and multiplies it by 1/V, requested from the evaluator at the
+start of the interval. With ``CURRENT_LIMIT_EN = 0`` the current's evaluator
+request, the 1/V register, its scaling stages and the package current are
+left out by generate.
+
+The window monitor updates both averages in cycles 558 to 560 and the energy
+counter in cycles 559 and 560, as a low add with its carry followed by the
+high add, and writes both halves of the energy in cycle 560. The held set is
+one clock-gated copy of the per-core and package results, loaded in each
+control-period boundary cycle.
+
+Control Path
+============
+
+The allocator runs in the cycle after the held set is copied. It issues costs
+through ``mvp_alloc_cost``, a pipeline with one multiply per stage that
+forms the estimator's dynamic power for a given code and ratio, and shares
+through ``mvp_alloc_share``, which multiplies by the reciprocal of the weight
+sum. ``mvp_alloc_leak`` scales the held leakage to a trial code. Per-core
+state and the fits sit in ``mvp_alloc_cores``, and the cores are taken in
+turn. A trial of the rail-code search asks whether any core's uncapped ratio
+needs the trial code, which it decides from two costs per core (at the
+core's cap and at the lowest ratio that needs the code) rather than a full
+ratio search, because cost only rises with ratio. A run at 16 cores
+publishes within 1,268 cycles of the budget, which fits a control period of
+three intervals or more.
+
+The capping controller evaluates its three loops on one shared multiplier in
+turn, takes the minimum, clamps it, and updates the trims four cycles later.
+Its results are out eight cycles after the minimum feasible budget arrives.
+
 DVFS Sequencer
 ==============
 
@@ -96,25 +155,38 @@ legal. A ratio is legal at a code when its table code plus the guard band is
 at or below that code. Going up, voltage therefore rises and is acknowledged
 before frequency. Going down, frequency falls first.
 
-Every handshake is four-phase and never withdrawn except by reset. After
-reset the sequencer completes two handshakes on every clock generator and
-then two on the regulator, and trusts only the second acknowledge of each,
-because the first may belong to a request made before the reset.
+All cores share one copy of the table logic. Because a table is
+non-decreasing, a ratio is legal at a code exactly when it is at most the
+highest ratio legal there. ``mvp_dvfs_table`` finds that ratio by a six-step
+binary search through one lookup port per table: for VMAX, for the
+acknowledged rail code, for the rail target below it, and during an adoption
+for the lower VMAX under both tables. Every core compares its acknowledged,
+requested and target ratios with these results in the cycle of the
+decision, and a ratio increase is blocked in the cycle in which the rail is
+lowered. The rail target is the code of the highest target, looked up once.
+Pipeline valid bits replace the fixed hold of the first release, so a
+decision can never rest on a result found for another table or code. The
+clock timeouts share one prescaler.
 
-A new V/F table is adopted only at a control-period boundary with no
-handshake outstanding. The rail is first raised under the old table to
-cover both tables at every core's ratio, and a core whose ratio cannot be
-covered under the voltage cap is lowered first.
+Every handshake is four-phase and never withdrawn except by reset. After
+reset the sequencer completes two handshakes on every interface and trusts
+only the second acknowledge of each, because the first may belong to a
+request made before the reset. A new V/F table is adopted only at a
+control-period boundary with no handshake outstanding, after the rail is
+raised under the old table to cover both tables at every core's ratio.
 
 Register File
 =============
 
-The register file is an APB4 slave with a registered read multiplexer,
-so reads take one wait state and writes none. Three groups are shadowed:
-the V/F table with its guard band, voltage cap and minimum ratio, the event
-weights, and the limit group. A group is committed by software and adopted
-at the next control-period boundary, and its shadow is frozen while the
-commit is pending. The V/F group is adopted through the sequencer.
+The register file is an APB4 slave with a registered read multiplexer, so
+reads take one wait state and writes none. The request is decoded in the
+setup cycle, and ``apb_pready_o`` and ``apb_pslverr_o`` come from registers.
+The outcome of an access is decided by the state of its access cycle, so a
+commit, lock or adoption between setup and access is seen. Three groups are
+shadowed: the V/F table with its guard band, voltage cap and minimum ratio,
+the event weights, and the limit group. A group is committed by software and
+adopted at the next control-period boundary, and its shadow is frozen while
+the commit is pending. The V/F group is adopted through the sequencer.
 
 Function Evaluator
 ==================
@@ -123,23 +195,105 @@ The evaluator computes 2^x and 1/x with 16 fraction bits by table lookup and
 linear interpolation with secant slopes. The intercept, the partial products
 of the slope and the rounding constant are merged in one carry-save tree
 before one carry-propagate add. Its widths and measured accuracy are given in
-``func_eval.rst``.
+``func_eval.rst``. The leakage unit is its first client and the allocator its
+second.
 
 Low Power
 =========
 
-Every register group has an explicit enable, and counters count only when
-they count. In steady state with no trips, only the droop path's stage
-registers, the output registers and the timebase counters load every cycle.
-The clock-gate wrapper ``mvp_clock_gate`` exists for groups of eight bits or
-more. This release uses register enables throughout and instantiates no
-clock gate yet.
+Every register group has an explicit enable, and groups of eight bits or
+more that hold outside their work are clocked through ``mvp_clock_gate``,
+whose test enable is tied low because the block has no scan chain. The
+register file gates each configuration register, shadow word and active
+copy, the per-core droop counters share one gate per core, and each residency
+counter has its own. The interval and control units gate their per-core
+results, factors, trims and state between runs. The droop path's stage and
+output registers are not gated.
 
-Timing
-======
+In steady state with no trips, the droop path's stage and output registers
+and the timebase cycle counter load every cycle, and the estimator's
+snapshot datapath loads on about two cycles in three. Enable activity is
+counted on the Yosys netlist before technology mapping at 16 cores with both
+options. A flop counts as enabled in a cycle when its clock edge passes its
+clock gate and its own enable, if it has one, is asserted, so a flop without
+an enable pin counts in every cycle that reaches it. Clock-gate latches are
+not counted. The run is in automatic mode with limits above the demand, no
+APB traffic and every snapshot answered, over eight control periods after
+six periods of warm-up. The result below is printed by ``make activity``.
 
-The reference flow is ASAP7 at 575 MHz (1,739 ps). The droop path's first
-stage leaves about 40% of the period for the sensor's input delay. The
-evaluator has three stages for lookup, carry-save tree and carry-propagate
-add with rounding. The sequencer's rail target, a maximum over 16 table
-lookups, is pipelined over registered stages.
+======================================= =====================
+Quantity                                Value
+======================================= =====================
+Flop bits                               17,828
+Enabled flop bits per cycle, average    448.1
+Share                                   2.51% (target 15%)
+======================================= =====================
+
+Size and Timing
+===============
+
+The reference flow is ASAP7 at 575 MHz (1,739 ps). The full design at 16
+cores is synthesized and timed at the slow corner before placement by
+``make synth``, with the port delays of ``syn/constraint.sdc``. It has 136,344
+cells and a worst setup slack of +38.8 ps, with no timing exception. The 17
+endpoints within 10% of the period (174 ps) are all the filter registers of
+the thermal file, from ``temp_code_i`` through the filter add to
+``u_telemetry_in.u_thermal.g_core[*].temp_q``, between +38.8 ps (core 3) and
++167.1 ps (core 14). Every endpoint of that margin is listed one per line in
+``synth_timing_near.rpt`` beside the timing report.
+
+The first full synthesis failed by 247 ps on three groups of paths, each
+fixed in the RTL. The thermal trips were evaluated in the same cycle as the
+filter update, behind the port, and are now evaluated from the filter
+register one cycle later. The filter update adds a shifted copy of the
+filter register, formed from that register alone, to the shifted code, so
+the subtract is off the port path. The estimator's accumulate add fed every
+core's activity sum, which is now loaded from a copy of the sum one cycle
+later. The allocator's phase register selected the share pool in front of
+the pool multiply, and the pool is now registered with the reciprocal.
+
+The table below gives the size of each unit. The generic gates are counted
+by ``make gates`` after ``synth -noabc`` with the hierarchy kept. The mapped
+cells come from ``make synth-hier``, which keeps every module, so no logic is
+optimized across a unit boundary and its total is above the flat netlist of
+``make synth``.
+
+====================== ========= ============= ============
+Unit                   Instances Generic gates Mapped cells
+====================== ========= ============= ============
+``mvp_budget_alloc``   1         31,502        35,801
+``mvp_regfile``        1         28,648        22,441
+``mvp_throttle_arb``   16        27,952        20,584
+``mvp_sensor_fe``      16        25,264        23,328
+``mvp_telemetry_in``   1         15,050        12,569
+``mvp_dvfs_seq``       1         11,070        10,683
+``mvp_cap_ctrl``       1         7,312         6,123
+``mvp_leak_current``   1         6,178         7,351
+``mvp_power_est``      1         4,957         7,388
+``mvp_droop_det``      16        4,288         4,352
+``mvp_window_mon``     1         2,641         3,137
+``mvp_func_eval``      1         2,180         2,512
+``mvp_held_set``       1         1,383         4,043
+``mvp_timebase``       1         212           209
+``mvp_pcu`` own logic  1         55            53
+Total                            168,692       160,574
+====================== ========= ============= ============
+
+The design is about two and a half times the 50,000 to 60,000 cells the
+architecture expected. The per-core units that work every cycle (sensor
+front end, droop detector, throttle arbiter with six 32-bit counters per core)
+are 57,504 generic gates together, and the register file with its per-core
+blocks and shadow groups is 28,648. Of the units that decide once per
+control period, the sequencer was reduced from 32,787 to 11,070 generic gates
+by sharing its table search over the cores. The allocator is the largest
+unit at 31,502 generic gates although it works only in the first part of
+each control period. It already takes the cores in turn, and its size comes
+from its cost, share and leakage multipliers and the per-core state of a
+search. It has not been reduced further.
+
+The layout flow (``make pnr``, stock OpenROAD flow at ``NUM_CORES = 4``) was
+run on the first-release design, before the interval and control paths were
+added. Every net was routed with no router DRC violation, with setup slack
++16.9 ps and hold slack +61.4 ps at the slow corner and setup slack
++372.4 ps and hold slack -12.0 ps at the fast corner. The layout of the
+present design has not been run.

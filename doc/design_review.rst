@@ -2,9 +2,9 @@
 .. design_review.rst : design review findings and their coverage
 .. ============================================================================
 
-################################
+###############################
 Murnavo-PCU Design Review Table
-################################
+###############################
 
 .. sectnum::
 
@@ -12,90 +12,153 @@ The architecture was reviewed before design work by reviewers who had no
 part in it and read only the requirements and the plan. Each finding below
 is a case that failed on the plan as written, with its severity, the fix now
 in the design or the specification, and the test or run that covers it. A
-second reading of the plan against the requirements found six more cases,
-listed in the second table. Test names are make targets, and a name after a
-colon is a test within that target (``dv/top`` tests run in
-``test-top-default`` and ``test-top-minimal``).
+second and a third reading of the plan found more cases, and a review of the
+RTL of the first release found six more. Test names are make targets, and a
+name after a colon is a test within that target (``dv/top`` tests, marked
+top, run in ``test-top-default`` and ``test-top-minimal``).
 
 First Review
 ============
 
 The findings of the first review are these.
 
-=== ========================================= ======== ======================================== ==========================================
-No. Failing case                              Severity Fix                                      Test or run
-=== ========================================= ======== ======================================== ==========================================
-1   127-cycle first-beat timeout and a        Serious  First-beat timeout at most 63, stall     Not built yet. Test plan: every core
-    100-cycle stall run the drain past                 limit, drain deadline, discard path,     answering at the last allowed cycle with
-    cycle 575                                          one scaling slot per core                stalls at the limit and one past it
-2   Majority, 63-bit count and two adds do    Serious  Stage one is majority and four bit       ``make synth`` (droop path slack with
-    not fit stage one at 575 MHz                       selects at positions computed off the    the SDC's input delays);
-                                                       path                                     ``test-droop``: latency min and max 3
-3   Energy low-half carry read with the old   Serious  Both halves written in one cycle, low    Not built yet (window monitor). The
-    high half tears the 64-bit read                    read captures high                       capture is in the register file:
-                                                                                                ``test-regfile``: test_energy
-4   V/F table written across a boundary is    Serious  Commit bit per shadow group, adoption at ``test-regfile``: test_commit_timing;
-    adopted half new                                   the first boundary after commit          top: regs_commit_timing
-5   Control path reads interval results       Serious  Held set copied at the end of the        Not built yet. Test plan: bit-exact
-    while they are rewritten                           period's last interval                   allocation across an activity step
-6   Late acknowledge taken for a later        Serious  Four-phase handshakes never withdrawn,   ``test-dvfs-seq``: test_rail_never_acks,
-    request, and reset loses the real state            resynchronization after reset            test_reset_mid_transition;
-                                                                                                top: dvfs_reg_fault,
-                                                                                                dvfs_reset_mid_transition
-7   New V/F table allows no ratio at the      Serious  Rail raised under the old table first,   ``test-dvfs-seq``: test_no_legal_ratio,
-    present rail                                       ratios lowered where the cap is passed   test_table_during_transition;
-                                                                                                top: dvfs_table_update
-8   Granted costs sum above the package       Serious  Second pass capped at first, reciprocal  Not built yet (allocator). Test plan:
-    budget (three cases)                               less one ulp, exact final check          the three cases in the allocator's own
-                                                                                                testbench, sum checked every period
-9   Six address bits cannot be faithful for   Serious  N = 7 for 2^x and N = 8 for 1/x          ``test-func-eval``: all 65,536 inputs of
-    2^x and 1/x                                                                                 each function
-10  Plain PI loop overshoots the short limit  Serious  Feed-forward, deadbeat gain, clamped     Not built yet. Test plan: capping-loop
-    by 6.4%                                            trim, margin below the limit             target run with its limit stated
-11  Target above the voltage cap raised at a  Minor    Targets clamped to RMAX in both modes    ``test-dvfs-seq``: test_basic,
-    rail below its code                                                                         test_random_soak; top: dvfs_targets
-12  Clock-generator timeout had no safe       Minor    Clock fault blocks rail decreases        ``test-dvfs-seq``:
-    state                                              until the acknowledge arrives            test_clock_never_acks;
-                                                                                                top: dvfs_clk_fault
-13  Level plus hysteresis above 63 wraps the  Minor    Positions saturate at 62                 ``test-droop`` (positions at 62 and
-    release position                                                                            below zero); top: droop_codes
-14  A cut waits behind a rise                 Minor    Rules act on the latest targets          ``test-dvfs-seq``:
-                                                                                                test_targets_during_rise;
+==== ======================================== ======== ======================================== ============================================
+No.  Failing case                             Severity Fix                                      Test or run
+==== ======================================== ======== ======================================== ============================================
+1    127-cycle first-beat timeout and a       Serious  First-beat timeout at most 63, total     top: telem_worst_delays, telem_stall_limit,
+     100-cycle stall run the drain past cycle          stall limit, drain deadline at cycle     telem_deadline, power_worst_schedule
+     575                                               520, discard path, one scaling slot per  (BUSY_END below 560)
+                                                       core
+2    Majority, 63-bit count and two adds do   Serious  Stage one is majority and four bit       ``make synth`` (droop path slack with the
+     not fit stage one at 575 MHz                      selects at positions computed off the    SDC's input delays); ``test-droop``: latency
+                                                       path                                     min and max 3
+3    Energy low-half carry read with the old  Serious  Both halves written in one cycle, low    top: power_energy_carry (read pairs racing
+     high half tears the 64-bit read                   read captures high                       two carries); ``test-regfile``: test_energy
+4    V/F table written across a boundary is   Serious  Commit bit per shadow group, adoption at ``test-regfile``: test_commit_timing; top:
+     adopted half new                                  the first boundary after commit          regs_commit_timing
+5    Control path reads interval results      Serious  Held set copied in the boundary cycle,   top: control_alloc_exact and
+     while they are rewritten                          control path reads only the held set     power_estimator_exact (held set bit-exact
+                                                                                                across activity steps)
+6    Late acknowledge taken for a later       Serious  Four-phase handshakes never withdrawn,   ``test-dvfs-seq``: test_rail_never_acks,
+     request, and reset loses the real state           resynchronization after reset            test_reset_mid_transition; top:
+                                                                                                dvfs_reg_fault, dvfs_reset_mid_transition
+7    New V/F table allows no ratio at the     Serious  Rail raised under the old table first,   ``test-dvfs-seq``: test_adoption_caps,
+     present rail                                      ratios lowered where the cap is passed   test_table_during_transition; top:
+                                                                                                dvfs_table_update
+8    Granted costs sum above the package      Serious  Trials costed at their own code,         ``test-alloc``: cases (a), (b) and (c) and
+     budget (three cases)                              reciprocal less one ulp, exact final     random runs; top: control_clamp_same_period,
+                                                       check, minimum feasible budget of the    and GRANTED_SUM at or below BUDGET in every
+                                                       same held set                            control period of every control test
+9    Six address bits cannot be faithful for  Serious  N = 7 for 2^x and N = 8 for 1/x          ``test-func-eval``: all 65,536 inputs of
+     2^x and 1/x                                                                                each function
+10   Plain PI loop overshoots the short limit Serious  Feed-forward, deadbeat gain, clamped     top: control_cap_target (peak, settling and
+     by 6.4%                                           trim, margin below the limit             steady mean printed)
+11   Target above the voltage cap raised at a Minor    Targets clamped to RMAX in both modes    ``test-dvfs-seq``: test_basic,
+     rail below its code                                                                        test_random_soak; top: dvfs_targets
+12   Clock-generator timeout had no safe      Minor    Clock fault blocks rail decreases until  ``test-dvfs-seq``: test_clock_never_acks,
+     state                                             the acknowledge arrives                  test_clock_timeout_window; top:
+                                                                                                dvfs_clk_fault
+13   Level plus hysteresis above 63 wraps the Minor    Positions saturate at 62                 ``test-droop`` (positions at 62 and below
+     release position                                                                           zero); top: droop_codes
+14   A cut waits behind a rise                Minor    Rules act on the latest targets          ``test-dvfs-seq``: test_targets_during_rise;
                                                                                                 top: dvfs_random
-15  Narrow groups count as always enabled on  Minor    Activity counted before mapping, where   Not run yet (enable-activity target
-    the mapped netlist                                 enables are flop pins                    belongs to the third release)
-16  Energy wraps in 104 days, long average    Minor    Power and current with 8 fraction bits,  Not built yet (formats fixed in
-    has a dead band                                    extra fraction bits in averages          ``mvp_pkg``)
-=== ========================================= ======== ======================================== ==========================================
+15   Narrow groups count as always enabled on Minor    Activity counted before mapping, where   ``make activity``: 2.51% of flop bits
+     the mapped netlist                                enables are flop pins, and groups of     enabled per cycle, target 15%
+                                                       eight bits or more are clock-gated
+16   Energy wraps in 104 days, long average   Minor    Power and current with 8 fraction bits,  top: power_estimator_exact (averages with
+     has a dead band                                   averages with 20 extra fraction bits     shifts up to 31)
+==== ======================================== ======== ======================================== ============================================
 
 Second Reading
 ==============
 
 The cases of the second reading are these. Every one held for the plan.
 
-=== ========================================= ======== ======================================== ==========================================
-No. Failing case                              Severity Fix                                      Test or run
-=== ========================================= ======== ======================================== ==========================================
-R1  Rule 3 compares the bare table code, so   Serious  Legality is table code plus guard band   ``test-dvfs-seq``: test_guard_band;
-    ratio 31 runs at 184 with no guard band            in rules 2 and 3 and in the invariant    assertion a_freq_legal; top harness
-    while the rail rises to 188                                                                 invariant with the guard band
-R2  Two-pass allocation walks the ratios      Serious  Binary search over rail codes, each      Not built yet. Rule in the interface
-    down to 20 with budget unused                      trial costed at its own voltage          datasheet, case in the test plan
-R3  A late clock acknowledge after reset is   Serious  Two handshakes per interface after       ``test-dvfs-seq``:
-    taken for the boot ratio, and the rail             reset, only the second trusted, and the  test_late_ack_after_reset;
-    falls under a fast core                            rail raised to the reset VMAX before     top: dvfs_reset_mid_transition,
-                                                       any ratio moves                          dvfs_reset_below_boot
-R4  Reset during a snapshot misaligns event   Serious  ``snap_last_i`` marks the 24th beat, a   Not built yet. Port and rule in the
-    counts and weights for good                        misframed snapshot is stale              interface datasheet, case in the test
-                                                                                                plan
-R5  Shadow table changed after its check and  Serious  Writes to a pending group's shadow      ``test-regfile``: test_commit_timing;
-    before adoption                                    return PSLVERR                           top: regs_pending_refused
-R6  One slow core makes three healthy cores   Serious  Wrappers hold all counts, total stall    Not built yet. Rule in the interface
-    stale in every interval                            limit per snapshot, rotating drain       datasheet, case in the test plan
-                                                       order
-=== ========================================= ======== ======================================== ==========================================
+==== ======================================== ======== ======================================== ============================================
+No.  Failing case                             Severity Fix                                      Test or run
+==== ======================================== ======== ======================================== ============================================
+R1   Rule 3 compares the bare table code, so  Serious  Legality is table code plus guard band   ``test-dvfs-seq``: test_guard_band;
+     ratio 31 runs at 184 with no guard band           in rules 2 and 3 and in the invariant    assertion a_freq_legal; top harness
+     while the rail rises to 188                                                                invariant with the guard band
+R2   Two-pass allocation walks the ratios     Serious  Binary search over rail codes, each      ``test-alloc``: case (d); top:
+     down to 20 with budget unused                     trial costed at its own voltage          control_review_ratio30
+R3   A late clock acknowledge after reset is  Serious  Two handshakes per interface after       ``test-dvfs-seq``:
+     taken for the boot ratio, and the rail            reset, only the second trusted, and the  test_late_ack_after_reset; top:
+     falls under a fast core                           rail raised to the reset VMAX before any dvfs_reset_mid_transition,
+                                                       ratio moves                              dvfs_reset_below_boot
+R4   Reset during a snapshot misaligns event  Serious  ``snap_last_i`` marks the 24th beat, a   top: telem_reset_mid_snapshot,
+     counts and weights for good                       misframed snapshot is stale and the      telem_misframed
+                                                       frame count restarts after the marker
+R5   Shadow table changed after its check and Serious  Writes to a pending group's shadow       ``test-regfile``: test_commit_timing; top:
+     before adoption                                   return PSLVERR                           regs_pending_refused
+R6   One slow core makes three healthy cores  Serious  Wrappers hold all counts, total stall    top: telem_stall_limit (one core at the
+     stale in every interval                           limit per snapshot, rotating drain order limit and one past it, no healthy core
+                                                                                                stale)
+==== ======================================== ======== ======================================== ============================================
 
 While R3 was tested, the top-level testbench found that resynchronizing the
 ratios before the rail could run a core at the boot ratio on a rail that an
 earlier V/F table had left below that ratio's need. The rail is therefore
 raised to the reset VMAX first.
+
+Third Reading
+=============
+
+A third reading covered the snapshot framing, the allocator's search and the
+shared sequencer logic. Its cases are these.
+
+==== ======================================== ======== ======================================== ============================================
+No.  Failing case                             Severity Fix                                      Test or run
+==== ======================================== ======== ======================================== ============================================
+T1   A scanned legality check finds core 0    Serious  Only the table search is shared. Every   ``test-dvfs-seq``: test_lower_race,
+     legal, its target then rises and rule 3           core compares its ratios with the search test_target_race; top:
+     raises it at the acknowledged code, and           results in the cycle of the decision,    dvfs_targets_during_decrease; assertion
+     the rail is lowered on its old ratio              and a rise is blocked in the cycle of a  a_freq_legal
+                                                       rail decrease
+T2   A wrapper reset after 10 beats never     Serious  A snapshot past its stall limit or the   top: telem_wrapper_reset (fresh again within
+     sends the rest or the marker, and the             deadline is abandoned, its beats are     two intervals)
+     core stays stale until block reset                discarded up to a marker, and every core
+                                                       is requested in every interval
+T3   A first beat always 70 cycles late is    Serious  A snapshot whose first beat misses the   top: telem_late_every_interval
+     drained in the next interval, so every            timeout is stale, and its late answer is
+     snapshot covers two intervals and the             discarded
+     power reads double
+T4   16 equal cores, ratios 20 to 30 at 0.75  Serious  Search for the highest code whose        ``test-alloc``: case (e); top:
+     V and budget for ratio 25: keeping the            uncapped split still needs it, allocate  control_review_top_code
+     highest code whose capped ratios fit              there with the code cap and hand freed
+     settles at the top code with ratio 14             budget back
+T5   Trials reserve leakage at the held       Medium   Leakage and the minimum feasible budget  ``test-alloc``: case (f); top:
+     voltage, so with leakage doubling per             scaled to each trial's code with one     control_review_steep_leakage
+     100 mV the chosen point draws 146 W               evaluator call
+     against 100 W and the rail swings
+==== ======================================== ======== ======================================== ============================================
+
+Review of the First-Release RTL
+===============================
+
+The RTL of the first release was read, and synthesized hierarchically with
+``synth -noabc`` at 16 cores (118,107 generic gates). The findings are these.
+
+==== ======================================== ======== ======================================== ============================================
+No.  Failing case                             Severity Fix                                      Test or run
+==== ======================================== ======== ======================================== ============================================
+L1   The sequencer is 32,787 of 118,107       Serious  One shared search port per table, per-   ``make gates``: 11,070 generic gates; every
+     generic gates at 16 cores, mostly per-            core six-bit compares, valid chain in    ``test-dvfs-seq`` and top dvfs test
+     core table lookups, legality compares             place of the fixed hold, one clock-
+     and timers                                        timeout prescaler
+L2   ``apb_pready_o`` and ``apb_pslverr_o``   Serious  Address decoded in the setup cycle, both ``test-regfile``: port-cone check and the
+     are decoded from APB inputs in the same           outputs from flops, outcome from the     setup-access collision tests; top:
+     cycle, a port-to-port path the SDC does           state of the access cycle                regs_apb_edges
+     not budget
+L3   With no ratio fitting both tables under  Serious  Such a V/F group is refused at commit    ``test-regfile``: test_vf_pair; top:
+     the lower VMAX, adoption raises the rail          with VF_TABLE_ERR                        dvfs_vf_pair_refused; assertion that the
+     to ratio 0's need above that VMAX                                                          rail never passes VMAX
+L4   No clock gate is instantiated            Medium   Clock gates on register groups of eight  ``make activity``: 2.51%, target 15%
+                                                       bits or more that hold outside their
+                                                       work, test enable tied low
+L5   Mutant M04 sits in the sensor front      Minor    Draws take only synthesized lines, M17   ``make mutants`` (M15 proved by eqy in the
+     end's assertion reference function, and           added from the sensor front end, M15     run)
+     M15 is waived without proof                       proved equivalent
+L6   The top-level testbench takes register   Minor    Offsets, masks and shifts from           ``test-top-default``, ``test-top-minimal``
+     offsets from the RTL package                      ``sw/mvp_pcu_regs.h``                    (build from the header)
+==== ======================================== ======== ======================================== ============================================

@@ -2,18 +2,15 @@
 .. interface.rst : ports, registers and behaviour at the ports
 .. ============================================================================
 
-##############################
+###############################
 Murnavo-PCU Interface Datasheet
-##############################
+###############################
 
 .. sectnum::
 
 Murnavo-PCU controls droop response, frequency and voltage of a compute tile
 of up to 16 cores on one shared rail. Everything seen at its ports and
 registers is specified here, fully enough to build a reference model from.
-Units marked *not yet built* in the README have their registers and ports
-defined here, and their registers behave as stated under *Units not yet built* until the
-unit lands.
 
 Parameters
 ==========
@@ -50,8 +47,8 @@ Port               Dir   Width     Description
 ``apb_pstrb_i``    in    4         APB4 write strobes
 ``apb_pprot_i``    in    3         APB4 protection, ignored
 ``apb_prdata_o``   out   32        APB4 read data
-``apb_pready_o``   out   1         APB4 ready (decoded from the request)
-``apb_pslverr_o``  out   1         APB4 error (decoded from the request)
+``apb_pready_o``   out   1         APB4 ready                                 
+``apb_pslverr_o``  out   1         APB4 error                                 
 ``droop_code_i``   in    63 x N    Droop sensor thermometer code, every cycle
 ``temp_code_i``    in    8 x N     Thermal sensor code
 ``temp_valid_i``   in    1 x N     Thermal code valid strobe
@@ -91,13 +88,17 @@ Energy           64-bit unsigned, one power step for one interval
 Reset
 =====
 
-``rst_ni`` resets every control register of the block. While it is asserted,
+``rst_ni`` resets every control register of the block. It must be held low
+across at least one rising edge of ``clk_i``. While it is asserted,
 ``apb_pready_o``, ``snap_ready_o``, ``snap_req_o``, ``ratio_req_o``,
 ``rail_req_o``, ``irq_o`` and ``shutdown_req_o`` are low, ``stretch_o`` and
 ``throttle_o`` are zero, ``ratio_o`` holds the boot ratio (8) and
 ``rail_vcode_o`` holds the boot code (120). No port accepts a transfer while
 the block is in reset. The first APB access after reset completes normally,
-including one whose setup cycle is the first cycle after ``rst_ni`` rises.
+including one whose setup cycle is the first cycle after ``rst_ni`` rises. An
+access held through reset completes one cycle later than an access with its
+own setup, because its first cycle after reset stands in for the setup
+cycle.
 
 Reset does not reach the regulator, the clock generators or the cores. The
 sequencer therefore resynchronizes with them after reset (see *Resynchronization after reset*),
@@ -156,7 +157,8 @@ Option at zero       Removed registers and fields
 ==================== ==========================================================
 ``CURRENT_LIMIT_EN`` PKG_CURRENT, PEAK_CURRENT and CURRENT_HYST of the limit
                      group (shadow and active), STATUS.CURRENT,
-                     IRQ_EN.CURRENT, CAP_STATUS.CURRENT_THROTTLE, RES_CURRENT
+                     IRQ_EN.CURRENT, CAP_STATUS.CURRENT_THROTTLE,
+                     THROTTLE_CFG.CURRENT_LEVEL, RES_CURRENT
 ``RESIDENCY_EN``     RES_DROOP, RES_CURRENT, RES_THERMAL, RES_CAP
 ==================== ==========================================================
 
@@ -195,55 +197,55 @@ Register Map
 
 All registers are 32 bits wide at word-aligned byte offsets. The access types
 are RO (read-only), RW, W1C (write one to clear), W1S (write one to set, reads
-pending state) and WO (write-only pulse, reads zero). RW registers of units
-not yet built are implemented as storage and read back what was written.
+pending state) and WO (write-only pulse, reads zero).
 
 Global registers
 ----------------
 
 The global registers are listed below.
 
-====== ================ ==== ===========================================
-Offset Name             Type Description
-====== ================ ==== ===========================================
-0x000  ID               RO   Identification and build options
-0x004  CTRL             RW   Lock and mode
-0x008  COMMIT           W1S  Shadow group commit and pending
-0x00C  PERIOD           RW   Control period length
-0x010  STATUS           W1C  Sticky status
-0x014  IRQ_EN           RW   Interrupt enables, one per STATUS bit
-0x018  COUNTER_CLEAR    WO   Counter clear pulses
-0x01C  TIME             RO   Period index and interval count
-0x020  DVFS_TIMEOUT     RW   Regulator and clock-generator timeouts
-0x024  RAIL_STATUS      RO   Rail handshake state
-0x028  THROTTLE_CFG     RW   Minimum dwell
-0x02C  TELEM_CFG        RW   Snapshot timeouts and temperature filter
-0x030  THERMAL_CFG      RW   Hot and critical trip levels
-0x034  LEAK_L0          RW   Leakage at the reference point
-0x038  LEAK_COEF        RW   Leakage exponent coefficients
-0x03C  LEAK_REF         RW   Leakage reference temperature and voltage
-0x040  WINDOW_CFG       RW   Window time constants and power scale
-0x080  PKG_POWER        RO   Package power of the last interval
-0x084  PKG_CURRENT      RO   Package current of the last interval
-0x088  SHORT_AVG        RO   Short-window average power
-0x08C  LONG_AVG         RO   Long-window average power
-0x090  ENERGY_LO        RO   Energy counter, low half (captures high)
-0x094  ENERGY_HI        RO   Energy counter, captured high half
-0x098  BUDGET           RO   Package budget of the last control period
-0x09C  GRANTED_SUM      RO   Granted cost sum of the last allocation
-0x0A0  MIN_FEASIBLE     RO   Minimum feasible budget
-0x0A4  CAP_STATUS       RO   Cap throttle and limiting loop
-0x0A8  MAX_TEMP         RO   Maximum filtered temperature
-0x100  LIMIT_SHADOW[12] RW   Limit group, shadow
-0x140  LIMIT_ACTIVE[12] RO   Limit group, active
-0x200  VF_SHADOW[16]    RW   V/F table, shadow, four codes per word
-0x240  VF_CFG_SHADOW    RW   Guard band, voltage cap, minimum ratio, shadow
-0x280  VF_ACTIVE[16]    RO   V/F table, active
-0x2C0  VF_CFG_ACTIVE    RO   Guard band, voltage cap, minimum ratio, active
-0x300  WEIGHT_SHADOW[24] RW  Event weights, shadow
-0x380  WEIGHT_ACTIVE[24] RO  Event weights, active
-0x800  CORE[c]          --   Per-core block at 0x800 + 0x80 x c
-====== ================ ==== ===========================================
+====== ================= ==== ===========================================
+Offset Name              Type Description
+====== ================= ==== ===========================================
+0x000  ID                RO   Identification and build options
+0x004  CTRL              RW   Lock and mode
+0x008  COMMIT            W1S  Shadow group commit and pending
+0x00C  PERIOD            RW   Control period length
+0x010  STATUS            W1C  Sticky status
+0x014  IRQ_EN            RW   Interrupt enables, one per STATUS bit
+0x018  COUNTER_CLEAR     WO   Counter clear pulses
+0x01C  TIME              RO   Period index and interval count
+0x020  DVFS_TIMEOUT      RW   Regulator and clock-generator timeouts
+0x024  RAIL_STATUS       RO   Rail handshake state
+0x028  THROTTLE_CFG      RW   Minimum dwell and current throttle level
+0x02C  TELEM_CFG         RW   Snapshot timeouts and temperature filter
+0x030  THERMAL_CFG       RW   Hot and critical trip levels
+0x034  LEAK_L0           RW   Leakage at the reference point
+0x038  LEAK_COEF         RW   Leakage exponent coefficients
+0x03C  LEAK_REF          RW   Leakage reference temperature and voltage
+0x040  WINDOW_CFG        RW   Window time constants and power scale
+0x080  PKG_POWER         RO   Package power of the last interval
+0x084  PKG_CURRENT       RO   Package current of the last interval
+0x088  SHORT_AVG         RO   Short-window average power
+0x08C  LONG_AVG          RO   Long-window average power
+0x090  ENERGY_LO         RO   Energy counter, low half (captures high)
+0x094  ENERGY_HI         RO   Energy counter, captured high half
+0x098  BUDGET            RO   Package budget of the last control period
+0x09C  GRANTED_SUM       RO   Granted cost sum of the last allocation
+0x0A0  MIN_FEASIBLE      RO   Minimum feasible budget
+0x0A4  CAP_STATUS        RO   Cap throttle and limiting loop
+0x0A8  MAX_TEMP          RO   Maximum filtered temperature
+0x0AC  INTERVAL_STATUS   RO   Interval-path completion cycle
+0x100  LIMIT_SHADOW[12]  RW   Limit group, shadow
+0x140  LIMIT_ACTIVE[12]  RO   Limit group, active
+0x200  VF_SHADOW[16]     RW   V/F table, shadow, four codes per word
+0x240  VF_CFG_SHADOW     RW   Guard band, voltage cap, minimum ratio, shadow
+0x280  VF_ACTIVE[16]     RO   V/F table, active
+0x2C0  VF_CFG_ACTIVE     RO   Guard band, voltage cap, minimum ratio, active
+0x300  WEIGHT_SHADOW[24] RW   Event weights, shadow
+0x380  WEIGHT_ACTIVE[24] RO   Event weights, active
+0x800  CORE[c]           --   Per-core block at 0x800 + 0x80 x c
+====== ================= ==== ===========================================
 
 Per-core registers
 ------------------
@@ -294,7 +296,7 @@ ID                  8       CURRENT_LIMIT_EN        par   Build option
 ID                  4:0     NUM_CORES               par   Core count
 CTRL                0       LOCK                    0     Set only
 CTRL                1       AUTO_MODE               0     Targets from the
-                                                          allocator when one
+                                                          allocator
 COMMIT              0       VF                      0     Commit V/F group
 COMMIT              1       WEIGHTS                 0     Commit weights
 COMMIT              2       LIMITS                  0     Commit limit group
@@ -325,6 +327,7 @@ RAIL_STATUS         24      PENDING                 0     Request outstanding
 RAIL_STATUS         25      BOOT_DONE               0     Resynchronized
 RAIL_STATUS         26      ADOPTING                0     Table adoption
 THROTTLE_CFG        7:0     DWELL                   10    Minimum dwell, cycles
+THROTTLE_CFG        10:8    CURRENT_LEVEL           4     Current throttle level
 TELEM_CFG           5:0     FIRST_BEAT_TIMEOUT      30    Cycles, at most 63
 TELEM_CFG           13:8    STALL_LIMIT             08    Total stall cycles
                                                           per snapshot
@@ -332,6 +335,8 @@ TELEM_CFG           18:16   TEMP_FILTER_SHIFT       2     Filter 2^-n
 THERMAL_CFG         7:0     HOT                     8C    Code (100 C)
 THERMAL_CFG         15:8    CRITICAL                9B    Code (115 C)
 THERMAL_CFG         18:16   HOT_THROTTLE            4     Level on a hot trip
+THERMAL_CFG         27:24   HOT_HYST                2     Hot release
+                                                          hysteresis, degrees
 LEAK_L0             19:0    L0                      00200 Power format
 LEAK_COEF           15:0    COEF_T                  0000  Signed, 16 fraction
                                                           bits per degree
@@ -348,6 +353,8 @@ CAP_STATUS          5:4     LIMITING_LOOP           0     0 none, 1 short,
                                                           2 long, 3 thermal
 CAP_STATUS          8       CURRENT_THROTTLE        0     Peak-current active
 MAX_TEMP            11:0    TEMP                    0     Filtered, 8.4
+INTERVAL_STATUS     9:0     BUSY_END                0     Cycle package results
+                                                          were final
 VF_SHADOW/ACTIVE[i] 8k+7:8k CODE[4i+k]              par   Code of ratio 4i+k,
                                                           reset 100 + 2 x r
 VF_CFG_*            7:0     GUARD                   04    Guard band, codes
@@ -359,22 +366,22 @@ WEIGHT_*[e]         11:0    WEIGHT                  001   Weight of event e
 The limit group words, at offsets 0x00 to 0x2C of LIMIT_SHADOW and
 LIMIT_ACTIVE, are these.
 
-====== ================ ====== ===== =========================================
-Offset Name             Bits   Reset Meaning
-====== ================ ====== ===== =========================================
-0x00   SHORT_LIMIT      19:0   0C800 Short-window power limit (200 W)
-0x04   LONG_LIMIT       19:0   0AF00 Long-window power limit (175 W)
-0x08   THERMAL_LIMIT    7:0    87    Temperature limit code (95 C)
-0x0C   PEAK_CURRENT     19:0   19000 Peak current limit (400 A)
-0x10   CURRENT_HYST     19:0   00A00 Current throttle hysteresis (10 A)
-0x14   BUDGET_MAX       19:0   19000 Maximum package budget (400 W)
-0x18   SHORT_GAIN       31:0   001F0000 KP 8.8 in 31:16, KI 0.16 in 15:0
-0x1C   LONG_GAIN        31:0   001F0000 As SHORT_GAIN
-0x20   THERMAL_GAIN     31:0   01000000 As SHORT_GAIN
-0x24   SHORT_MARGIN     19:0   00100 Setpoint below the short limit
-0x28   LONG_MARGIN      19:0   00100 Setpoint below the long limit
-0x2C   THERMAL_MARGIN   7:0    02    Setpoint below the thermal limit
-====== ================ ====== ===== =========================================
+====== ================ ====== ======== =========================================
+Offset Name             Bits   Reset    Meaning
+====== ================ ====== ======== =========================================
+0x00   SHORT_LIMIT      19:0   0C800    Short-window power limit (200 W)
+0x04   LONG_LIMIT       19:0   0AF00    Long-window power limit (175 W)
+0x08   THERMAL_LIMIT    7:0    87       Temperature limit code (95 C)
+0x0C   PEAK_CURRENT     19:0   19000    Peak current limit (400 A)
+0x10   CURRENT_HYST     19:0   00A00    Current throttle hysteresis (10 A)
+0x14   BUDGET_MAX       19:0   19000    Maximum package budget (400 W)
+0x18   SHORT_GAIN       31:0   1F000000 KP 8.8 in 31:16, KI 0.16 in 15:0
+0x1C   LONG_GAIN        31:0   1F000000 As SHORT_GAIN
+0x20   THERMAL_GAIN     31:0   40008000 As SHORT_GAIN
+0x24   SHORT_MARGIN     19:0   00100    Setpoint below the short limit
+0x28   LONG_MARGIN      19:0   00100    Setpoint below the long limit
+0x2C   THERMAL_MARGIN   7:0    02       Setpoint below the thermal limit
+====== ================ ====== ======== =========================================
 
 The per-core fields are these.
 
@@ -413,6 +420,7 @@ RES_*             31:0   CYCLES         0     Cause cycles, saturating
 TEMP_STATUS       11:0   TEMP           0     Filtered temperature, 8.4
 TEMP_STATUS       16     HOT            0     Hot trip active
 TEMP_STATUS       17     CRITICAL       0     Critical trip seen
+TEMP_STATUS       31:24  INVALID_COUNT  0     Invalid codes, saturating
 SNAP_STATUS       0      STALE          0     Last interval stale
 SNAP_STATUS       15:8   STALE_COUNT    0     Stale intervals, saturating
 ACT_SUM_LO/HI     32:0   ACT_SUM        0     Activity sum
@@ -420,13 +428,6 @@ DYN_POWER         19:0   POWER          0     Dynamic power
 LEAK_POWER        19:0   POWER          0     Leakage power
 ALLOC_STATUS      5:0    RATIO          0     Allocated ratio
 ================= ====== ============== ===== ================================
-
-Units not yet built
--------------------
-
-Until a unit is built, its RW registers are storage as above, its RO
-registers read zero, and its status bits are never set. The README lists the
-units not yet built.
 
 Shadow Groups
 =============
@@ -449,7 +450,11 @@ between its check and its adoption.
 A VF commit is checked when it is written. The table must be non-decreasing
 (entry r+1 at or above entry r for every r), ``CODE[RATIO_MIN] + GUARD``
 must not exceed ``VMAX``, and VMAX must not exceed the reset VMAX (240),
-which is the highest code the block ever requests. A failing table is refused: COMMIT.VF stays zero,
+which is the highest code the block ever requests. Ratio 0 must also fit both
+the active and the shadow group under the lower VMAX:
+``max(ACTIVE.CODE[0] + ACTIVE.GUARD, SHADOW.CODE[0] + SHADOW.GUARD)`` must not
+exceed ``min(ACTIVE.VMAX, SHADOW.VMAX)``. Sums do not wrap. A failing table is
+refused: COMMIT.VF stays zero,
 STATUS.VF_TABLE_ERR is set, and the write completes without PSLVERR.
 
 Droop Path
@@ -598,8 +603,9 @@ idle.
    acknowledged and requested ratios are legal at that code and no clock
    handshake is past its timeout.
 3. A core whose target is above its acknowledged ratio is requested at its
-   target only when the target is legal at the acknowledged rail code and no
-   rail request at a lower code is outstanding.
+   target only when the target is legal at the acknowledged rail code, no
+   rail request at a lower code is outstanding, and the rail is not lowered in
+   the same cycle.
 
 Timeouts and faults
 -------------------
@@ -614,15 +620,28 @@ stays up, and a late acknowledge updates the acknowledged code. Software
 clears the fault by writing one to STATUS.REG_FAULT.
 
 A ratio request not acknowledged within CLK_TIMEOUT cycles sets
-STATUS.CLK_FAULT and the core's DVFS_STATUS.TIMED_OUT. TIMED_OUT clears when
-the acknowledge arrives. While any core is TIMED_OUT, the rail is not lowered.
+STATUS.CLK_FAULT and the core's DVFS_STATUS.TIMED_OUT. The clock timeouts of
+all cores are counted on one shared tick of P cycles. P is 1 for CLK_TIMEOUT
+below 128, and otherwise the power of two for which
+``64 x P <= CLK_TIMEOUT < 128 x P``. TIMED_OUT is set after the request has
+been up without an acknowledge for L consecutive cycles, where
+``CLK_TIMEOUT <= L <= CLK_TIMEOUT + 2P - 2``, so it is exact below 128. The
+bound holds for a request during which CLK_TIMEOUT is not written. TIMED_OUT
+clears when the acknowledge arrives. While any core is TIMED_OUT, the rail is
+not lowered.
 
 A handshake is outstanding while its request or its acknowledge is high.
-Decisions pause for eight cycles after BOOT_DONE is set and after an adoption
-starts and ends, while the table-derived registers settle. A new target
-reaches the ratio rules two cycles after it is written and the rail target
-four cycles after. The rail is lowered only to a code that also covers every
-core's present target.
+
+The sequencer finds RMAX, the adoption cap and the highest ratios legal at
+the acknowledged rail code and at the rail target by searching the active
+table, seven cycles per search, one search at a time. It decides only on
+values found for the present table and codes. Decisions pause for 11 cycles
+after ADOPTING rises and after it falls, and up to 6 cycles longer after it
+rises when a search is in progress. No pause follows BOOT_DONE. A ratio
+increase waits for the search at a newly acknowledged rail code, and a rail
+decrease for the search at its code. A new target reaches the ratio rules two
+cycles after it is written and the rail target four cycles after. The rail is
+lowered only to a code that also covers every core's present target.
 
 Table adoption
 --------------
@@ -631,7 +650,7 @@ A committed V/F group is adopted at the first control-period boundary at which
 BOOT_DONE is set and no handshake is outstanding. For each core, let
 ``need(r)`` be the larger of the old and the new ``CODE[r] + GUARD``, and let
 the cap be the highest ratio at or below the core's acknowledged ratio whose
-need is at most the lower of the two VMAX values (zero when none is). While
+need is at most the lower of the two VMAX values. While
 RAIL_STATUS.ADOPTING is set, each core is lowered to its cap where needed, no
 ratio rises, the rail is raised under the old table to the largest need of
 the cores' caps, and the rail is never lowered. When every core is at or
@@ -639,9 +658,8 @@ below its cap, every handshake is idle and the acknowledged rail covers every
 need, the new group becomes active, COMMIT.VF clears and ADOPTING clears.
 While ADOPTING is set, DVFS_STATUS.TARGET shows the capped target and
 RAIL_STATUS.TARGET_CODE the adoption need, and a regulator fault stalls the
-adoption. Where no ratio fits both tables under the lower VMAX, the cap is
-ratio 0 and the rail is raised to ratio 0's need, which can exceed that VMAX. The normal rules then
-apply with the new group.
+adoption. The commit check guarantees that ratio 0 fits both groups, so the
+rail never passes either VMAX. The normal rules then apply with the new group.
 
 Resynchronization after reset
 -----------------------------
@@ -662,31 +680,559 @@ the first may belong to a request made before the reset.
 BOOT_DONE is then set, the acknowledged state is the boot state, and targets
 are taken.
 
-Interval and Control Paths
-==========================
+Interval Path
+=============
 
-These units are not yet built. The rules below bind them.
+The interval path runs once per interval. It collects an activity snapshot
+from every core, estimates each core's dynamic power and leakage, forms the
+package power and current, and updates the window averages, the energy
+counter and the peak-current throttle. Its fixed points are listed below, in
+cycles of the interval.
+
+======= ==================================================================
+Cycle   Event
+======= ==================================================================
+0       Rail code, ratios and filtered temperatures are sampled
+1       ``snap_req_o`` is high on every core
+20      The drain starts
+520     Drain deadline: every snapshot not complete is stale
+560     Package results, averages, energy and the current throttle update
+======= ==================================================================
+
+Every interval result uses the acknowledged rail code ``v``
+(RAIL_STATUS.ACK_CODE), each core's acknowledged ratio ``r``
+(DVFS_STATUS.ACK_RATIO), each core's filtered temperature ``T``
+(TEMP_STATUS.TEMP) as they are in cycle 0. LEAK_L0, LEAK_COEF, LEAK_REF and
+WINDOW_CFG are also used as they are in cycle 0. In the formulas below ``>>`` is a shift that rounds toward minus
+infinity, products and sums are exact, and ``sat20(x)`` is the smaller of x and
+2^20 - 1.
 
 Snapshots
 ---------
 
-At cycle 0 of each interval ``snap_req_o`` rises for every core with no
-snapshot outstanding. A core answers with 24 beats in event order over
-``snap_valid_i`` and ``snap_ready_o`` and marks the 24th with
-``snap_last_i``. Core wrappers hold all 24 counts before the first beat, so a
-snapshot has no stall of more than a few cycles. A snapshot whose first beat
-does not come within FIRST_BEAT_TIMEOUT cycles, whose stall cycles in total
-exceed STALL_LIMIT, or that is not complete at the drain deadline is stale.
-Its remaining beats are accepted and discarded up to the beat marked last. A
-beat marked last that is not the 24th, or a 24th beat not marked last, makes
-the snapshot stale and restarts the framing after the marked beat. The drain
-order rotates by one core every interval, so a stale core is not always the
-same one.
+In cycle 1 of every interval ``snap_req_o`` is high for one cycle on every
+core. A core wrapper latches its 24 event counts in the cycle of the request,
+restarts its counters, and answers with 24 beats in event order over
+``snap_valid_i`` and ``snap_ready_o``. It marks the 24th beat with
+``snap_last_i``. A beat is taken in a cycle in which both ``snap_valid_i`` and
+``snap_ready_o`` are high. A wrapper that is still sending a snapshot when a
+request comes latches the counts at the request and sends that snapshot after
+the last beat of the one in progress. It holds one waiting snapshot at most,
+and a further request while one waits latches that snapshot's counts again.
+A wrapper holds ``snap_valid_i`` and its beat until the beat is taken, but
+the block never relies on it.
+
+The block keeps a frame count per core: the number of beats taken since the
+last beat marked last. A beat presented while the frame count is zero starts
+a frame. The snapshot of an interval is the first frame that the core starts
+in cycle 1 of that interval or later.
+
+The snapshot is taken into the drain only when its first beat is presented no
+later than cycle ``1 + FIRST_BEAT_TIMEOUT``. Otherwise the core is stale for
+the interval, and every beat of its answer is taken and discarded, up to and
+including the next beat marked last, whenever it comes.
+
+The drain takes one core at a time, in an order that starts with core 0 in
+the first interval after reset and with the next core (wrapping at
+``NUM_CORES``) in each later interval. It points at the first core of the order
+from cycle 20. While it points at a core it does one of these things:
+
+* when the core's snapshot is stale, it moves on in the next cycle,
+* when the core's first beat has not yet been presented and its timeout has
+  not passed, it waits,
+* otherwise ``snap_ready_o`` of that core is high and its beats are taken,
+  until the snapshot completes or is abandoned, and it moves on in the next
+  cycle.
+
+A stall is a cycle in which the drain points at a core whose first beat has
+been taken, its snapshot is neither complete nor abandoned, ``snap_ready_o``
+is high and ``snap_valid_i`` is low. When the stall cycles of one snapshot
+exceed STALL_LIMIT in total, the snapshot is abandoned in that cycle. A beat
+marked last that is not the 24th beat of the snapshot abandons it with that
+beat, and a 24th beat that is not marked last abandons it too. The drain
+takes beats up to cycle 519, so the 24th beat of a snapshot is taken in cycle
+519 at the latest. In cycle 520, the drain deadline, the drain stops and every
+snapshot that is not complete is abandoned at the end of the cycle. In that
+cycle ``snap_ready_o`` still follows the rules below, and a beat taken then is
+discarded.
+
+A snapshot is complete when its 24th beat, marked last, is taken. A core whose
+snapshot is not complete by the deadline is stale for the interval. An
+abandoned snapshot's remaining beats are taken and discarded up to and
+including the next beat marked last. From cycle 1 until the drain takes it,
+a snapshot that is not stale waits with ``snap_ready_o`` low, for its first
+beat and then for the drain, whenever the core's frame count is zero. In every
+other case ``snap_ready_o`` is high, so the tail of an earlier frame and beats
+that belong to no snapshot, such as those of a wrapper that was reset on its
+own, are discarded and keep the frame count right. In the first cycle after
+reset ``snap_ready_o`` is low on every core, and a beat presented in that
+cycle starts a frame that cannot be the snapshot of interval 0.
+
+A stale snapshot that has not started a frame by cycle 1 of the next interval
+is given up there, and the first frame started from that cycle on is the
+next interval's snapshot. After a reset of the block, a wrapper that had
+latched its counts but not yet sent its first beat answers interval 0 with
+those counts, so the snapshot of interval 0 can cover time before the reset.
+
+A wrapper reset on its own in mid-snapshot therefore makes its core stale for
+at most two intervals. A first beat that is late in every interval makes the
+core stale in every interval, and its answer is never used for a later
+interval, so each snapshot that is used covers exactly one interval.
+
+For each core, SNAP_STATUS.STALE shows whether it was stale in the last
+interval and STALE_COUNT counts stale intervals, saturating at 255. Both
+change in cycle 520 and read the new value from cycle 521. STATUS.STALE is
+set in cycle 520 of any interval in which a core is stale.
+
+Dynamic power
+-------------
+
+The activity sum of a core whose snapshot is complete is
+``S = sum of COUNT[e] x WEIGHT[e]`` over the 24 events, with the active event
+weights. A count of 0xFFFF is an ordinary value. A stale core keeps its last
+complete activity sum, which is zero after reset. The dynamic power of every
+core is formed from its activity sum each interval:
+
+#. ``Q = v x v`` and ``QS = min(65535, (POWER_SCALE x (Q >> 4)) >> 8)``, where
+   POWER_SCALE (WINDOW_CFG) has 8 fraction bits,
+#. ``F = min(4095, (QS x r) >> 6)`` per core,
+#. ``k = max(0, L - 16)``, where L is the bit length of S (zero for S = 0),
+   and ``S16 = S >> k``,
+#. ``P_DYN = sat20(((S16 x F) << k) >> 16)`` in the power format.
+
+The dynamic power of every core is final by cycle 542.
+
+Thermal input
+-------------
+
+A thermal code is presented with ``temp_valid_i``. Codes 0x00 and above 0xBE
+(150 degrees C) are invalid. They are rejected, leave the filter unchanged,
+and increment TEMP_STATUS.INVALID_COUNT, which saturates at 255. The first
+valid code after reset loads the filter with ``T = code x 16``. Each later
+valid code updates it to ``T + ((code x 16 - T) >> TEMP_FILTER_SHIFT)``, with the
+difference taken as a signed number. A code presented in cycle t updates
+TEMP_STATUS.TEMP from cycle t+1. The hot and critical trips are evaluated
+from the filtered value in the cycle after its update, against THERMAL_CFG as
+it is in that cycle, and TEMP_STATUS.HOT and CRITICAL and the thermal
+throttle source change from cycle t+2. Trips are evaluated only after a
+valid code has updated T.
+
+A core's hot trip is set when the whole degrees of T (``T >> 4``) reach HOT
+and cleared when they fall below ``HOT - HOT_HYST``. STATUS.HOT is set when
+any core's hot trip sets. A core's critical trip is set when ``T >> 4`` reaches
+CRITICAL and then holds until reset. It sets STATUS.CRITICAL and raises
+``shutdown_req_o``, which holds until reset. STATUS.HOT, STATUS.CRITICAL and
+``shutdown_req_o`` change one cycle after the trip, from cycle t+3 for a code
+presented in cycle t.
+
+The thermal throttle source of a core requests HOT_THROTTLE while the core's
+hot trip is set, and every core's thermal source requests level 7 once any
+core's critical trip is set. MAX_TEMP shows the largest T over the cores in
+the same cycle.
+
+Leakage and package current
+---------------------------
+
+Each core's leakage is ``L0 x 2^(a(T - T0) + b(v - V0))``. The exponent is
+formed in fixed point and the evaluator supplies 2 to the power of its
+fraction:
+
+#. ``DT = T - T0 x 16`` and ``DV = v - V0``, both signed,
+#. ``X = (COEF_T x DT + (COEF_V x DV) x 16) >> 4``, signed with 16 fraction
+   bits,
+#. ``N = X >> 16`` and ``M = X - N x 65536``,
+#. ``E = 2^(M / 65536)`` from the evaluator, 17 bits in 1.16 format,
+#. ``P_LEAK = sat20((L0 x E x 2^N) >> 16)``.
+
+A large exponent therefore saturates the leakage at 2^20 - 1, and a very
+negative one gives zero. The package power is
+``P_PKG = sat20(sum of P_DYN + sum of P_LEAK)`` over the cores. The package
+power and current are final by cycle 558.
+
+The package current is ``P_PKG / V``. With ``v = 0`` it is 2^20 - 1. Otherwise,
+with ``e`` the position of the highest one bit of v and
+``m = (v x 65536 >> e) - 65536``, the evaluator gives ``R = 1 / (1 + m / 65536)``
+(17 bits, 1.16 format) and ``I = sat20((P_PKG x R x 200) >> (16 + e))``. The
+current exists only with ``CURRENT_LIMIT_EN``.
+
+Window monitor
+--------------
+
+In cycle 560 of every interval the window monitor takes the package power
+and current of the interval. The two averages are kept with 20 more fraction
+bits than the power format, start at zero, and are updated as
+``A = A + ((P_PKG x 2^20 - A) >> s)``, with the difference taken as a signed
+number and ``s`` the smaller of 20 and SHORT_SHIFT or LONG_SHIFT. SHORT_AVG
+and LONG_AVG read ``A >> 20``. The energy counter adds P_PKG, wrapping at
+2^64, and both halves change in the same cycle. PKG_POWER, PKG_CURRENT, the
+averages, ENERGY and INTERVAL_STATUS read the new values from cycle 561.
+
+The peak-current throttle turns on when I is above PEAK_CURRENT and off when
+I is below ``PEAK_CURRENT - CURRENT_HYST`` (zero when the hysteresis is
+larger). While it is on, the current source of every core's throttle arbiter
+requests THROTTLE_CFG.CURRENT_LEVEL from cycle 561, and CAP_STATUS.CURRENT_THROTTLE
+is set. STATUS.CURRENT is set when it turns on.
+
+INTERVAL_STATUS.BUSY_END is the cycle of the interval in which the package
+power and current became final.
+
+Held set
+--------
+
+In every control-period boundary cycle the interval results of the interval
+that has just ended are copied into a held set: each core's activity sum,
+dynamic power, leakage, stale flag and ratio, the package power and current,
+both averages, and the rail code of that interval, together with MAX_TEMP of
+the boundary cycle. The control path reads only the held set. The per-core
+registers ACT_SUM_LO, ACT_SUM_HI, DYN_POWER and LEAK_POWER read the held set,
+so with ``PERIOD_M1 = 0`` they show the results of every interval.
+
+Control Path
+============
+
+The control path runs once per control period from the held set. In the
+cycle after a control-period boundary the allocator starts and computes the
+minimum feasible budget. It hands that to the capping controller, which forms
+the package budget from the three loops. The allocator then splits the budget
+and publishes one target ratio per core, which the sequencer takes at once in
+automatic mode. In software mode the targets come from CORE_REQ.RATIO, and the
+control path still runs and its registers are still updated.
 
 Allocation
 ----------
 
-The allocator costs each core's ratio at trial rail codes. It searches the
-rail codes, costs each trial at its own voltage, caps ratios at what the trial
-code allows, and keeps the highest code whose resulting ratios still need it.
-The granted cost sum never exceeds the package budget.
+The budget allocator ``mvp_budget_alloc`` runs once per control period. A run
+starts in the cycle after a control-period boundary, when the held set has been
+copied, and reads only the held set and the values it samples in that cycle.
+It first computes the minimum feasible budget and hands it to the capping
+controller, which answers with the package budget B. It then searches for the
+rail code of the period, splits B across the cores at that code and publishes
+one target ratio per core. Every quantity below is an integer. Division is
+floor division, ``>>`` and ``>>>`` are floor shifts as in *Dynamic power*, and
+sat20(x) = min(x, 2^20 - 1). Sums are exact and are not saturated unless
+sat20 is written.
+
+Sampled inputs
+~~~~~~~~~~~~~~
+
+A run uses the values below as they are in its first cycle. A later write to
+CORE_REQ, WINDOW_CFG or LEAK_COEF, and a V/F group adopted during the run,
+take effect in the next run. Until then the sequencer clamps the published
+targets to the group it holds, as it clamps every target.
+
+=================================== ==========================================
+Symbol                              Source
+=================================== ==========================================
+S_i, L_i                            Held activity sum and leakage of core i
+v_h                                 Held rail code
+REQ_i, FLOOR_i, w_i                 CORE_REQ.RATIO, FLOOR and WEIGHT of core i
+CODE[r], GUARD, VMAX, RATIO_MIN     Active V/F group
+POWER_SCALE                         WINDOW_CFG.POWER_SCALE
+b                                   LEAK_COEF.COEF_V, signed
+=================================== ==========================================
+
+Costs and limits
+~~~~~~~~~~~~~~~~
+
+The cost P(c, r, i) of core i at ratio r and rail code c is the dynamic power
+of the estimator (see *Dynamic power*) computed from the held activity sum
+S_i, with c in place of the acknowledged rail code and r in place of the
+acknowledged ratio. P(c, 0, i) is zero, and P does not decrease when c or r
+rises.
+
+The table enters through need(r) = CODE[r] + GUARD (9 bits) and through
+cnt(x), the number of ratios r in 0 to 63 with need(r) at or below x. The
+active table is non-decreasing, so R(x) = cnt(x) - 1 is the highest ratio
+legal at code x, and rho(x) = cnt(x - 1) is the lowest ratio whose need is at
+least x (64 when no ratio needs that much). The per-core limits are these.
+
+==================== ==========================================================
+Quantity             Definition
+==================== ==========================================================
+RMAX                 R(VMAX)
+c_lo                 need(RATIO_MIN)
+q_i                  min(max(REQ_i, RATIO_MIN), RMAX), the clamped request
+f_i                  min(max(FLOOR_i, RATIO_MIN), q_i), the clamped floor
+==================== ==========================================================
+
+The leakage reserved at code c scales the held leakage sum Lambda = sum_i L_i
+with one evaluator call, using the voltage term of the leakage exponent:
+
+#. x = b x (c - v_h), signed with 16 fraction bits,
+#. n = x >>> 16 and f = x mod 2^16,
+#. E = evaluator 2^x at argument f (17 bits, 1.16),
+#. Lr(c) = sat20(floor(Lambda x E x 2^n / 2^16)).
+
+Weight split
+~~~~~~~~~~~~
+
+An amount A of at least zero is split over a set K of cores as follows. Let
+W_K be the sum of w_i over K. When W_K is zero every share is zero. Otherwise
+e = floor(log2 W_K), m = ((W_K << 16) >> e) mod 2^16, R is the evaluator 1/x
+at argument m, and the share of core i in K is
+
+   sh(A, i) = floor(A x w_i x (R - 1) / 2^(16 + e)).
+
+The normalization is exact because W_K is below 2^12. The reciprocal is
+faithful, so R - 1 is below 2^(16+e) / W_K, and the shares of an amount above
+zero sum to less than the amount. Each share falls short of A x w_i / W_K by
+less than A / 2^14 + 1 power steps. For example, 16 cores of equal weight
+splitting 16 x D get D - 1 each for D below 4096, and D each when one power
+step is added to the amount. A budget exactly equal to the cost of a ratio on
+every core therefore buys the ratio below it. With equal weights, a budget
+with A / 2^14 + 2N power steps to spare buys the ratio itself.
+
+Minimum feasible budget and floors
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The minimum feasible budget is every core at the minimum ratio plus the
+leakage at that ratio's code:
+
+   MF = sat20(Lr(c_lo) + sum_i P(c_lo, RATIO_MIN, i)).
+
+It is computed before the budget and handed to the capping controller, which
+clamps the budget of the same period with it.
+
+The floors are tested once per run, at the code they need, c_f = need(max_i
+f_i). They hold when Lr(c_f) + sum_i P(c_f, f_i, i) is at most B. The base
+ratio of core i is then base_i = f_i. Otherwise there is a floor conflict,
+every base ratio is base_i = RATIO_MIN, and the run sets
+STATUS.FLOOR_CONFLICT.
+
+Allocation at a code
+~~~~~~~~~~~~~~~~~~~~
+
+An allocation at code c with per-core caps u_i gives every core a ratio r_i
+in these steps.
+
+#. Base: beta_i = min(base_i, u_i) and K_i = P(c, beta_i, i).
+#. Dynamic budget: A1 = B - Lr(c) - sum_i K_i. The allocation fits when A1 is
+   at least zero. An allocation that does not fit continues with A1 = 0.
+#. First split: t_i = K_i + sh(A1, i) over all cores.
+#. Caps: core i is capped when P(c, u_i, i) <= t_i, and its ratio is r_i = u_i.
+   The capped cores free A2, the sum of t_i - P(c, u_i, i) over them.
+#. Second split: each core that is not capped adds sh(A2, i) to t_i, the set
+   being the cores that are not capped.
+#. Fit: each core that is not capped gets r_i, the highest ratio at or below
+   u_i with P(c, r_i, i) <= t_i.
+
+Every r_i is at least beta_i, and when the allocation fits, Lr(c) plus the
+sum of P(c, r_i, i) is at most B.
+
+Rail code search
+~~~~~~~~~~~~~~~~
+
+A trial at code c is the allocation at c with the caps u_i = q_i, so no core
+is capped at what c allows. Its answer is yes when the allocation fits and at
+least one r_i is at or above rho(c), that is, when the resulting ratios need a
+code of at least c. The search is a binary search over the codes c_lo to VMAX,
+in which c_lo itself is never tried:
+
+#. lo = c_lo, hi = VMAX.
+#. While lo < hi: mid = lo + ((hi - lo + 1) >> 1). If the trial at mid answers
+   yes, lo = mid, otherwise hi = mid - 1.
+#. The rail code of the period is c* = lo.
+
+A search takes at most eight trials. The rail code c* is then allocated with
+the caps u_i = min(q_i, R(c*)), also when that allocation does not fit. The
+trial need falls as c rises when b is zero or above, so c* is the highest code
+whose trial answers yes.
+
+Final check
+~~~~~~~~~~~
+
+The granted sum is G = Lr(c*) + sum_i P(c*, r_i, i). When G is above B, the
+excess X = G - B is removed by stepping cores down from core N-1 towards
+core 0 while X is above zero. Let a = P(c*, r_j, j) for core j. When a is
+below X, r_j becomes 0 and X falls by a. Otherwise r_j becomes the highest
+ratio at or below r_j whose cost is at most a - X, X falls by a less the new
+cost, and the check ends. G is then B + X.
+
+The check changes nothing when B is at least the unsaturated MF and b is zero
+or above. The capping controller never sets B below MF, so the check steps
+down only when MF saturates at 2^20 - 1 or when a negative b makes leakage
+fall with voltage. G exceeds B only when Lr(c*) alone exceeds B, and every
+ratio is then 0.
+
+Results
+~~~~~~~
+
+A run publishes the ratios r_i as the allocator's target set. The sequencer
+clamps them like any other target (see *Targets*), so a ratio below RATIO_MIN
+left by the final check runs at RATIO_MIN. The registers change as the table
+below shows.
+
+===================== ========================= ==============================
+Register              Value                     Changes
+===================== ========================= ==============================
+MIN_FEASIBLE          MF                        When MF is handed to the
+                                                capping controller
+ALLOC_STATUS.RATIO    r_i of core i             When the target set is
+                                                published
+GRANTED_SUM           sat20(G)                  When the target set is
+                                                published
+STATUS.FLOOR_CONFLICT Set, with its interrupt   When the target set of a run
+                                                with a floor conflict is
+                                                published
+===================== ========================= ==============================
+
+Timing
+~~~~~~
+
+The allocator is a client of the function evaluator at the lower priority and
+makes at most 21 requests per run. Its requests wait while the leakage unit
+uses the evaluator, at most 17 cycles in each interval. The latest cycles of a
+run are given in the table below for N cores, evaluator waits included. Here
+start is the first cycle of the run and budget the cycle in which the capping
+controller's answer arrives.
+
+======================================== =================== =================
+Event                                    Latest cycle        At 16 cores
+======================================== =================== =================
+MF handed to the capping controller      start + 2N + 50     start + 82
+Target set published                     budget + 53N + 420  budget + 1,268
+======================================== =================== =================
+
+A run whose budget arrives within 300 cycles of MF therefore publishes within
+1,650 cycles at 16 cores, which is in time for every control period of three
+or more intervals (PERIOD_M1 of 2 or more). A run that has not published by
+the next boundary is abandoned there, and a new run starts from the new held
+set. With a shorter period a run can be abandoned every time, and the
+sequencer then keeps the last target set it was given (the boot ratio after
+reset).
+
+Capping
+-------
+
+The capping controller sets the package budget that the allocator shares out.
+It runs once per control period, after the allocator has found the minimum
+feasible budget ``MF`` of the period, and reads only the held set and the
+active limit group. A run starts in the cycle in which the allocator hands MF
+over, called cycle t below. It forms three loop outputs, takes the smallest,
+clamps it to the range from MF to BUDGET_MAX, updates the cap throttle and
+then updates the three loop trims. Between runs every register of the
+controller holds.
+
+Loops
+~~~~~
+
+Each loop compares a measured value ``X`` with a setpoint ``S`` and produces
+an output ``U`` in the power format, as a signed number. The inputs of each
+loop are listed below. ``F`` is the feed-forward term and ``s`` the shift
+that brings a product back to the power format.
+
+======= ========= ======================================= =========== ===
+Loop    X         S                                       F           s
+======= ========= ======================================= =========== ===
+Short   SHORT_AVG SHORT_LIMIT - SHORT_MARGIN              SHORT_LIMIT 8
+Long    LONG_AVG  LONG_LIMIT - LONG_MARGIN                LONG_LIMIT  8
+Thermal MAX_TEMP  (THERMAL_LIMIT - THERMAL_MARGIN) x 16   BUDGET_MAX  4
+======= ========= ======================================= =========== ===
+
+SHORT_AVG, LONG_AVG and MAX_TEMP are the values in the held set. The thermal
+setpoint is in the 8.4 format of MAX_TEMP, so the thermal error has 4 fraction
+bits and the power errors have 8. The gains are the two fields of the loop's
+gain word, ``KP`` in bits 31:16 with 8 fraction bits and ``KI`` in bits 15:0
+with 16 fraction bits, both unsigned.
+
+In the steps below ``>>`` rounds toward minus infinity, every sum and product
+is exact and signed, and ``clamp(x, lo, hi)`` is the larger of lo and the
+smaller of x and hi. Each loop has a trim ``T``, a signed number of watts with
+16 fraction bits. Every loop computes:
+
+#. the error ``E = clamp(S - X, -32768, 32767)``,
+#. the proportional term ``P = (KP x E) >> s``,
+#. the output ``U = F + P + (T >> 8)``.
+
+In the power loops KP is in watts per watt, and in the thermal loop it is in
+watts per degree. A power loop is deadbeat for its average when KP is the
+window length over the control period, less one. With SHORT_SHIFT = 8 and
+PERIOD_M1 = 7 that is 256 / 8 - 1 = 31 (KP = 0x1F00). With no trim a power
+loop settles with its average ``M / (KP + 1)`` above the setpoint, where M
+is the margin, which keeps the average below the limit.
+
+Budget and limiting loop
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+``Umin`` is the smallest of the three outputs, and the loop that gives it is
+the minimum loop. A tie goes to the first loop in the order short, long,
+thermal. The budget is ``max(MF, min(BUDGET_MAX, Umin))``, so MF wins when
+it is above BUDGET_MAX. The budget is at its minimum when it equals MF.
+
+CAP_STATUS.LIMITING_LOOP is 0 when Umin is above BUDGET_MAX, because the
+clamp at BUDGET_MAX then sets the budget. Otherwise it is 1, 2 or 3 for a
+minimum loop of short, long or thermal, and this holds also when MF raises
+the budget above Umin.
+
+Trim update
+~~~~~~~~~~~
+
+Each trim is updated after the budget is known, from the error and the output
+of the same run. The integral step is cut back by the amount that the output
+missed the budget by, but the cut never reverses the step. A trim therefore
+cannot wind up while its loop does not set the budget, or while the budget is
+held at MF or at BUDGET_MAX. Every loop computes:
+
+#. the step ``D = (KI x E) >> s``, in watts with 16 fraction bits,
+#. the cut step ``C = clamp(D - (U - BUDGET) x 256, min(0, D), max(0, D))``,
+#. the new trim ``T = clamp(T + C, -BUDGET_MAX x 256, BUDGET_MAX x 256)``.
+
+In the power loops KI is the part of the error added to the trim per control
+period. In the thermal loop it is in watts per degree per control period. The
+trims are zero after reset, and a limit commit does not clear them.
+
+Cap throttle
+~~~~~~~~~~~~
+
+The cap throttle source is a level from 0 to 7 that goes to every core's
+throttle arbiter and reads as CAP_STATUS.CAP_LEVEL. Each run changes it by
+one step at most:
+
+* up by one when the budget is at its minimum, the held SHORT_AVG is above
+  SHORT_LIMIT and the level is below 7,
+* down by one when the budget is not at its minimum and the level is above 0,
+* otherwise not at all.
+
+A run that raises the level sets STATUS.CAP.
+
+Timing and reset
+~~~~~~~~~~~~~~~~
+
+Every run takes the same number of cycles. For a run that starts in cycle t,
+the results appear in the cycles listed below.
+
+============================================ ===========================
+Result                                       First cycle
+============================================ ===========================
+BUDGET, CAP_STATUS.LIMITING_LOOP, CAP_LEVEL  t + 8
+Budget to the allocator (one cycle)          t + 8
+Cap level rise (one cycle, sets STATUS.CAP)  t + 8
+Trims                                        t + 12
+============================================ ===========================
+
+The held set and the active limit group must not change from cycle t to
+cycle t + 11, and the next run must not start before cycle t + 12. After
+reset BUDGET, LIMITING_LOOP, CAP_LEVEL and every trim are zero.
+
+Gain reset values
+~~~~~~~~~~~~~~~~~
+
+The gain words reset to the values below.
+
+============ ======== ======================= ========================
+Word         Reset    KP                      KI
+============ ======== ======================= ========================
+SHORT_GAIN   1F000000 31                      0
+LONG_GAIN    1F000000 31                      0
+THERMAL_GAIN 40008000 64 W per degree         0.5 W per degree
+============ ======== ======================= ========================
+
+The short loop is deadbeat at the reset windows and period. A deadbeat long
+loop would need a KP of 2047, which is beyond the 8.8 range, and it would
+drop the budget to MF for a whole period for every watt of long error. At
+KP = 31 the long loop has a pole of 0.984 per period instead, a time constant
+of about 64 periods. The thermal gains suit a thermal time constant of about
+200 intervals and about 0.125 degrees per package watt. In such a plant the
+proportional term alone keeps the temperature between the setpoint and the
+limit, and the trim then removes the remaining error with a time constant of
+about 150 periods.

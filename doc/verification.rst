@@ -2,9 +2,9 @@
 .. verification.rst : testbenches, tests and test plan
 .. ============================================================================
 
-#################################
+##################################
 Murnavo-PCU Verification Datasheet
-#################################
+##################################
 
 .. sectnum::
 
@@ -20,37 +20,39 @@ Unit Testbenches
 
 The unit testbenches are listed below.
 
-================== ================== ============================================
-Target             Unit               What it checks
-================== ================== ============================================
-``test-regfile``   ``mvp_regfile``    Reset value and access type of every
-                                      register, every PSLVERR case, lock, commit
-                                      and adoption timing (a commit in the
-                                      boundary cycle, a group written across a
-                                      boundary without commit), V/F commit
-                                      refusal, status set against clear, reset in
-                                      mid-access, an access in the first cycle
-                                      after reset. Four builds: 16 and 3 cores,
-                                      both option settings.
-``test-droop``     sensor front end,  Every single and double bubble around the
-                   droop detector,    transition, all-ones and all-zeros codes,
-                   throttle arbiter   levels and offsets at both ends, release
-                                      timing, level writes in mid-droop, dwell,
-                                      cause, counters and clear collisions, side
-                                      path. Latency from sample to both outputs
-                                      on random stimulus. Both builds.
-``test-dvfs-seq``  ``mvp_dvfs_seq``   Random acknowledge latencies, acknowledges
-                                      that never come or come late, fault clear,
-                                      table update during a transition, the
-                                      no-legal-ratio adoption, mode switch in
-                                      mid-transition, new targets during a rise,
-                                      reset in mid-transition with acknowledges in
-                                      flight, the guard-band case and the late
-                                      acknowledge after reset. 2, 4 and 16 cores.
-``test-func-eval`` ``mvp_func_eval``  All 65,536 inputs of 2^x and 1/x against
-                                      double precision, fixed latency, order and
-                                      tags, with both clients colliding.
-================== ================== ============================================
+================== ====================== ==============================================================
+Target             Unit                   What it checks
+================== ====================== ==============================================================
+``test-regfile``   ``mvp_regfile``        Reset value and access type of every register, every PSLVERR
+                                          case, lock, commit and adoption timing, collisions of setup
+                                          and access with an adoption, a lock or a commit, the V/F
+                                          commit check including ratio 0 across both groups, status set
+                                          against clear, clock-gated sampling, reset in mid-access and
+                                          an access in the first cycle after reset. A Yosys check that
+                                          no input port reaches ``apb_pready_o`` or ``apb_pslverr_o``.
+                                          Four builds: 16 and 3 cores, both option settings.
+``test-droop``     sensor front end,      Every single and double bubble around the transition, all-ones
+                   droop detector,        and all-zeros codes, levels and offsets at both ends, release
+                   throttle arbiter       timing, level writes in mid-droop, dwell, cause, counters and
+                                          clear collisions, side path. Latency from sample to both
+                                          outputs on random stimulus. Both builds.
+``test-dvfs-seq``  ``mvp_dvfs_seq``       Random acknowledge latencies, acknowledges that never come or
+                                          come late, fault clear, table update during a transition,
+                                          adoption caps, mode switch in mid-transition, new targets
+                                          during a rise, targets moving in every cycle of a rail
+                                          decrease, the clock-timeout window for CLK_TIMEOUT from 1 to
+                                          4,000, reset in mid-transition with acknowledges in flight,
+                                          the guard-band case and the late acknowledge after reset. 2, 4
+                                          and 16 cores.
+``test-func-eval`` ``mvp_func_eval``      All 65,536 inputs of 2^x and 1/x against double precision,
+                                          fixed latency, order and tags, with both clients colliding.
+``test-alloc``     ``mvp_budget_alloc``   Every output against the control model with the real
+                   with the evaluator     evaluator: floors of 5 with weights 99 to 1, weight sum 3,
+                                          ratio 30 held over periods, the top-code case, steep leakage,
+                                          a floor conflict, a run cut off by the next start, and random
+                                          runs, with the granted sum at or below the budget in every
+                                          run. 2, 4 and 16 cores, two seeds.
+================== ====================== ==============================================================
 
 Top-Level Harness
 =================
@@ -64,48 +66,129 @@ runs these plant models, which keep running through reset:
 * core power from activity, voltage and frequency, and a thermal RC per core,
 * the rail's second-order droop response to current steps, which drives every
   core's 63-bit sensor code, with bubbles, all-ones and all-zeros injected,
-* snapshot responders that are prompt, slow, silent, stalled or saturated.
+* a snapshot wrapper per core that latches its counts at the request, keeps
+  one waiting snapshot, and can be prompt, slow by a set delay, silent,
+  stalled, saturated, reset on its own after a set beat, late in every
+  interval or misframed,
+* a thermal sensor per core with a valid strobe at a set period, forced
+  temperatures and injected invalid codes.
 
-Two checkers run in every test. The droop checker feeds every sample of
-every core to the reference model and compares ``stretch_o`` and
-``throttle_o`` three cycles later, and it records the latency of every trip.
-The invariant checker compares each core's real ratio with the real rail
-code of the plants every cycle, against the bare table code (the
-requirement) and against the table code plus the guard band (the interface
-datasheet, from BOOT_DONE). A cycle watchdog fails any run that does not
-finish.
+Register offsets, masks and reset values come from the C header
+``sw/mvp_pcu_regs.h``. Five checkers run in every test.
+
+* The droop checker feeds every sample of every core to the reference model,
+  compares ``stretch_o`` and ``throttle_o`` three cycles later, and records the
+  latency of every trip.
+* The invariant checker compares each core's real ratio with the real rail
+  code of the plants every cycle, against the bare table code and against
+  the table code plus the guard band (from BOOT_DONE).
+* The telemetry model predicts ``snap_req_o`` and ``snap_ready_o`` of every core
+  every cycle, the drained and discarded beats, the stall counts and each
+  core's stale flag, and the thermal filter, trips, shutdown and thermal
+  throttle.
+* The interval model computes the activity sums, dynamic power, leakage,
+  package power and current, averages, energy and held set from the drained
+  counts and the cycle-0 operating point, and checks the result registers
+  it is asked to.
+* The control model computes the minimum feasible budget, the three loops,
+  the budget and the allocation from the held set, and checks GRANTED_SUM
+  at or below BUDGET in every control period of every control test.
+
+The evaluator model builds the tables by the method of the evaluator
+datasheet and reproduces its published accuracy figures at start-up. The
+datasheet does not fix the rounding of every slope and intercept, so the
+interval model accepts a leakage or current result computed from either of
+the two faithful evaluator values (in the default build the two differed 307
+times for leakage and 205 times for current, and the design took the model's
+value every time). A cycle watchdog fails any run that does not finish.
 
 The top-level tests run in ``test-top-default`` (16 cores, both options) and
-``test-top-minimal`` (4 cores, both options left out).
+``test-top-minimal`` (4 cores, both options left out). They are listed below.
 
-========================== ===================================================
-Test                       Purpose
-========================== ===================================================
-droop_rail                 Trips from rail current steps with sensor noise
-droop_dvfs                 Trips while the sequencer moves ratios and rail
-droop_apb                  Trips during APB writes to the droop registers
-droop_codes                Bubbled, all-ones and all-zeros codes, saturated
-                           positions
-droop_release              Release time and dwell, expected cycles by hand
-droop_reset                Reset in mid-droop, access in the first cycle after
-dvfs_trip_mid_transition   Trip in the middle of a frequency transition
-dvfs_targets               Software requests with clamping
-dvfs_random                Random targets with slew and acknowledge delays
-dvfs_reg_fault             Regulator acknowledge that never comes, safe state,
-                           fault clear and late acknowledge
-dvfs_clk_fault             Clock acknowledge that never comes, rail held
-dvfs_reset_mid_transition  Reset with plants running, resynchronization
-dvfs_table_update          V/F table commit and adoption during transitions
-dvfs_reset_below_boot      Reset after a table that left the rail below the
-                           boot ratio's need
-plants_models              Plant models on their own
-regs_*                     Reset values, access types, PSLVERR cases, lock,
-                           commit timing, pending refusal, V/F refusal, status
-                           and interrupt, counter clear, droop status timing,
-                           automatic mode, TIME, random traffic against the
-                           model, reset in mid-access and mid-traffic, access
-                           in the first cycle after reset
-========================== ===================================================
+============================== ======================================================================
+Test                           Purpose
+============================== ======================================================================
+droop_rail                     Trips from rail current steps with sensor noise
+droop_dvfs                     Trips while the sequencer moves ratios and rail
+droop_apb                      Trips during APB writes to the droop registers
+droop_codes                    Bubbled, all-ones and all-zeros codes, saturated positions
+droop_release                  Release time and dwell, expected cycles by hand
+droop_reset                    Reset in mid-droop, access in the first cycle after
+dvfs_trip_mid_transition       Trip in the middle of a frequency transition
+dvfs_targets                   Software requests with clamping
+dvfs_random                    Random targets with slew and acknowledge delays
+dvfs_reg_fault                 Regulator acknowledge that never comes, safe state, fault clear and
+                               late acknowledge
+dvfs_clk_fault                 Clock acknowledge that never comes, rail held
+dvfs_reset_mid_transition      Reset with plants running, resynchronization
+dvfs_table_update              V/F table commit and adoption during transitions
+dvfs_reset_below_boot          Reset after a table that left the rail below the boot ratio's need
+dvfs_targets_during_decrease   Targets rewritten back to back through every rail decrease, invariant
+                               every cycle
+dvfs_vf_pair_refused           Groups with no ratio fitting both tables refused, rail never above the
+                               lower VMAX while adopting
+telem_silent_core              A core that never answers is stale every interval, and no other core
+                               is
+telem_first_beat_edge          A first beat at cycle 1 + FIRST_BEAT_TIMEOUT is taken, one cycle later
+                               is stale
+telem_stall_limit              Stalls up to STALL_LIMIT, in one or several stalls, are taken, one
+                               more is stale, other cores stay fresh
+telem_worst_delays             Every core at the last first-beat cycle with stalls at the limit,
+                               cycle of the last beat printed
+telem_deadline                 63 stalls per core, cores reached by cycle 519 complete, the rest
+                               abandoned at 520
+telem_reset_mid_snapshot       Reset in mid-drain with wrappers still presenting, framing restored by
+                               the next snapshot
+telem_wrapper_reset            A wrapper reset on its own after 10 beats, core fresh again within two
+                               intervals
+telem_late_every_interval      A first beat late in every interval is never used
+telem_saturated                Counts of 0xFFFF at full activity drained unchanged
+telem_misframed                Last marker early, missing or late, framing recovered
+telem_thermal_invalid          Zero, out-of-range and bit-flipped codes, filter, INVALID_COUNT,
+                               MAX_TEMP
+telem_thermal_trips            Hot trip and release through HOT_HYST, critical trip, shutdown, level
+                               7 on every core
+telem_thermal_config_edge      A code every cycle while THERMAL_CFG.HOT moves across it, trips under
+                               the HOT of the evaluation cycle, STATUS.HOT read at its rise
+telem_reset_cases              Reset alone and in mid-traffic, an APB access and a beat in the first
+                               cycle after reset
+telem_random_mix               Random responder modes and settings
+telem_model_closed_loop        The snapshot model driven by the plants alone, checked against the
+                               datasheet's consequences
+power_estimator_exact          Every interval result register bit-exact at PERIOD_M1 0, 7 and 2, with
+                               activity steps, stale and saturated cores, 33-bit sums and window
+                               shifts past 20
+power_energy_carry             ENERGY equal to the sum of PKG_POWER every interval through two low-
+                               half carries, with read pairs racing the update
+power_current_throttle         ``throttle_o`` every cycle against the current source at, above,
+                               inside and below the hysteresis band, removed fields reading zero in
+                               the minimal build
+power_worst_schedule           First beats at cycle 64 with stalls filling the drain, results final
+                               from cycle 561, BUSY_END below 560
+power_eval_collision           Allocator and leakage sharing the evaluator in automatic mode, leakage
+                               and current exact
+power_leak_extremes            Coefficients, references and L0 at their ends, saturation, zero,
+                               negative exponents and the floor of the exponent
+power_thermal_dvfs_steps       Ratio requests in mid-interval with temperature and activity steps,
+                               every result exact
+control_cap_target             The capping-loop target: 30% to 100% step under the short limit, peak,
+                               settling and steady mean printed
+control_alloc_exact            Random requests, floors, weights, limits, gains and leakage, every
+                               control result against the model
+control_floor_conflict         Short limit below the cost of the core floors
+control_clamp_same_period      Budget clamped at the minimum feasible budget of its own period
+control_review_ratio30         Equal cores stay at ratio 30 over periods
+control_review_top_code        Ratios 20 to 30 at the top code, budget for ratio 25 everywhere
+control_review_steep_leakage   Leakage doubling per 100 mV, no rail swing
+control_mode_changes           Mode switches in mid-transition, table adoption and a regulator fault
+                               under the allocator
+plants_models                  Plant models on their own
+regs_*                         Reset values, access types, PSLVERR cases, lock, commit timing,
+                               pending refusal, V/F refusal, setup and access on an adopting
+                               boundary, status and interrupt, counter clear, droop status timing,
+                               automatic mode, TIME, random traffic against the model, reset in mid-
+                               access and mid-traffic, access in the first cycle after reset
+============================== ======================================================================
 
 Assertions
 ==========
@@ -113,9 +196,16 @@ Assertions
 Every module carries concurrent assertions through the macros in
 ``mvp_assert.svh``. The top level asserts per core that a stage-one trip
 reaches ``stretch_o`` and ``throttle_o`` two cycles after stage one, which is
-three cycles after the sample. The sequencer asserts the frequency and voltage
-invariant with the guard band for every core, the four-phase rules on every
-handshake, and no rise under a regulator fault or during adoption.
+three cycles after the sample, and that the package results are final before
+cycle 560. The sequencer asserts the frequency and voltage invariant with the
+guard band for every core, the four-phase rules on every handshake, no rise
+under a regulator fault or during adoption, a rail never above VMAX, and
+every table search result against a full-table reference. The telemetry input
+asserts one core in the drain at a time and no beat at or after the deadline.
+The estimator, leakage unit, allocator and capping controller assert their
+internal handshakes, one slot per cycle on each shared multiplier, and one
+result per core and interval. The allocator asserts the granted sum at or
+below the budget.
 
 Mutants
 =======
@@ -123,25 +213,34 @@ Mutants
 ``make mutants`` applies each row of ``dv/mutants/mutants.tsv`` to its own
 copy of the source and runs the row's test there. The rows are deliberate
 test bugs. They are drawn by ``dv/mutants/draw.py`` with ``shuf`` from a fixed
-source, per unit, half in control logic. The table holds the share of the
-built units, and rows for later units are added by later draws.
+source, per unit, half in control logic, from synthesized lines only (no
+assertion code, no ``ifndef SYNTHESIS`` block and no enumeration member). A
+survivor named in ``waivers.tsv`` with a module is proved equivalent by eqy in
+the same run. Rows that do not build or whose line is gone are listed in
+``dropped.tsv`` and are not run.
 
-Test Plan for Later Units
-=========================
+Row M04 was drawn before the rule on synthesized lines. Its line is in the
+sensor front end's assertion reference function, which is not built into the
+design, so it is a fault of a checker rather than of the RTL. It stays in
+the table and is still killed. M17 was drawn from the sensor front end's
+logic in its place.
 
-The units not yet built will be tested against these cases.
+Measurements
+============
 
-* Telemetry input: every core answering at the last allowed cycle with stalls
-  at the limit and one past it, a core that never answers, counts saturated at
-  full activity, a reset in mid-snapshot with ``snap_last_i`` realigning the
-  framing, and one slow core with the drain order rotating so that no healthy
-  core is stale in every interval.
-* Estimator: activity sums bit-exact against the model, through registers.
-* Window monitor: energy read pairs in every cycle around a low-half carry,
-  and the energy counter equal to the sum of interval estimates.
-* Capping controller: the capping-loop target run, with its limit stated.
-* Allocator: the three granted-sum cases of the design review in its own
-  testbench, the two-pass case that walked ratios down with budget unused,
-  a limit below the sum of core floors, and the sum checked every period.
-* Cover points: every STATUS bit set, every throttle cause, every sequencer
-  state, adoption with and without the cap, each timeout.
+``make activity`` builds the generic Yosys netlist at 16 cores with counting
+flop models in the top-level harness and prints the share of flop bits
+enabled per cycle in steady state. ``make gates`` prints the generic gate count
+of each unit.
+
+Not Run
+=======
+
+The coverage and formal targets of the requirements have not been built. The
+top-level test of the evaluator's two clients shows both sharing it with
+exact results, but cannot show from the ports that two requests met in one
+cycle, and ``test-func-eval`` covers that collision at the unit. An interval
+in which TELEM_CFG is written before cycle 520, and reads of STATUS.HOT and
+STATUS.CRITICAL within two cycles of a trip, are not checked. A wrapper that
+presents its first beat and then drops ``snap_valid_i`` before the drain takes
+it has no test.

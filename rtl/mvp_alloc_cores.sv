@@ -494,25 +494,38 @@ module mvp_alloc_cores
         freed_weight_q <= freed_weight_q + weight_sum_t'(weight_q[cost_tag.core]);
       end
     end
+  end
 
-    // Granted sum and step-down
-    if ((phase_i == PhaseFit) || (phase_i == PhaseSetup)) begin
-      granted_q <= cost_sum_t'(reserve_i);
-    end else if ((phase_i == PhaseSum) && (slot_i < CoreSlots)) begin
-      granted_q <= granted_q + cost_sum_t'(aux_q[slot_core]);
-    end else if (phase_i == PhaseStep) begin
-      if (step_fits_o) begin
-        step_cap_q <= ratio_q[step_core_q];
-        step_old_q <= step_cost;
-      end else begin
-        granted_q   <= granted_q - cost_sum_t'(step_cost);
-        step_core_q <= step_core_q - core_t'(1);
+  // Granted sum and step-down
+  // These registers are reset even though every run loads them before use.
+  // Their update logic also reads their own old value, so a netlist started
+  // from unknown state would otherwise keep an unknown bit and carry it into
+  // the budget comparison that picks the next phase.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      granted_q   <= '0;
+      step_cap_q  <= '0;
+      step_old_q  <= '0;
+      step_core_q <= '0;
+    end else begin
+      if ((phase_i == PhaseFit) || (phase_i == PhaseSetup)) begin
+        granted_q <= cost_sum_t'(reserve_i);
+      end else if ((phase_i == PhaseSum) && (slot_i < CoreSlots)) begin
+        granted_q <= granted_q + cost_sum_t'(aux_q[slot_core]);
+      end else if (phase_i == PhaseStep) begin
+        if (step_fits_o) begin
+          step_cap_q <= ratio_q[step_core_q];
+          step_old_q <= step_cost;
+        end else begin
+          granted_q   <= granted_q - cost_sum_t'(step_cost);
+          step_core_q <= step_core_q - core_t'(1);
+        end
+      end else if ((phase_i == PhaseStepFit) && (slot_i > TurnEnd) && cost_idle_o) begin
+        granted_q <= granted_q - cost_sum_t'(step_old_q) + cost_sum_t'(aux_q[step_core_q]);
       end
-    end else if ((phase_i == PhaseStepFit) && (slot_i > TurnEnd) && cost_idle_o) begin
-      granted_q <= granted_q - cost_sum_t'(step_old_q) + cost_sum_t'(aux_q[step_core_q]);
-    end
-    if (phase_i == PhaseSum) begin
-      step_core_q <= LastCore;
+      if (phase_i == PhaseSum) begin
+        step_core_q <= LastCore;
+      end
     end
   end
 

@@ -234,12 +234,12 @@ Size and Timing
 
 The reference flow is ASAP7 at 575 MHz (1,739 ps). The full design at 16
 cores is synthesized and timed at the slow corner before placement by
-``make synth``, with the port delays of ``syn/constraint.sdc``. It has 136,344
-cells and a worst setup slack of +38.8 ps, with no timing exception. The 17
-endpoints within 10% of the period (174 ps) are all the filter registers of
-the thermal file, from ``temp_code_i`` through the filter add to
-``u_telemetry_in.u_thermal.g_core[*].temp_q``, between +38.8 ps (core 3) and
-+167.1 ps (core 14). Every endpoint of that margin is listed one per line in
+``make synth``, with the port delays of ``syn/constraint.sdc``. It has 136,815
+cells and a worst setup slack of +23.5 ps, with no timing exception. The 21
+endpoints within 10% of the period (174 ps) are all filter registers of the
+thermal file, from ``temp_code_i`` through the filter add to
+``u_telemetry_in.u_thermal.g_core[*].temp_q``, between +23.5 ps and
++173.0 ps. Every endpoint of that margin is listed one per line in
 ``synth_timing_near.rpt`` beside the timing report.
 
 The first full synthesis failed by 247 ps on three groups of paths, each
@@ -256,7 +256,9 @@ The table below gives the size of each unit. The generic gates are counted
 by ``make gates`` after ``synth -noabc`` with the hierarchy kept. The mapped
 cells come from ``make synth-hier``, which keeps every module, so no logic is
 optimized across a unit boundary and its total is above the flat netlist of
-``make synth``.
+``make synth``. Both were run before four registers of the allocator were
+given a reset, which moves about 55 flops from a gated clock to the main
+clock with an enable.
 
 ====================== ========= ============= ============
 Unit                   Instances Generic gates Mapped cells

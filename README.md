@@ -2,51 +2,76 @@
 
 Murnavo-PCU is the droop-response and power-capping controller of a compute
 tile of up to 16 cores on one shared voltage rail. It is written in
-SystemVerilog for one clock at 575 MHz, with a C++ Verilator testbench. This
-release is a droop-response and software DVFS controller: register file,
-sensor front end, droop detector, throttle arbiter and DVFS sequencer run at
-the top level, and the function evaluator is built and tested as a unit.
+SystemVerilog for one clock at 575 MHz, with a C++ Verilator testbench. All
+twelve units run at the top level: the droop path takes each core from a
+sensor trip to a clock stretch in three cycles, the interval path estimates
+every core's power each microsecond from 24 activity counts, and the control
+path holds package power over two windows and temperature by allocating a
+budget to per-core frequency ratios and the rail voltage.
 
 ```
-             APB4                     droop_code_i[N]        temp / snapshots
-               |                            |                      |
-        +------v------+   config    +-------v-------+     +--------v--------+
-        | mvp_regfile |------------>| mvp_sensor_fe |     | telemetry, est, |
-        |  shadow V/F |             +-------+-------+     | leakage, window,|
-        |  weights,   |                     | 4 bits      | capping, alloc  |
-        |  limits     |             +-------v-------+     |  (not built)    |
-        +--^---+---^--+             | mvp_droop_det |     +--------+--------+
-           |   |   |                +-------+-------+              | idle
-   status  |   |   | table, targets         | trips                |
-           |   |   |                +-------v-----------------------v------+
-           |   |   +--------------->|          mvp_throttle_arb            |--> stretch_o[N]
-           |   |                    +--------------------------------------+--> throttle_o[N]
-           |   |                    +--------------------------------------+--> ratio_o/req[N]
-           |   +------------------->|            mvp_dvfs_seq              |--> rail_vcode_o/req
-           +------------------------+--------------------------------------+<-- acknowledges
-                                    mvp_timebase: 575-cycle interval, control period
+        APB4            droop_code_i[N]      snapshots[N]     temp[N]
+          |                   |                   |              |
+   +------v------+    +-------v-------+   +-------v--------------v------+
+   | mvp_regfile |    | mvp_sensor_fe |   |      mvp_telemetry_in       |
+   | shadow V/F, |    +-------+-------+   | snapshot engine, thermal    |
+   | weights,    |            |           +----+-------------------+----+
+   | limits      |    +-------v-------+        | beats             | hot, critical
+   +--^---+---^--+    | mvp_droop_det |   +----v--------+          |
+      |   |   |       +-------+-------+   |mvp_power_est|          |
+      |   |   |               | trips     +----+--------+          |
+      |   |   |               |                | dynamic power     |
+      |   |   |               |           +----v-------------+  +--v-----------+
+      |   |   |               |           | mvp_leak_current |<-| mvp_func_eval|
+      |   |   |               |           +----+-------------+  +--^-----------+
+      |   |   |               |                | package P, I      |
+      |   |   |               |           +----v-----------+       |
+      |   |   |               |           | mvp_window_mon |       |
+      |   |   |               |           | held set       |       |
+      |   |   |               |           +----+-----------+       |
+      |   |   |               |                |                   |
+      |   |   |               |           +----v--------+   +------+---------+
+      |   |   |               |           | mvp_cap_ctrl|<->|mvp_budget_alloc|
+      |   |   |               |           +----+--------+   +------+---------+
+      |   |   |               | current, thermal, cap             | targets
+      |   |   |       +-------v-------------------------+   +------v---------+
+      |   |   +------>|        mvp_throttle_arb         |   |  mvp_dvfs_seq  |--> ratio, rail
+      |   |           +---------------------------------+   +----------------+    handshakes
+      |   |                 stretch_o[N], throttle_o[N]
+      +---+-- status, results    mvp_timebase: 575-cycle interval, control period
 ```
 
 ## Features
 
-- APB4 register file with one wait state on reads and none on writes, a lock
-  bit, W1C status with interrupt enables, and three shadow groups (V/F table,
-  event weights, limit group) committed by software and adopted at a
-  control-period boundary. A pending group's shadow is frozen, and a V/F
-  table that is not non-decreasing is refused at commit.
+- APB4 register file with one wait state on reads and none on writes, ready
+  and error driven from registers, a lock bit, W1C status with interrupt
+  enables, and three shadow groups (V/F table, event weights, limit group)
+  committed by software and adopted at a control-period boundary.
 - Droop path per core: three-input majority bubble correction, trip and
   release bit selects at positions computed off the path, two trip levels
   with hysteresis and a release timer, and a fixed three-cycle latency from
   sensor sample to `stretch_o` and `throttle_o`.
-- Throttle arbiter per core with four sources by fixed priority, a minimum
-  dwell on falls, droop-event counters and limit-residency counters.
-- DVFS sequencer with four-phase handshakes on the rail and every core's
-  ratio, voltage-first going up and frequency-first going down under a guard
-  band, regulator and clock-generator timeouts with a safe state, V/F table
-  adoption at a boundary, and a resynchronization after reset that trusts
-  only the second acknowledge of each interface.
-- Function evaluator for 2^x and 1/x with 16 fraction bits, faithfully
-  rounded, three pipeline stages, two clients.
+- Telemetry input: snapshot requests every interval, 24-beat framing with a
+  last-beat marker, a programmed first-beat timeout, a total stall limit, a
+  drain deadline, a rotating drain order and a discard path, so a slow,
+  silent, late or reset wrapper makes only its own core stale. Per-core
+  thermal filter with invalid-code rejection, hot trip with hysteresis,
+  critical trip and shutdown request.
+- Power estimator with one shared 16x12 multiplier for 384 weighted counts,
+  the V squared and ratio factors and the scaling. Per-core leakage
+  L0 x 2^(a(T - T0) + b(V - V0)) and package current P / V with the function
+  evaluator (2^x and 1/x, faithfully rounded). Two window averages, a 64-bit
+  energy counter with an atomic read, and a peak-current throttle.
+- Capping controller with three PI loops (short and long window power with
+  feed-forward, temperature), clamped trims with back-calculation, and a cap
+  throttle. Budget allocator that searches the rail code, splits the budget
+  by weight over floors and requests, and never grants more than the budget.
+- DVFS sequencer with four-phase handshakes, voltage-first going up and
+  frequency-first going down under a guard band, one shared table search,
+  regulator and clock-generator timeouts with a safe state, V/F table
+  adoption at a boundary, and a resynchronization after reset. Software
+  mode takes CORE_REQ ratios, automatic mode the allocator's targets.
+- Clock gates on register groups that hold outside their work.
 - Build options `CURRENT_LIMIT_EN` and `RESIDENCY_EN`, and `NUM_CORES` from
   2 to 16.
 
@@ -55,8 +80,8 @@ the top level, and the function evaluator is built and tested as a unit.
 | Folder     | Contents                                                  |
 |------------|-----------------------------------------------------------|
 | `rtl/`     | RTL and the file list `mvp_pcu.f`                         |
-| `dv/`      | Unit testbenches, the top-level C++ harness, mutants      |
-| `doc/`     | Interface and design datasheets, review table, test plan  |
+| `dv/`      | Unit testbenches, the top-level C++ harness, mutants, the enable-activity run |
+| `doc/`     | Interface and design datasheets, review table, verification |
 | `syn/`     | Elaboration check, lint waivers, synthesis and layout     |
 | `sw/`      | C register header `mvp_pcu_regs.h`                        |
 
@@ -68,13 +93,16 @@ The test command, which CI runs through `.ci/run`:
 make -j"$(nproc)" --output-sync=target lint test elab && make mutants
 ```
 
-`make synth`, `make pnr` and `make gls` run the reference flow outside CI.
-`make synth` synthesizes and times the full design at 16 cores. `make pnr`
-takes the stock OpenROAD flow through layout at `NUM_CORES = 4`, from the one
-config (`syn/config.mk`) and SDC (`syn/constraint.sdc`), because the full
-design is past 40,000 cells. `make gls` starts the synthesized 4-core netlist
-from unknown state in Icarus and checks that every control output is known
-after reset.
+These targets run outside CI. `make synth` synthesizes and times the full
+design at 16 cores, and `make synth-hier` does the same with every unit kept
+for a cell count per unit. `make gates` prints the generic gate count of each
+unit. `make pnr` takes the stock OpenROAD flow through layout at
+`NUM_CORES = 4`, from the one config (`syn/config.mk`) and SDC
+(`syn/constraint.sdc`), because the full design is past 40,000 cells.
+`make gls` runs the synthesized 4-core netlist from unknown state in Icarus
+over two control periods, and `make gls-top` runs top-level tests on it in
+the C++ harness. `make activity` simulates the generic netlist at 16 cores
+and prints the share of flop bits enabled per cycle in steady state.
 
 ## Measured Results
 
@@ -82,50 +110,65 @@ The figures below were printed by the make targets named, on seed 1.
 
 | Result | Figure | Target |
 |---|---|---|
-| Droop latency, sample to `stretch_o` and `throttle_o`, 16 cores | min 3, max 3 cycles over 10,321 trips | `make test-top-default` |
-| Droop latency, 4 cores, options left out | min 3, max 3 cycles over 3,681 trips | `make test-top-minimal` |
-| Frequency and voltage invariant, 16 cores | held over 8,957,808 core-cycles, 8,387,744 of them with the guard band | `make test-top-default` |
-| Frequency and voltage invariant, 4 cores | held over 2,141,908 core-cycles, 1,997,632 with the guard band | `make test-top-minimal` |
+| Droop latency, sample to `stretch_o` and `throttle_o`, 16 cores | min 3, max 3 cycles over 10,919 trips | `make test-top-default` |
+| Droop latency, 4 cores, options left out | min 3, max 3 cycles over 4,076 trips | `make test-top-minimal` |
+| Frequency and voltage invariant, 16 cores | held over 101,881,840 core-cycles, 100,697,520 of them with the guard band | `make test-top-default` |
+| Frequency and voltage invariant, 4 cores | held over 25,334,832 core-cycles, 25,038,220 of them with the guard band | `make test-top-minimal` |
 | 2^x, all 65,536 inputs | 0 not faithful, 16.73% rounded to next-nearest, max error 0.960 ulp | `make test-func-eval` |
 | 1/x, all 65,536 inputs | 0 not faithful, 15.80% rounded to next-nearest, max error 0.978 ulp | `make test-func-eval` |
-| Function evaluator latency | 3 cycles, one result per cycle | `make test-func-eval` |
-| Mutants of the built units | 14 killed, 1 waived as equivalent, 1 dropped (does not build) | `make mutants` |
-| Full design at 16 cores, ASAP7, slow corner, before placement | 85,934 cells, worst setup slack +124.4 ps at 1,739 ps | `make synth` |
+| Estimator, leakage, package power and current, averages and energy against the model | bit-exact, 4,365 register values over 93 intervals | `make test-top-default` (power_estimator_exact) |
+| Energy counter equals the sum of interval package powers | held every interval over 8,197 intervals and two carries into the high half | `make test-top-default` (power_energy_carry) |
+| Capping loop, 30% to 100% step, short window 256 us, control period 8 us, 16 cores, limit 165.3 W | peak +0.14% of the limit, within 2% after 3.5 periods, steady mean -0.78% | `make test-top-default` (control_cap_target) |
+| Capping loop, 4 cores, limit 39.8 W | peak +0.08%, within 2% after 3.4 periods, steady mean -0.36% | `make test-top-minimal` (control_cap_target) |
+| Granted sum at or below the budget | every control period of every control test and every allocator run | `make test-top-default`, `make test-alloc` |
+| Worst interval schedule, first beats at cycle 64 | last beat drained in cycle 512, package results final by cycle 542 (BUSY_END) | `make test-top-default` (telem_worst_delays, power_worst_schedule) |
+| Enable activity, 16 cores, steady state with no trips | 2.51% of 17,828 flop bits enabled per cycle (448.1 bits), target 15% | `make activity` |
+| Mutants, 30 active rows | 25 killed, 2 proved equivalent by eqy (M15, M29), 3 waived as equivalent without proof (M24, M25, M28); 7 rows dropped (4 lines gone, 3 do not build) | `make mutants` |
+| Full design at 16 cores, ASAP7, slow corner, before placement | 136,815 cells, worst setup slack +23.5 ps at 1,739 ps | `make synth` |
+| Generic gates at 16 cores | 168,692, largest unit `mvp_budget_alloc` with 31,502 | `make gates` |
+| Layout at 4 cores of the first-release design | every net routed, 0 router DRC violations, slow corner setup +16.9 ps and hold +61.4 ps, fast corner setup +372.4 ps and hold -12.0 ps | `make pnr` |
+| 4-core netlist under the top-level harness | `dvfs_targets` and `droop_rail` pass, droop latency 3 cycles | `make gls-top` |
+| 4-core netlist from unknown state in Icarus, two control periods | every control output known in all 9,265 samples | `make gls` |
 
 ## Known Issues
 
 These are open. Each line gives the reason.
 
-- Not built yet: telemetry input, power estimator, leakage and current,
-  window monitor, capping controller and budget allocator. Their output
-  ports are held at their idle values (`snap_req_o`, `snap_ready_o` and
-  `shutdown_req_o` low), their RW registers are storage, their RO registers
-  read zero and their STATUS bits are never set. The thermal, current and
-  cap throttle sources are tied to zero, and automatic mode holds the boot
-  ratio on every core.
-- The function evaluator is tested as a unit but not instantiated at the top,
-  because its clients are not built.
-- No clock gate is instantiated. Every register group uses a register enable,
-  and the enable-activity target has not been measured.
-- The coverage and formal targets and the capping-loop target belong to
-  units and releases not built yet and have not been run.
-- Size: the full design synthesizes to more cells than the 50,000 to 60,000
-  expected for all twelve units, with only the first-release units present
-  (85,934 cells, see Measured Results). The sequencer alone came to about
-  33,600 generic two-input gates at 16 cores in a unit-level Yosys run, most
-  of it per-core table lookups and legality compares. No per-unit breakdown
-  of the full netlist has been made.
-- When no ratio fits both the old and the new V/F table under the lower
-  VMAX, adoption lowers the cores to ratio 0 and raises the rail to ratio 0's
-  need, which can exceed that VMAX.
-- `apb_paddr_i` to `apb_pslverr_o` is a combinational port-to-port path,
-  because write errors are decoded in the access cycle with no wait state.
-- Mutant M15 is waived as equivalent (a widened slice truncated to the same
-  bits), without an eqy proof. M09 does not build and is dropped.
-- CI runs every unit testbench in all its builds and every mutant. On an
-  8-core machine `.ci/run` took 5 minutes 3 seconds; a two-core machine may
-  take longer than the ten minutes aimed at.
-- `make pnr` (stock flow at 4 cores) has been started on a copy of the tree
-  and had not finished routing at the time of writing, so the layout targets
-  (every net routed, no DRC violation, no negative slack at both corners) are
-  not yet shown. `make gls` has been run once, on an earlier 4-core netlist.
+- Size: the full design is 136,815 cells at 16 cores, about two and a half
+  times the 50,000 to 60,000 expected. The allocator (31,502 generic gates)
+  works only once per control period and has not been reduced beyond taking
+  the cores in turn. The per-unit breakdown is in the design datasheet.
+- Layout: `make pnr` has been run only on the first-release design, where it
+  misses hold at the fast corner by 12.0 ps. The present design has not been
+  taken through layout.
+- `make gls-top` runs the netlist with the platform's combinational cell
+  models but its own models of the three sequential cells
+  (`syn/seq_cells_verilator.v`), because Verilator updates the platform's
+  sequential primitives with blocking assignments and flop-to-flop paths race.
+- The coverage and formal targets of the requirements have not been built.
+- Mutants: three survivors are waived as equivalent without an eqy proof
+  (M24, M25 and M28), one more than the two waivers the requirements allow.
+  M25 re-encodes a state, M24 depends on the datasheet's rule that a reset
+  covers a clock edge, and M28 on the leakage unit holding the package power
+  from cycle 558. eqy could not prove M25, because the re-encoded state
+  register defeats its matching. M04 lies in an assertion reference function
+  and is kept, with M17 drawn from the sensor front end's logic in its place.
+- The capping-loop target is met with SHORT_MARGIN at 1/128 of the limit.
+  With a margin of 1/256 of the limit the 4-core build's steady mean came out
+  0.03% above the limit in that run.
+- A wrapper that presents its first beat and then drops `snap_valid_i` before
+  the drain reaches it holds the drain, which counts stalls only after a first
+  beat is taken, so every later core in the order is stale for that interval.
+  No test covers it.
+- The top-level tests show the evaluator's two clients sharing it with exact
+  results, but cannot show from the ports that two requests met in one cycle.
+  The unit testbench covers that collision.
+- The evaluator model of the testbench reproduces the datasheet's accuracy
+  figures but not provably the exact table, so leakage and current are
+  accepted when they match either of the two faithful evaluator values (the
+  design took the model's value every time).
+- An interval in which TELEM_CFG is written before cycle 520 is not checked by
+  the telemetry model, because the datasheet does not say when its fields are
+  sampled.
+- CI runs every unit testbench in all its builds and every mutant, which took
+  11 minutes 28 seconds on an 8-core machine, more than the ten minutes aimed at.

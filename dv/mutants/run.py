@@ -61,7 +61,7 @@ def rtl_sources(base):
     return " ".join(name.replace("${MVP_ROOT}", base) for name in names)
 
 
-def prove(row, copy, top):
+def prove(copy, top):
     """Runs eqy on the mutated module against the original; True when proved."""
     config = os.path.join(copy, "equiv.eqy")
     with open(config, "w") as handle:
@@ -113,7 +113,7 @@ def run_one(row, proof_top=None):
         handle.write(log)
     if result.returncode == 0:
         if proof_top:
-            return row, "equivalent" if prove(row, copy, proof_top) else "survived", log
+            return row, "equivalent" if prove(copy, proof_top) else "survived", log
         return row, "survived", log
     if BUILD_ERROR.search(log):
         return row, "build-error", log

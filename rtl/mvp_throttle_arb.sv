@@ -214,6 +214,27 @@ module mvp_throttle_arb
   // ==========================================================================
   // Residency counters
   // ==========================================================================
+  // cause_q names one source at most, so the residency counters share one
+  // saturating incrementer, and each counter's gate is its write enable.
+  logic     [NumSources-1:0] residency_active;
+  counter_t [NumSources-1:0] residency;
+  source_e                   count_source;
+  // Unused when the residency counters are left out of the build
+  /* verilator lint_off UNUSEDSIGNAL */
+  counter_t                  residency_step;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_comb begin
+    unique case (cause_q)
+      CauseDroop:   count_source = SrcDroop;
+      CauseCurrent: count_source = SrcCurrent;
+      CauseThermal: count_source = SrcThermal;
+      default:      count_source = SrcCap;
+    endcase
+  end
+
+  assign residency_step = count_next(residency[count_source], clear_residency_i, |residency_active);
+
   for (genvar src = 0; src < NumSources; src++) begin : g_residency
     if (RESIDENCY_EN && (CURRENT_LIMIT_EN || (src != int'(SrcCurrent)))) begin : g_counter
       logic     active;
@@ -222,6 +243,7 @@ module mvp_throttle_arb
       counter_t residency_q;
 
       assign active = (cause_q == cause_e'(src + 1));
+      assign residency_active[src] = active;
 
       assign count_en = active || clear_residency_i;
 
@@ -232,19 +254,25 @@ module mvp_throttle_arb
           .clk_o    (count_clk)
       );
 
+      // A clear leaves the shared step at zero or one. Bit 0 is masked so
+      // that only the counting source restarts at one, and every other
+      // counter is written only on a clear, when the step is zero.
       always_ff @(posedge count_clk or negedge rst_ni) begin
         if (!rst_ni) begin
           residency_q <= '0;
         end else begin
-          residency_q <= count_next(residency_q, clear_residency_i, active);
+          residency_q <= {residency_step[CounterW-1:1], residency_step[0] && active};
         end
       end
 
-      assign counters_o.residency[src] = residency_q;
+      assign residency[src] = residency_q;
     end else begin : g_absent
-      assign counters_o.residency[src] = '0;
+      assign residency_active[src] = 1'b0;
+      assign residency[src]        = '0;
     end
   end
+
+  assign counters_o.residency = residency;
 
   // ==========================================================================
   // Assertions
@@ -260,5 +288,6 @@ module mvp_throttle_arb
   `MVP_ASSERT(a_count_clear, clear_droop_counts_i |=> counters_o.droop_l1 <= 1, clk_i, rst_ni)
   `MVP_ASSERT(a_count_saturates, &droop_count_q[0] && !clear_droop_counts_i |=> &droop_count_q[0],
               clk_i, rst_ni)
+  `MVP_ASSERT(a_one_residency, $onehot0(residency_active), clk_i, rst_ni)
 
 endmodule

@@ -3,18 +3,18 @@
 // ============================================================================
 
 module mvp_clock_gate (
-  input  logic clk_i,
-  input  logic en_i,
-  input  logic test_en_i,
-  output logic clk_o
+    input  logic clk_i,
+    input  logic en_i,
+    input  logic test_en_i,
+    output logic clk_o
 );
 
 `ifdef MVP_ASAP7_CELLS
   ICGx1_ASAP7_75t_R u_icg (
-    .CLK (clk_i),
-    .ENA (en_i),
-    .SE  (test_en_i),
-    .GCLK(clk_o)
+      .CLK (clk_i),
+      .ENA (en_i),
+      .SE  (test_en_i),
+      .GCLK(clk_o)
   );
 `else
   // Behavioural model: enable latched while the clock is low

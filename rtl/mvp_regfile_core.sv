@@ -139,7 +139,7 @@ module mvp_regfile_core
   // Sensor flags, hardware set wins over a clear
   // ==========================================================================
   assign flags_clear = wr_en_i && offset_i == CoreSensorFlags;
-  assign flags_en    = flags_clear || (|sensor_flags_set_i);
+  assign flags_en = flags_clear || (|sensor_flags_set_i);
 
   always_comb begin
     flags_d = flags_q;

@@ -103,8 +103,8 @@ module mvp_thermal
     invalid_count_t           invalid_count_q;
     logic                     core_clk;
 
-    assign code_ok = (temp_code_i[core] != '0) && (temp_code_i[core] <= TempCodeMax);
-    assign target  = {temp_code_i[core], TempFracW'(0)};
+    assign code_ok    = (temp_code_i[core] != '0) && (temp_code_i[core] <= TempCodeMax);
+    assign target     = {temp_code_i[core], TempFracW'(0)};
 
     // The update T + ((C - T) >>> s) is split as T + (-T >>> s) + (C >> s)
     // plus the carry out of the bits that both shifts drop. Only the last add
@@ -166,11 +166,11 @@ module mvp_thermal
       end
     end
 
-    assign hot_rise[core]      = updated_q && hot_d && !hot_q;
+    assign hot_rise[core] = updated_q && hot_d && !hot_q;
     assign critical_rise[core] = updated_q && critical_d && !critical_q;
 
-    assign temp[core]     = temp_q;
-    assign hot[core]      = hot_q;
+    assign temp[core] = temp_q;
+    assign hot[core] = hot_q;
     assign critical[core] = critical_q;
 
     assign core_thermal_o[core] = '{

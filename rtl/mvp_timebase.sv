@@ -5,26 +5,26 @@
 module mvp_timebase
   import mvp_pkg::*;
 #(
-  parameter int unsigned INTERVAL = IntervalCycles
+    parameter int unsigned INTERVAL = IntervalCycles
 ) (
-  input  logic        clk_i,
-  input  logic        rst_ni,
-  input  logic [7:0]  period_m1_i,
-  output logic        interval_start_o,
-  output logic        boundary_o,
-  output cycle_t      cycle_o,
-  output logic [7:0]  period_index_o,
-  output logic [15:0] interval_count_o
+    input  logic          clk_i,
+    input  logic          rst_ni,
+    input  logic   [ 7:0] period_m1_i,
+    output logic          interval_start_o,
+    output logic          boundary_o,
+    output cycle_t        cycle_o,
+    output logic   [ 7:0] period_index_o,
+    output logic   [15:0] interval_count_o
 );
 
-`include "mvp_assert.svh"
+  `include "mvp_assert.svh"
 
   localparam cycle_t LastCycle = cycle_t'(INTERVAL - 1);
 
-  cycle_t      cycle_q;
-  logic [7:0]  period_index_q;
-  logic [15:0] interval_count_q;
-  logic        last_cycle;
+  cycle_t        cycle_q;
+  logic   [ 7:0] period_index_q;
+  logic   [15:0] interval_count_q;
+  logic          last_cycle;
 
   assign last_cycle = (cycle_q == LastCycle);
 

@@ -520,7 +520,11 @@ THROTTLE_STATUS.CAUSE names the first source, in the order droop, current,
 thermal, cap, that is active. Droop is active while either level's state is
 set, and another source while its request is non-zero. The cause is zero when
 no source is active. CAUSE and LEVEL are the values for the outputs of the
-same cycle.
+same cycle, so a source becomes the cause one cycle after its request reaches
+the arbiter, when its level can first be on ``throttle_o``. Droop is the cause
+from cycle n+3 for a sample presented in cycle n, with ``stretch_o``, a
+thermal request from cycle t+3 for a code presented in cycle t, and the
+current throttle from cycle 562 of the interval that turns it on.
 
 Counters and flags
 ------------------

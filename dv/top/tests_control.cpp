@@ -983,3 +983,102 @@ MVP_TEST(control_mode_changes) {
   b.run_periods(4);
   b.finish("control_mode_changes", 20);
 }
+
+// ============================================================================
+// V/F tables of unusual shape: flat runs, a single step, one code for every
+// ratio, VMAX on and just below a need, RATIO_MIN at the top of a flat run
+// and the largest GUARD a commit accepts, each allocated at budgets that buy
+// a ratio at the edge of a flat run or the ratio below it
+// ============================================================================
+MVP_TEST(control_table_shapes) {
+  ControlBench b(h);
+  steady_plants(h, 60.0);
+  equal_cores(h);
+  b.set_period_m1(2);
+  start_auto(b, 16);
+  h.plants().set_activity_all(0.7);
+  b.run_periods(3);
+
+  struct Shape {
+    const char*           name;
+    VfGroup               group;
+    std::vector<unsigned> edges;  // ratios whose cost sets the budgets
+    unsigned              rmax;   // R(VMAX), from the table by hand
+  };
+  auto table = [](const std::function<unsigned(int)>& code, unsigned guard, unsigned vmax, unsigned ratio_min) {
+    VfGroup group;
+    for (int r = 0; r < kRatios; ++r) group.code[r] = std::min(255u, code(r));
+    group.guard     = guard;
+    group.vmax      = vmax;
+    group.ratio_min = ratio_min;
+    return group;
+  };
+
+  // Each table passes the commit check against the one before it, ratio 0
+  // included
+  std::vector<Shape> shapes = {
+      {"two flat runs of 16",
+       table([](int r) { return r < 8 ? 80u : r < 24 ? 120u : r < 40 ? 150u : 170u + (r - 40); }, 4, 240, 8),
+       {23, 24},
+       63},
+      {"one step at the top", table([](int r) { return r < 63 ? 150u : 200u; }, 4, 240, 8), {62, 63}, 63},
+      {"RATIO_MIN at the top of a flat run",
+       table([](int r) { return r < 10 ? 90u + r : r <= 20 ? 130u : 140u + 2 * (r - 21); }, 4, 240, 20),
+       {20, 21},
+       63},
+      {"VMAX equal to the need of a flat run",
+       table([](int r) { return r < 30 ? 100u + r : r <= 45 ? 150u : 152u + 2 * (r - 46); }, 4, 154, 8),
+       {45},
+       45},
+      {"VMAX one below the need of a flat run",
+       table([](int r) { return r < 30 ? 100u + r : r <= 45 ? 150u : 152u + 2 * (r - 46); }, 4, 153, 8),
+       {29},
+       29},
+      {"one code for every ratio", table([](int) { return 140u; }, 4, 144, 8), {30, 63}, 63},
+      {"rising table", table([](int r) { return 80u + 2 * r; }, 4, 240, 8), {}, 63},
+      {"largest GUARD", table([](int r) { return r <= 40 ? 0u : static_cast<unsigned>(r - 40); }, 240, 240, 8),
+       {20, 40},
+       40},
+  };
+
+  for (const Shape& shape : shapes) {
+    b.commit_vf(shape.group);
+    b.wait_pending(MVP_COMMIT_VF_MASK);
+    b.run_periods(2);
+
+    // The active group reads back as committed
+    uint32_t cfg = b.read(MVP_VF_CFG_ACTIVE).data;
+    if (MVP_FIELD_GET(cfg, MVP_VF_CFG_GUARD) != shape.group.guard ||
+        MVP_FIELD_GET(cfg, MVP_VF_CFG_VMAX) != shape.group.vmax ||
+        MVP_FIELD_GET(cfg, MVP_VF_CFG_RATIO_MIN) != shape.group.ratio_min)
+      h.fail("%s: VF_CFG_ACTIVE 0x%08x after the commit", shape.name, cfg);
+    for (unsigned i = 0; i < MVP_VF_WORDS; ++i) {
+      uint32_t word = b.read(MVP_VF_ACTIVE(i)).data, want = 0;
+      for (unsigned k = 0; k < 4; ++k) want |= shape.group.code[4 * i + k] << (8 * k);
+      if (word != want) h.fail("%s: VF_ACTIVE[%u] 0x%08x, committed 0x%08x", shape.name, i, word, want);
+    }
+    const auto& adopted = b.periods().back();
+    if (AllocModel::rmax(adopted.in) != shape.rmax)
+      h.fail("%s: model RMAX %u, the table gives %u", shape.name, AllocModel::rmax(adopted.in), shape.rmax);
+
+    // Budgets at the cost of an edge ratio on every core, exact and with
+    // the spare the split needs
+    for (unsigned edge : shape.edges) {
+      const auto& last  = b.periods().back();
+      unsigned    code  = AllocModel::need(last.in, edge);
+      uint32_t    cost  = b.cost_everywhere(last, edge, code);
+      uint32_t    spare = cost / 16384 + 2 * static_cast<uint32_t>(b.cores()) + 1;
+      for (uint32_t budget : {cost, cost + spare}) {
+        b.commit_limits(quiet_limits(budget));
+        b.run_periods(2);
+        const auto& period = b.periods().back();
+        std::string ratios;
+        for (int c = 0; c < std::min(4, b.cores()); ++c) ratios += " " + std::to_string(period.want.alloc.ratio[c]);
+        h.info("%s: ratio %u at code %u costs 0x%05x, BUDGET_MAX 0x%05x, MF 0x%05x, rail %u, model ratios%s ...",
+               shape.name, edge, code, cost, budget, period.want.alloc.min_feasible, period.want.alloc.rail,
+               ratios.c_str());
+      }
+    }
+  }
+  b.finish("control_table_shapes", 40);
+}

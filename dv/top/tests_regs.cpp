@@ -11,6 +11,7 @@
 #include "harness.h"
 #include "plants.h"
 #include "ref_model.h"
+#include "snap_model.h"
 
 namespace {
 
@@ -92,6 +93,8 @@ class Bench {
   uint64_t reads_part   = 0;      // reads predicted in some bits
   uint64_t vf_adoptions = 0;
   bool     held_access  = false;  // an access was held through reset
+  // Droop state after each sample of each core, as the model gives it
+  std::function<void(int, uint64_t, const RefModel::DroopOut&)> on_droop;
 
   void report(const char* what) {
     h.info("%s: %llu accesses compared, reads predicted fully %llu, partly %llu, V/F adoptions %llu",
@@ -277,7 +280,10 @@ class Bench {
   void feed(Harness& hh) {
     if (hh.in_reset() || hh.cycles_since_reset() == 0) return;
     uint64_t sample = hh.cycles_since_reset() - 1;
-    for (int c = 0; c < cores(); ++c) m.droop_sample(c, {hh.droop_code(c)}, sample);
+    for (int c = 0; c < cores(); ++c) {
+      RefModel::DroopOut out = m.droop_sample(c, {hh.droop_code(c)}, sample);
+      if (on_droop) on_droop(c, sample, out);
+    }
   }
 
   // Keeps a PERIOD write at least four cycles away from an interval start
@@ -1433,4 +1439,544 @@ MVP_TEST(regs_reset_mid_traffic) {
     b.wait_boot();
     b.check_settled("after reset in mid-traffic");
   }
+}
+
+// ============================================================================
+// Limit-residency counters
+// ============================================================================
+namespace {
+
+constexpr uint32_t kResCurrent = MVP_RES_CURRENT;
+constexpr uint32_t kResThermal = MVP_RES_THERMAL;
+constexpr uint32_t kResCap     = MVP_RES_CAP;
+constexpr uint32_t kPowerMaxLimit = MVP_LIM_POWER_MASK;
+
+// THROTTLE_STATUS.CAUSE codes, which also index the counters below
+enum Cause : int { kCauseNone = 0, kCauseDroop = 1, kCauseCurrent = 2, kCauseThermal = 3, kCauseCap = 4 };
+constexpr int         kCauses             = 5;
+constexpr uint32_t    kResidencyRegs[]    = {kResDroop, kResCurrent, kResThermal, kResCap};
+const char* const     kCauseNames[kCauses] = {"none", "droop", "current", "thermal", "cap"};
+
+// State of a source in one cycle
+constexpr uint8_t kSourceOff     = 0;
+constexpr uint8_t kSourceOn      = 1;
+constexpr uint8_t kSourceUnknown = 2;
+
+// Activity of the four throttle sources in every cycle, and the cause
+// counts that follow from them since the last COUNTER_CLEAR.RESIDENCY
+class CauseModel {
+ public:
+  CauseModel(Harness& harness, int cores, uint64_t horizon, bool report = true)
+      : h_(harness),
+        report_(report),
+        cores_(cores),
+        horizon_(horizon),
+        droop_(cores, std::vector<uint8_t>(horizon, kSourceUnknown)),
+        thermal_(cores, std::vector<uint8_t>(horizon, kSourceUnknown)),
+        current_(horizon, kSourceUnknown),
+        current_level_(horizon, kSourceOn),
+        cap_(horizon, kSourceOff),
+        counts_(cores),
+        totals_(cores),
+        last_(cores, kCauseNone) {}
+
+  bool     started() const { return started_; }
+  uint64_t switches() const { return switches_; }
+  uint64_t unpredicted() const { return unpredicted_; }
+  uint64_t total(int cause) const {
+    uint64_t sum = 0;
+    for (const auto& core : totals_) sum += core[cause];
+    return sum;
+  }
+  uint8_t current(uint64_t cycle) const { return cycle < horizon_ ? current_[cycle] : kSourceUnknown; }
+
+  void droop(int core, uint64_t cycle, bool on) { put(droop_[core], cycle, on ? kSourceOn : kSourceOff); }
+  void thermal(int core, uint64_t cycle, bool on) { put(thermal_[core], cycle, on ? kSourceOn : kSourceOff); }
+
+  // Package-wide sources over a range of cycles, both ends included
+  void current_range(uint64_t from, uint64_t to, uint8_t state) { fill(current_, from, to, state); }
+  void current_level_range(uint64_t from, uint64_t to, uint8_t state) { fill(current_level_, from, to, state); }
+  void cap_range(uint64_t from, uint64_t to, uint8_t state) { fill(cap_, from, to, state); }
+  uint64_t last_cycle() const { return horizon_ - 1; }
+
+  // COUNTER_CLEAR.RESIDENCY in its access cycle; the counts restart with the
+  // cycle after it, which counts
+  void clear(uint64_t access) {
+    if (started_) advance(access);
+    for (auto& core : counts_) core.fill(0);
+    next_    = access + 1;
+    started_ = true;
+  }
+
+  // Cause cycles of one source up to and including the given cycle
+  uint64_t count(int core, int cause, uint64_t through) {
+    advance(through);
+    return counts_[core][cause];
+  }
+
+ private:
+  void put(std::vector<uint8_t>& line, uint64_t cycle, uint8_t state) {
+    if (cycle < horizon_) line[cycle] = state;
+  }
+  void fill(std::vector<uint8_t>& line, uint64_t from, uint64_t to, uint8_t state) {
+    for (uint64_t x = from; x <= to && x < horizon_; ++x) line[x] = state;
+  }
+
+  // First active source in the order droop, current, thermal, cap; -1 when
+  // a source not yet decided by then could be the cause
+  int cause_of(int core, uint64_t x) const {
+    uint8_t droop = droop_[core][x];
+    if (droop != kSourceOff) return droop == kSourceOn ? kCauseDroop : -1;
+    uint8_t current = current_[x] == kSourceOff || current_level_[x] == kSourceOff ? kSourceOff
+                      : current_[x] == kSourceOn && current_level_[x] == kSourceOn ? kSourceOn
+                                                                                    : kSourceUnknown;
+    if (current != kSourceOff) return current == kSourceOn ? kCauseCurrent : -1;
+    uint8_t thermal = thermal_[core][x];
+    if (thermal != kSourceOff) return thermal == kSourceOn ? kCauseThermal : -1;
+    uint8_t cap = cap_[x];
+    if (cap != kSourceOff) return cap == kSourceOn ? kCauseCap : -1;
+    return kCauseNone;
+  }
+
+  void advance(uint64_t through) {
+    if (through >= horizon_) {
+      h_.fail("residency model: cycle %llu past the modelled horizon", static_cast<unsigned long long>(through));
+      throw HarnessAbort{"residency horizon"};
+    }
+    for (; next_ <= through; ++next_) {
+      for (int c = 0; c < cores_; ++c) {
+        int cause = cause_of(c, next_);
+        if (cause < 0) {
+          if (++unpredicted_ <= 4 && report_)
+            h_.fail("test placement: cause of core %d in cycle %llu not predicted, a source changes there "
+                    "without a droop trip over it",
+                    c, static_cast<unsigned long long>(next_));
+          cause = kCauseNone;
+        }
+        ++counts_[c][cause];
+        ++totals_[c][cause];
+        if (cause != last_[c]) ++switches_;
+        last_[c] = cause;
+      }
+    }
+  }
+
+  Harness&                             h_;
+  bool                                 report_;
+  int                                  cores_;
+  uint64_t                             horizon_;
+  std::vector<std::vector<uint8_t>>    droop_;
+  std::vector<std::vector<uint8_t>>    thermal_;
+  std::vector<uint8_t>                 current_;        // peak-current throttle on
+  std::vector<uint8_t>                 current_level_;  // THROTTLE_CFG.CURRENT_LEVEL not zero
+  std::vector<uint8_t>                 cap_;
+  std::vector<std::array<uint64_t, kCauses>> counts_;
+  std::vector<std::array<uint64_t, kCauses>> totals_;
+  std::vector<int>                     last_;
+  uint64_t                             next_        = 0;
+  bool                                 started_     = false;
+  uint64_t                             switches_    = 0;
+  uint64_t                             unpredicted_ = 0;
+};
+
+// Cap throttle level with one capping run at every interval start
+// (PERIOD_M1 zero): up by one in a run whose limit group holds the budget
+// at MF with SHORT_AVG above SHORT_LIMIT, down by one in any other run
+struct CapPlan {
+  std::vector<std::pair<uint64_t, bool>> modes;  // adopting boundary, budget held at MF
+  uint64_t window = 0;                           // boundary to the last cycle a run can move the level
+
+  unsigned level_after(uint64_t boundary) const {
+    if (modes.empty()) return 0;
+    unsigned level = 0;
+    for (uint64_t run = modes.front().first; run <= boundary; run += kInterval) {
+      bool clamped = false;
+      for (const auto& mode : modes) {
+        if (mode.first <= run) clamped = mode.second;
+      }
+      level = clamped ? std::min(7u, level + 1) : (level > 0 ? level - 1 : 0);
+    }
+    return level;
+  }
+
+  // Level shown in cycle t, -1 while a run may be moving it
+  int level_at(uint64_t t) const {
+    if (modes.empty() || t < modes.front().first) return 0;
+    uint64_t run = t - t % kInterval;
+    if (t <= run + window) {
+      if (run == modes.front().first) return -1;
+      if (level_after(run - kInterval) != level_after(run)) return -1;
+    }
+    return static_cast<int>(level_after(run));
+  }
+};
+
+}  // namespace
+
+// Every source of the throttle arbiter in turn and in overlap, with droop
+// trips switching the cause every few cycles; every read of RES_* is
+// compared with the cause model at its own cycle
+MVP_TEST(regs_residency_sources) {
+  Bench              b(h);
+  Plants&            p     = h.plants();
+  const BuildConfig& build = h.build();
+  const int          n     = b.cores();
+  std::mt19937_64&   rng   = h.rng();
+  constexpr uint64_t kHorizon    = 120000;
+  constexpr int      kTripCount  = 30;
+  constexpr int      kQuietCount = 40;
+  constexpr unsigned kDwell      = 4;
+  constexpr unsigned kCurrentLevel = 5;
+  const uint64_t     window      = 2 * static_cast<uint64_t>(n) + 66;
+  h.set_watchdog(kHorizon - 2000);
+  // CAUSE and LEVEL belong to the outputs of the same cycle, so a source
+  // whose request reaches the arbiter in cycle x is the cause from x + 1,
+  // when the level it sets is on throttle_o. Droop is given by its outputs
+  // already (stretch_o in cycle n + 3).
+  CauseModel cause(h, n, kHorizon);
+  // The same sources counted in the cycle of their request; it only
+  // describes a mismatch and never passes a read
+  CauseModel early(h, n, kHorizon, false);
+  CapPlan    plan;
+  plan.window = window;
+
+  // Droop script: bursts of 1 to 5 tripping samples per core, and ranges in
+  // which every core trips
+  std::vector<std::vector<uint8_t>> bursts(n, std::vector<uint8_t>(kHorizon, 0));
+  for (int c = 0; c < n; ++c) {
+    bool on = false;
+    for (uint64_t s = 0; s < kHorizon;) {
+      uint64_t length = on ? 1 + rng() % 5 : 2 + rng() % 13;
+      for (uint64_t k = s; k < s + length && k < kHorizon; ++k) bursts[c][k] = on;
+      s += length;
+      on = !on;
+    }
+  }
+  std::vector<bool>                          bursting(n, false);
+  std::vector<std::pair<uint64_t, uint64_t>> masks;  // sample cycles
+  auto masked = [&](uint64_t sample) {
+    for (const auto& range : masks) {
+      if (sample >= range.first && sample <= range.second) return true;
+    }
+    return false;
+  };
+  // Droop over every core for the cause cycles given
+  auto cover = [&](uint64_t from, uint64_t to) { masks.push_back({from - 4, to - 2}); };
+  auto drive = [&](Harness& hh) {
+    uint64_t sample = hh.cycles_since_reset();
+    bool     all    = masked(sample);
+    for (int c = 0; c < n; ++c) {
+      bool low                 = all || (bursting[c] && sample < kHorizon && bursts[c][sample]);
+      p.sensors[c].fault       = SensorFault::kForce;
+      p.sensors[c].force_count = low ? kTripCount : kQuietCount;
+    }
+  };
+  h.add_checker(drive);
+  drive(h);
+
+  // Droop from the reference model, thermal from the telemetry model
+  b.on_droop = [&](int c, uint64_t sample, const RefModel::DroopOut& out) {
+    cause.droop(c, sample + RefModel::kDroopLatency, out.stretch);
+    early.droop(c, sample + RefModel::kDroopLatency, out.stretch);
+  };
+  h.add_cycle_observer([&](Harness& hh, const PortCycle& ports) {
+    if (ports.in_reset) return;
+    for (int c = 0; c < n; ++c) {
+      bool on = hh.telemetry().thermal_request(c) != 0;
+      cause.thermal(c, ports.cycle + 2, on);
+      early.thermal(c, ports.cycle + 1, on);
+    }
+  });
+  if (!build.current_limit_en) {
+    cause.current_range(0, cause.last_cycle(), kSourceOff);
+    early.current_range(0, early.last_cycle(), kSourceOff);
+  }
+
+  // Mismatches: the first few of each register in detail, then a total
+  std::array<uint64_t, kCauses> mismatches{};
+  uint64_t early_matches = 0;
+
+  // Reads against the model
+  uint64_t compared = 0, nonzero = 0, cap_compared = 0;
+  h.add_apb_observer([&](Harness& hh, const ApbTransfer& t) {
+    if (hh.in_reset()) return;
+    uint32_t addr = t.addr & 0xFFFu;
+    if (t.write) {
+      if (addr == kCounterClear && !t.result.slverr && (t.data & MVP_COUNTER_CLEAR_RESIDENCY)) {
+        cause.clear(t.cycle);
+        early.clear(t.cycle);
+      }
+      return;
+    }
+    uint64_t first = t.cycle - 1;
+    if (addr == MVP_CAP_STATUS) {
+      int level = plan.level_at(first);
+      if (level >= 0) {
+        ++cap_compared;
+        unsigned got = MVP_FIELD_GET(t.result.data, MVP_CAP_STATUS_CAP_LEVEL);
+        if (got != static_cast<unsigned>(level))
+          h.fail("CAP_STATUS.CAP_LEVEL %u in cycle %llu, expected %d", got, static_cast<unsigned long long>(first),
+                 level);
+      }
+      uint8_t on = early.current(first);
+      if (on != kSourceUnknown) {
+        bool got = MVP_FIELD_GET(t.result.data, MVP_CAP_STATUS_CURRENT_THROTTLE);
+        if (got != (on == kSourceOn))
+          h.fail("CAP_STATUS.CURRENT_THROTTLE %d in cycle %llu, expected %d", got,
+                 static_cast<unsigned long long>(first), on == kSourceOn);
+      }
+      return;
+    }
+    if (addr < kCoreBase) return;
+    int      core   = static_cast<int>((addr - kCoreBase) / kCoreStride);
+    uint32_t offset = (addr - kCoreBase) % kCoreStride;
+    int      source = kCauseNone;
+    for (int i = 0; i < 4; ++i) {
+      if (offset == kResidencyRegs[i]) source = i + 1;
+    }
+    if (source == kCauseNone || core >= n) return;
+    bool present = build.residency_en && (source != kCauseCurrent || build.current_limit_en);
+    if (present && !cause.started()) return;
+    uint64_t want = present ? cause.count(core, source, first - 1) : 0;
+    uint64_t want_early = present ? early.count(core, source, first - 1) : 0;
+    ++compared;
+    nonzero += want != 0;
+    if (t.result.slverr || t.result.data != want) {
+      early_matches += !t.result.slverr && t.result.data == want_early;
+      if (++mismatches[source] <= 3)
+        h.fail("core %d %s read in cycle %llu: %u (pslverr %d), expected %llu", core,
+               source == kCauseDroop     ? "RES_DROOP"
+               : source == kCauseCurrent ? "RES_CURRENT"
+               : source == kCauseThermal ? "RES_THERMAL"
+                                         : "RES_CAP",
+               static_cast<unsigned long long>(first), t.result.data, t.result.slverr,
+               static_cast<unsigned long long>(want));
+    }
+  });
+
+  // Helpers for placement and reading
+  auto at_phase = [&](uint64_t k) {
+    uint64_t now    = b.now();
+    uint64_t target = now - now % kInterval + k;
+    if (target <= now + 2) target += kInterval;
+    b.step_to(target);
+  };
+  auto read_until = [&](uint64_t until) {
+    while (b.now() + 8 < until) {
+      b.rd(core_addr(static_cast<int>(rng() % n), kResidencyRegs[rng() % 4]));
+      uint64_t gap = rng() % 12;
+      if (b.now() + gap + 8 < until) h.step(static_cast<int>(gap));
+    }
+    b.step_to(until);
+  };
+  auto sweep = [&]() {
+    for (int c = 0; c < n; ++c) {
+      for (uint32_t reg : kResidencyRegs) b.rd(core_addr(c, reg));
+    }
+    b.rd(MVP_CAP_STATUS);
+  };
+
+  // Limit group with the three fields this test moves; returns the
+  // adopting boundary
+  auto commit_limits = [&](uint32_t peak, uint32_t budget_max, uint32_t short_limit) {
+    std::array<uint32_t, MVP_LIMIT_WORDS> words = {
+        MVP_LIM_SHORT_LIMIT_RESET,  MVP_LIM_LONG_LIMIT_RESET,  MVP_LIM_THERMAL_LIMIT_RESET,
+        MVP_LIM_PEAK_CURRENT_RESET, MVP_LIM_CURRENT_HYST_RESET, MVP_LIM_BUDGET_MAX_RESET,
+        MVP_LIM_SHORT_GAIN_RESET,   MVP_LIM_LONG_GAIN_RESET,   MVP_LIM_THERMAL_GAIN_RESET,
+        MVP_LIM_SHORT_MARGIN_RESET, MVP_LIM_LONG_MARGIN_RESET, MVP_LIM_THERMAL_MARGIN_RESET};
+    words[MVP_LIM_PEAK_CURRENT] = peak;
+    words[MVP_LIM_CURRENT_HYST] = 0;
+    words[MVP_LIM_BUDGET_MAX]   = budget_max;
+    words[MVP_LIM_SHORT_LIMIT]  = short_limit;
+    for (unsigned w = 0; w < MVP_LIMIT_WORDS; ++w) b.wr(MVP_LIMIT_SHADOW(w), words[w]);
+    uint64_t access = b.now() + 2;
+    if (b.write_at(access, kCommit, kCommitLimits).slverr) h.fail("limit commit refused");
+    uint64_t boundary = b.m.next_boundary(access + 1);
+    if (boundary != (access / kInterval + 1) * kInterval)
+      h.fail("test placement: limit commit in cycle %llu adopted at %llu, not the next interval start",
+             static_cast<unsigned long long>(access), static_cast<unsigned long long>(boundary));
+    // The peak-current compare of the adopting interval uses the new limit,
+    // and the request changes in its cycle 561
+    if (build.current_limit_en) {
+      cause.current_range(boundary + 562, cause.last_cycle(), peak == 0 ? kSourceOn : kSourceOff);
+      early.current_range(boundary + 561, early.last_cycle(), peak == 0 ? kSourceOn : kSourceOff);
+    }
+    return boundary;
+  };
+
+  // Cap source from the plan; a run that turns it on or off gets a droop
+  // trip on every core over the cycles it may do so in
+  std::vector<uint64_t> covered;
+  auto replan = [&]() {
+    uint64_t first = plan.modes.front().first;
+    for (uint64_t run = first; run < kHorizon; run += kInterval) {
+      bool before = run > first && plan.level_after(run - kInterval) != 0;
+      bool after  = plan.level_after(run) != 0;
+      uint64_t end = run + kInterval - 1;
+      for (CauseModel* model : {&cause, &early}) {
+        model->cap_range(run, run + window, before == after ? before : kSourceUnknown);
+        model->cap_range(run + window + 1, end, after);
+      }
+      if (before != after && std::find(covered.begin(), covered.end(), run) == covered.end()) {
+        if (run < b.now() + 8) h.fail("test placement: cap run at %llu too close", static_cast<unsigned long long>(run));
+        cover(run - 4, run + window + 4);
+        covered.push_back(run);
+      }
+    }
+  };
+  auto throttle_cfg = [](unsigned level) {
+    return MVP_FIELD_PUT(MVP_THROTTLE_CFG_DWELL, kDwell) | MVP_FIELD_PUT(MVP_THROTTLE_CFG_CURRENT_LEVEL, level);
+  };
+  // CURRENT_LEVEL written in a cycle with droop over every core, because
+  // its latency to the arbiter is not given
+  auto set_current_level = [&](unsigned level) {
+    at_phase(150);
+    uint64_t access = b.now() + 30;
+    cover(access - 4, access + 12);
+    for (CauseModel* model : {&cause, &early}) {
+      model->current_level_range(access + 7, model->last_cycle(), level != 0 ? kSourceOn : kSourceOff);
+      model->current_level_range(access - 2, access + 6, kSourceUnknown);
+    }
+    b.write_at(access, MVP_THROTTLE_CFG, throttle_cfg(level));
+  };
+
+  // --------------------------------------------------------------------------
+  // Set-up: droop levels, one-interval periods, instant thermal filter
+  // --------------------------------------------------------------------------
+  b.wait_boot();
+  for (int c = 0; c < n; ++c) {
+    b.wr(core_addr(c, kDroopCal), MVP_FIELD_PUT(MVP_DROOP_CAL_RELEASE, static_cast<unsigned>(c % 4)));
+    uint32_t cfg = MVP_FIELD_PUT(MVP_DROOP_CFG_LEVEL1, 35u) | MVP_DROOP_CFG_L1_EN_MASK;
+    if (c % 2) {
+      cfg |= MVP_FIELD_PUT(MVP_DROOP_CFG_LEVEL2, 35u) | MVP_DROOP_CFG_L2_EN_MASK |
+             MVP_FIELD_PUT(MVP_DROOP_CFG_THROTTLE, 1u + static_cast<unsigned>(c % 7));
+    }
+    b.wr(core_addr(c, kDroopCfg), cfg);
+  }
+  for (auto& sensor : p.thermals) {
+    sensor.forced         = true;
+    sensor.forced_celsius = 45.0;
+  }
+  b.wr(kPeriod, 0);
+  b.wr(MVP_TELEM_CFG, MVP_FIELD_PUT(MVP_TELEM_CFG_FIRST_BEAT_TIMEOUT, 0x30u) |
+                          MVP_FIELD_PUT(MVP_TELEM_CFG_STALL_LIMIT, 8u));
+  b.wr(MVP_THERMAL_CFG, MVP_FIELD_PUT(MVP_THERMAL_CFG_HOT, 100u) | MVP_FIELD_PUT(MVP_THERMAL_CFG_CRITICAL, 0x9Bu) |
+                            MVP_FIELD_PUT(MVP_THERMAL_CFG_HOT_THROTTLE, 3u));
+  b.wr(MVP_THROTTLE_CFG, throttle_cfg(kCurrentLevel));
+  at_phase(100);
+  uint64_t adopt = commit_limits(kPowerMaxLimit, MVP_LIM_BUDGET_MAX_RESET, MVP_LIM_SHORT_LIMIT_RESET);
+  b.step_to(adopt + kInterval + 60);
+  sweep();
+
+  // Writes to the counters: refused as read-only, or ignored when removed
+  for (uint32_t reg : kResidencyRegs) {
+    bool      present = build.residency_en && (reg != kResCurrent || build.current_limit_en);
+    ApbResult result  = b.wr(core_addr(n - 1, reg), 0xFFFFFFFFu);
+    if (result.slverr != present)
+      h.fail("write to RES register 0x%02x: pslverr %d, expected %d", reg, result.slverr, present);
+  }
+  b.wr(kCounterClear, MVP_COUNTER_CLEAR_RESIDENCY);
+  sweep();
+
+  // --------------------------------------------------------------------------
+  // Droop alone, then thermal under it
+  // --------------------------------------------------------------------------
+  std::fill(bursting.begin(), bursting.end(), true);
+  read_until(b.now() + 500);
+  sweep();
+  for (int c = 0; c < n; c += 2) p.thermals[c].forced_celsius = 70.0;
+  for (int c = 0; c < n; ++c) bursting[c] = c % 3 != 0;
+  read_until(b.now() + 600);
+  sweep();
+  for (int c = 0; c < n; c += 4) p.thermals[c].forced_celsius = 45.0;
+  read_until(b.now() + 300);
+  sweep();
+
+  // --------------------------------------------------------------------------
+  // Peak-current throttle over thermal, a clear while counting, and a
+  // current level of zero, which leaves the source inactive
+  // --------------------------------------------------------------------------
+  at_phase(100);
+  adopt = commit_limits(0, MVP_LIM_BUDGET_MAX_RESET, MVP_LIM_SHORT_LIMIT_RESET);
+  read_until(adopt + 561 + 250);
+  h.step(static_cast<int>(rng() % 40));
+  b.wr(kCounterClear, MVP_COUNTER_CLEAR_RESIDENCY);
+  read_until(b.now() + 300);
+  sweep();
+  set_current_level(0);
+  read_until(b.now() + 250);
+  sweep();
+  set_current_level(kCurrentLevel);
+  read_until(b.now() + 250);
+  sweep();
+
+  // --------------------------------------------------------------------------
+  // Cap throttle: budget held at MF below BUDGET_MAX of zero, first under
+  // the current throttle, then alone
+  // --------------------------------------------------------------------------
+  uint32_t short_avg = b.rd(MVP_SHORT_AVG).data & MVP_POWER_MASK;
+  if (short_avg == 0) h.fail("SHORT_AVG zero, so a SHORT_LIMIT of zero cannot raise the cap level");
+  at_phase(100);
+  adopt = commit_limits(0, 0, 0);
+  plan.modes.push_back({adopt, true});
+  replan();
+  read_until(adopt + 2 * kInterval + 200);
+  sweep();
+  at_phase(100);
+  adopt = commit_limits(kPowerMaxLimit, 0, 0);
+  read_until(adopt + 561 + 300);
+  sweep();
+  for (int c = 1; c < n; c += 4) p.thermals[c].forced_celsius = 70.0;
+  read_until(b.now() + 500);
+  sweep();
+
+  // --------------------------------------------------------------------------
+  // Limits restored: the level falls one step per run to zero
+  // --------------------------------------------------------------------------
+  at_phase(100);
+  adopt = commit_limits(kPowerMaxLimit, MVP_LIM_BUDGET_MAX_RESET, MVP_LIM_SHORT_LIMIT_RESET);
+  unsigned level = plan.level_after(adopt - kInterval);
+  plan.modes.push_back({adopt, false});
+  replan();
+  h.info("cap level %u when the limits are restored", level);
+  if (level < 3) h.fail("cap level %u, expected at least 3 after the runs at MF", level);
+  for (unsigned run = 0; run <= level; ++run) {
+    read_until(adopt + run * kInterval + window + 150);
+    sweep();
+  }
+
+  // Quiet again, then a last clear
+  std::fill(bursting.begin(), bursting.end(), false);
+  for (auto& sensor : p.thermals) sensor.forced_celsius = 45.0;
+  read_until(b.now() + 300);
+  b.wr(kCounterClear, MVP_COUNTER_CLEAR_RESIDENCY | MVP_COUNTER_CLEAR_DROOP_COUNTS);
+  read_until(b.now() + 200);
+  sweep();
+
+  h.info("%llu RES reads compared (%llu non-zero), %llu CAP_STATUS reads, %llu cause changes over all cores; "
+         "cause cycles droop %llu, current %llu, thermal %llu, cap %llu, none %llu",
+         static_cast<unsigned long long>(compared), static_cast<unsigned long long>(nonzero),
+         static_cast<unsigned long long>(cap_compared), static_cast<unsigned long long>(cause.switches()),
+         static_cast<unsigned long long>(cause.total(kCauseDroop)),
+         static_cast<unsigned long long>(cause.total(kCauseCurrent)),
+         static_cast<unsigned long long>(cause.total(kCauseThermal)),
+         static_cast<unsigned long long>(cause.total(kCauseCap)),
+         static_cast<unsigned long long>(cause.total(kCauseNone)));
+  uint64_t mismatched = 0;
+  for (uint64_t count : mismatches) mismatched += count;
+  if (mismatched > 0)
+    h.fail("%llu RES reads differ from the datasheet timing (droop %llu, current %llu, thermal %llu, cap %llu); "
+           "%llu of them match the sources counted in the cycle of their request",
+           static_cast<unsigned long long>(mismatched), static_cast<unsigned long long>(mismatches[kCauseDroop]),
+           static_cast<unsigned long long>(mismatches[kCauseCurrent]),
+           static_cast<unsigned long long>(mismatches[kCauseThermal]),
+           static_cast<unsigned long long>(mismatches[kCauseCap]), static_cast<unsigned long long>(early_matches));
+  if (compared < 200) h.fail("only %llu counter reads compared", static_cast<unsigned long long>(compared));
+  if (build.residency_en) {
+    for (int cause_index : {kCauseDroop, kCauseThermal, kCauseCap}) {
+      if (cause.total(cause_index) == 0) h.fail("no %s cause cycles in the run", kCauseNames[cause_index]);
+    }
+    if (build.current_limit_en && cause.total(kCauseCurrent) == 0) h.fail("no current cause cycles in the run");
+  }
+  b.report("residency sources");
 }

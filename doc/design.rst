@@ -93,7 +93,7 @@ Interval Path
 
 The telemetry input keeps, per core, only what must be seen every cycle: a
 two-bit snapshot state, a five-bit frame count, the ready flop and one
-early-frame bit. The drain pointer, the one stall counter (only the core
+bit that marks a first beat presented but not yet taken. The drain pointer, the one stall counter (only the core
 under the pointer can stall), the deadline and the beat multiplexer are
 shared. Drained beats go to the estimator at one per cycle with no
 backpressure. The thermal file filters each core's code when its strobe

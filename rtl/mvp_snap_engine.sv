@@ -71,7 +71,6 @@ module mvp_snap_engine
   logic   drain_last;
   logic   request_q;
   logic   deadline_q;
-  logic   started_q;
 
   assign first_beat_last    = cycle_t'(first_beat_timeout_i) + cycle_t'(1);
   assign first_beat_open    = (cycle_i <= first_beat_last);
@@ -83,11 +82,7 @@ module mvp_snap_engine
     if (!rst_ni) begin
       request_q  <= 1'b0;
       deadline_q <= 1'b0;
-      started_q  <= 1'b0;
     end else begin
-      if (!started_q) begin
-        started_q <= 1'b1;
-      end
       if (request_q != interval_start_i) begin
         request_q <= interval_start_i;
       end
@@ -118,7 +113,7 @@ module mvp_snap_engine
   core_mask_t                  stall;
   core_mask_t                  abandon;
   core_mask_t                  leave;
-  core_mask_t                  early_frame_q;
+  core_mask_t                  first_pending_q;
 
   logic                        drain_active_q;
   logic                        drain_active_d;
@@ -136,7 +131,7 @@ module mvp_snap_engine
       frame_zero[core] = (frame_q[core] == '0);
       at_last_event[core] = (frame_q[core] == LastEvent);
       first_seen[core] = (state_q[core] == SnapWait) && frame_zero[core] &&
-          !early_frame_q[core] && snap_valid_i[core];
+          !first_pending_q[core] && snap_valid_i[core];
 
       draining[core] = drain_active_q && drain_sel_q[core] && (state_q[core] == SnapQueued);
       complete[core] = draining[core] && take[core] && snap_last_i[core] && at_last_event[core];
@@ -313,19 +308,16 @@ module mvp_snap_engine
 
   assign snap_ready_o = ready_q;
 
-  // A beat shown in the first cycle after reset, when ready is still low,
-  // starts a frame that cannot be the snapshot of interval 0
+  // A beat presented at frame count zero starts its frame even when it is not
+  // taken, and the frame stays open while the beat is withdrawn. Showing it
+  // again later must not start the snapshot of a later interval. Ready is
+  // high whenever the frame count is not zero, so a beat left untaken is
+  // always a first beat and the frame count needs no decode here.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      early_frame_q <= '0;
+      first_pending_q <= '0;
     end else begin
-      for (int core = 0; core < NUM_CORES; core++) begin
-        if (!started_q && snap_valid_i[core]) begin
-          early_frame_q[core] <= 1'b1;
-        end else if (early_frame_q[core] && take[core]) begin
-          early_frame_q[core] <= 1'b0;
-        end
-      end
+      first_pending_q <= ~take & (first_pending_q | snap_valid_i);
     end
   end
 
@@ -434,6 +426,7 @@ module mvp_snap_engine
                 rst_ni)
     `MVP_ASSERT(a_open_frame_ready, !frame_zero[core] |-> snap_ready_o[core], clk_i, rst_ni)
     `MVP_ASSERT(a_drained_core_ready, draining[core] |-> snap_ready_o[core], clk_i, rst_ni)
+    `MVP_ASSERT(a_pending_at_frame_zero, first_pending_q[core] |-> frame_zero[core], clk_i, rst_ni)
   end
 `endif
 

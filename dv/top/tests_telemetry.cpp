@@ -5,6 +5,7 @@
 #include <array>
 #include <cstdint>
 #include <map>
+#include <random>
 #include <string>
 #include <vector>
 
@@ -544,6 +545,199 @@ MVP_TEST(telem_misframed) {
     b.read_status();
   }
   b.report("misframed");
+}
+
+// A wrapper that goes quiet after its first beat is taken, for less or more
+// than STALL_LIMIT and once past the next request, one that comes back
+// within the limit, and one that takes a presented first beat back before
+// the drain reaches it. The stale flags come from the model, and a stale
+// core's held activity sum must be that of its last complete snapshot.
+MVP_TEST(telem_first_beat_then_idle) {
+  TelemetryBench b(h);
+  if (!b.built()) return;
+  Plants&          p   = h.plants();
+  std::mt19937_64& rng = h.rng();
+  const int        n   = b.cores();
+  const int        quiet     = 1;
+  const int        back      = 2;
+  const int        withdrawn = 3;
+  const unsigned   limit     = 6 + static_cast<unsigned>(p.uniform(0, 8));
+  const unsigned   split     = limit / 3;
+  set_prompt_all(h);
+  b.write_telem(telem_cfg(0x30, limit, 2));
+  h.write(MVP_PERIOD, 0);
+
+  // Wrapper behaviour, chosen per snapshot when its first beat is due
+  bool                    roles     = false;
+  int                     long_gap  = 0;   // next snapshot of `quiet` only
+  int                     take_back = 60;
+  int                     long_take_back = 0;  // next snapshot of `withdrawn` only
+  bool                    quiet_set = false, withdraw_done = false;
+  int                     quiet_gap = 0;
+  std::map<uint64_t, int> quiet_gaps;      // by interval of the first beat
+  std::map<uint64_t, int> take_backs;
+  h.add_checker([&](Harness& hh) {
+    if (hh.in_reset() || !roles) return;
+    const uint64_t interval = hh.cycles_since_reset() / kInterval;
+    SnapResponder& a        = p.snaps[quiet];
+    if (a.sending && a.beat == 0) {
+      if (!quiet_set) {
+        quiet_set = true;
+        if (long_gap > 0) {
+          quiet_gap = long_gap;
+          long_gap  = 0;
+        } else {
+          quiet_gap = rng() % 2 ? static_cast<int>(limit + 1 + rng() % 150) : static_cast<int>(rng() % (limit + 1));
+        }
+        quiet_gaps[interval] = quiet_gap;
+      }
+      a.gaps[1] = quiet_gap;
+    } else {
+      quiet_set = false;
+    }
+
+    SnapResponder& r = p.snaps[back];
+    if (r.sending && r.beat == 0) {
+      r.gaps[1] = static_cast<int>(limit - split);
+      r.gaps[9] = static_cast<int>(split);
+    }
+
+    // A presented beat withdrawn in a cycle that did not take it
+    SnapResponder& w = p.snaps[withdrawn];
+    if (w.sending && w.beat == 0 && w.valid && !withdraw_done && !hh.last_ports().snap_ready[withdrawn]) {
+      int hold = long_take_back > 0 ? long_take_back : take_back;
+      long_take_back = 0;
+      w.valid        = false;
+      w.count        = 0;
+      w.wait         = hold;
+      withdraw_done  = true;
+      take_backs[interval] = hold;
+    }
+    if (!w.sending || w.beat > 0) withdraw_done = false;
+  });
+
+  // Held activity sums: the last complete snapshot of each core, weights one
+  std::vector<uint64_t> held(n, 0);
+  size_t                folded  = 0;
+  bool                  tracked = false;
+  uint64_t              sums_compared = 0, sums_reused = 0;
+  auto check_sums = [&]() {
+    for (; folded < b.records.size(); ++folded) {
+      const SnapInterval& record = b.records[folded];
+      for (int c = 0; c < n; ++c) {
+        if (!record.complete[c]) continue;
+        uint64_t sum = 0;
+        for (uint16_t count : record.counts[c]) sum += count;
+        held[c] = sum;
+      }
+    }
+    if (!tracked) return;
+    const SnapInterval& last = b.records.back();
+    while (b.interval() <= last.interval) h.step();
+    if (b.interval() != last.interval + 1) {
+      h.fail("test placement: activity sums read in interval %llu, results of interval %llu",
+             static_cast<unsigned long long>(b.interval()), static_cast<unsigned long long>(last.interval));
+      return;
+    }
+    for (int c = 0; c < n; ++c) {
+      uint64_t low  = h.read(MVP_CORE_REG(c, MVP_ACT_SUM_LO)).data;
+      uint64_t high = h.read(MVP_CORE_REG(c, MVP_ACT_SUM_HI)).data & MVP_ACT_SUM_HI_MASK;
+      uint64_t got  = low | (high << 32);
+      ++sums_compared;
+      sums_reused += last.complete[c] ? 0 : 1;
+      if (got != held[c])
+        h.fail("interval %llu core %d (%s): ACT_SUM 0x%09llx, expected 0x%09llx", static_cast<unsigned long long>(last.interval),
+               c, last.complete[c] ? "complete" : "stale, last complete sum held", static_cast<unsigned long long>(got),
+               static_cast<unsigned long long>(held[c]));
+    }
+  };
+  // Activity moves every interval, so a held sum differs from a fresh one
+  auto run = [&](int intervals) {
+    for (int k = 0; k < intervals; ++k) {
+      for (auto& core : p.cores) core.activity = p.uniform_real(0.1, 1.0);
+      b.run_intervals(1);
+      b.read_status();
+      check_sums();
+    }
+  };
+
+  // Warm-up with every wrapper prompt, so every held sum is known
+  run(3);
+  for (int c = 0; c < n; ++c) {
+    if (!b.complete(b.records.size() - 1, c)) h.fail("core %d stale in the warm-up", c);
+  }
+  tracked = true;
+  roles   = true;
+
+  // Quiet gaps at random on both sides of the limit, every drain order
+  size_t first = b.records.size() + 1;
+  run(n + 2);
+  size_t end = b.records.size();
+  int stale_quiet = 0, complete_quiet = 0;
+  for (size_t i = first; i < end; ++i) {
+    uint64_t interval = b.records[i].interval;
+    auto     gap      = quiet_gaps.find(interval);
+    if (gap != quiet_gaps.end() && gap->second > static_cast<int>(limit) && b.complete(i, quiet))
+      h.fail("interval %llu: core %d complete after %d cycles without valid, STALL_LIMIT %u",
+             static_cast<unsigned long long>(interval), quiet, gap->second, limit);
+    (b.complete(i, quiet) ? complete_quiet : stale_quiet) += 1;
+    for (int c = 0; c < n; ++c) {
+      if (c != quiet && !b.complete(i, c))
+        h.fail("interval %llu: core %d stale (%s)", static_cast<unsigned long long>(interval), c,
+               c == back ? "stalls exactly at the limit" : c == withdrawn ? "first beat held back 60 cycles" : "prompt");
+    }
+  }
+  if (stale_quiet == 0 || complete_quiet == 0)
+    h.fail("core %d: %d stale and %d complete intervals, both cases needed", quiet, stale_quiet, complete_quiet);
+
+  // Quiet across the next request: the rest of the frame is discarded and
+  // the waiting snapshot starts too late for its own interval
+  b.run_intervals(1);
+  long_gap = 700;
+  size_t long_first = b.records.size();
+  run(4);
+  uint64_t long_interval = 0;
+  for (const auto& [interval, gap] : quiet_gaps) {
+    if (gap == 700) long_interval = interval;
+  }
+  for (size_t i = long_first; i < b.records.size(); ++i) {
+    uint64_t interval = b.records[i].interval;
+    if ((interval == long_interval || interval == long_interval + 1) && b.complete(i, quiet))
+      h.fail("interval %llu: core %d complete with its frame of interval %llu idle for 700 cycles",
+             static_cast<unsigned long long>(interval), quiet, static_cast<unsigned long long>(long_interval));
+  }
+
+  // A first beat held back past the deadline: the drain waits at that core
+  // without counting stalls, because its first beat was not taken
+  long_take_back = 600;
+  size_t hold_first = b.records.size();
+  run(4);
+  uint64_t hold_interval = 0;
+  for (const auto& [interval, hold] : take_backs) {
+    if (hold == 600) hold_interval = interval;
+  }
+  for (size_t i = hold_first; i < b.records.size(); ++i) {
+    uint64_t interval = b.records[i].interval;
+    if (interval != hold_interval) continue;
+    int order = static_cast<int>(interval % static_cast<uint64_t>(n));
+    int place = (withdrawn - order + n) % n;
+    int behind = 0;
+    for (int j = place; j < n; ++j) behind += b.complete(i, (order + j) % n) ? 0 : 1;
+    h.info("interval %llu: first beat of core %d held back 600 cycles at place %d of the drain order, %d cores "
+           "from it on stale", static_cast<unsigned long long>(interval), withdrawn, place, behind);
+    if (behind != n - place)
+      h.fail("interval %llu: %d of the %d cores from core %d on in the drain order stale, expected all",
+             static_cast<unsigned long long>(interval), behind, n - place, withdrawn);
+  }
+  if (hold_interval == 0) h.fail("the 600-cycle hold of core %d never happened", withdrawn);
+  if (long_interval == 0) h.fail("the 700-cycle gap of core %d never happened", quiet);
+
+  h.info("STALL_LIMIT %u: core %d stale in %d and complete in %d intervals, %llu stall cycles in all; %llu activity "
+         "sums compared, %llu of them held over a stale interval",
+         limit, quiet, stale_quiet, complete_quiet,
+         static_cast<unsigned long long>(h.telemetry().stall_cycles(quiet)),
+         static_cast<unsigned long long>(sums_compared), static_cast<unsigned long long>(sums_reused));
+  b.report("first beat then idle");
 }
 
 // ============================================================================

@@ -9,9 +9,10 @@ and the row's make target is run there. A mutant is killed when the test
 fails at run time, the testbench's cycle watchdog included. A build error or
 a wall-clock time-out is no kill. A survivor whose waiver in waivers.tsv names
 a module is checked for equivalence with eqy against the unmutated module, and
-passes only when the proof succeeds. Other rows named in waivers.tsv are
-reported and not counted against the result. Rows named in dropped.tsv did not
-build and are not run.
+passes only when the proof succeeds. The proof column may name an .eqy file in
+this folder after the module, whose sections are added to the configuration
+for that row. Other rows named in waivers.tsv are reported and not counted
+against the result. Rows named in dropped.tsv did not build and are not run.
 
 usage: run.py [-j JOBS] [ID ...]
 """
@@ -61,12 +62,16 @@ def rtl_sources(base):
     return " ".join(name.replace("${MVP_ROOT}", base) for name in names)
 
 
-def prove(copy, top):
+def prove(copy, proof):
     """Runs eqy on the mutated module against the original; True when proved."""
+    top, *extra = proof.split()
     config = os.path.join(copy, "equiv.eqy")
     with open(config, "w") as handle:
         handle.write(EQY_CONFIG.format(root=ROOT, copy=copy, top=top,
                                        gold=rtl_sources(ROOT), gate=rtl_sources(copy)))
+        for name in extra:
+            with open(os.path.join(ROOT, "dv", "mutants", name)) as sections:
+                handle.write("\n" + sections.read())
     try:
         result = subprocess.run(["eqy", "-f", config, "-d", os.path.join(copy, "equiv")],
                                 capture_output=True, text=True, timeout=TIMEOUT_S)
@@ -77,7 +82,7 @@ def prove(copy, top):
     return result.returncode == 0 and "Successfully proved designs equivalent" in result.stdout
 
 
-def run_one(row, proof_top=None):
+def run_one(row, proof=None):
     copy = os.path.join(WORK, row["id"])
     shutil.rmtree(copy, ignore_errors=True)
     os.makedirs(copy)
@@ -112,8 +117,8 @@ def run_one(row, proof_top=None):
     with open(os.path.join(copy, "run.log"), "w") as handle:
         handle.write(log)
     if result.returncode == 0:
-        if proof_top:
-            return row, "equivalent" if prove(copy, proof_top) else "survived", log
+        if proof:
+            return row, "equivalent" if prove(copy, proof) else "survived", log
         return row, "survived", log
     if BUILD_ERROR.search(log):
         return row, "build-error", log

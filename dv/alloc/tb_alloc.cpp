@@ -445,6 +445,8 @@ class Bench {
   // Outputs of the cycle, sampled before its edge
   // --------------------------------------------------------------------------
   void observe() {
+    // Outputs are defined only once a rising edge has passed in reset
+    if (cycle_ == 0) return;
     if (top_->rsp_valid_o && sweeping_) {
       uint32_t rsp    = static_cast<uint32_t>(top_->rsp_o);
       uint32_t client = (rsp >> (kRspResultW + kReqTagW)) & 1u;

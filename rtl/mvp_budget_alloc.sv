@@ -48,8 +48,21 @@ module mvp_budget_alloc
   localparam int unsigned SpareW = CostSumW + 2;
   localparam int unsigned RoundSlots = (NUM_CORES > FitTurn) ? NUM_CORES : FitTurn;
 
+  localparam int unsigned GroupSize = 8;
+  localparam int unsigned NumGroups = NumRatios / GroupSize;
+  localparam int unsigned EntryW = $clog2(GroupSize);
+  localparam int unsigned GroupW = RatioW - EntryW;
+
   typedef logic [NeedW-1:0] need_t;
   typedef logic signed [SpareW-1:0] spare_t;
+
+  // Code less guard band, with the borrow in the top bit
+  typedef logic [NeedW:0] room_t;
+
+  typedef logic [EntryW-1:0] entry_t;
+  typedef logic [GroupW-1:0] group_t;
+  typedef logic [GroupW:0] group_count_t;
+  typedef vcode_t [NumGroups-1:0][GroupSize-1:0] group_table_t;
 
   typedef enum logic [2:0] {
     EvalLeak    = 3'd0,
@@ -80,6 +93,22 @@ module mvp_budget_alloc
     return (sum[CostSumW-1:PowerW] != '0) ? '1 : sum[PowerW-1:0];
   endfunction
 
+  function automatic logic fits(input vcode_t code, input room_t room);
+    return !room[NeedW] && (need_t'(code) <= room[NeedW-1:0]);
+  endfunction
+
+  // Index of the first entry that does not fit
+  function automatic group_count_t first_miss(input logic [GroupSize-1:0] fit);
+    group_count_t index;
+    index = group_count_t'(GroupSize);
+    for (int i = GroupSize - 1; i >= 0; i--) begin
+      if (!fit[i]) begin
+        index = group_count_t'(i);
+      end
+    end
+    return index;
+  endfunction
+
   // Position of the leading one of a weight sum
   function automatic logic [3:0] leading_one(input weight_sum_t sum);
     logic [3:0] position;
@@ -90,11 +119,6 @@ module mvp_budget_alloc
       end
     end
     return position;
-  endfunction
-
-  // Fraction of a weight sum normalized into [1, 2)
-  function automatic logic [EvalArgW-1:0] mantissa(input weight_sum_t sum);
-    return EvalArgW'({sum, {EvalArgW{1'b0}}} >> leading_one(sum));
   endfunction
 
   // ==========================================================================
@@ -154,10 +178,6 @@ module mvp_budget_alloc
     coef_q  <= coef_v_i;
   end
 
-  function automatic need_t need_of(input ratio_t ratio);
-    return need_t'(vf_q.codes[ratio]) + need_t'(vf_q.guard);
-  endfunction
-
   function automatic vcode_t code_of(input need_t need);
     return need[VcodeW] ? '1 : need[VcodeW-1:0];
   endfunction
@@ -185,51 +205,44 @@ module mvp_budget_alloc
   power_t                       budget_q;
 
   // ==========================================================================
-  // Table counts
-  // ==========================================================================
-  // cnt(x) is the number of ratios legal at code x. The count of a code
-  // loaded in cycle t is valid from cycle t + 3 and holds until the next load.
-  logic                         table_load;
-  need_t                        table_code_d;
-  need_t                        table_code_q;
-  logic         [NumRatios-1:0] table_mask_q;
-  table_count_t                 table_count_q;
-
-  always_ff @(posedge run_clk) begin
-    if (table_load) begin
-      table_code_q <= table_code_d;
-    end
-    for (int r = 0; r < NumRatios; r++) begin
-      table_mask_q[r] <= (need_of(ratio_t'(r)) <= table_code_q);
-    end
-    table_count_q <= table_count_t'($countones(table_mask_q));
-  end
-
-  // ==========================================================================
   // Per-core work and leakage reserve
   // ==========================================================================
-  ratio_t      [NUM_CORES-1:0] ratio;
-  logic                        cost_idle;
-  logic                        share_idle;
-  cost_sum_t                   cost_sum;
-  pool_t                       freed;
-  weight_sum_t                 freed_weight;
-  logic                        trial_yes;
-  cost_sum_t                   granted;
-  logic                        step_fits;
-  logic                        step_last;
-  leak_sum_t                   leak_sum;
-  weight_sum_t                 weight_sum;
-  ratio_t                      floor_max;
-  logic                        code_load;
-  logic                        leak_load;
-  logic        [ EvalArgW-1:0] leak_arg;
-  logic                        leak_exp_valid;
-  power_t                      reserve;
-  logic                        reserve_valid;
-  spare_t                      spare;
+  ratio_t       [NUM_CORES-1:0] ratio;
+  logic                         cost_idle;
+  logic                         share_idle;
+  cost_sum_t                    cost_sum;
+  pool_t                        freed;
+  weight_sum_t                  freed_weight;
+  logic                         trial_yes;
+  cost_sum_t                    granted;
+  logic                         step_fits;
+  logic                         step_last;
+  leak_sum_t                    leak_sum;
+  weight_sum_t                  weight_sum;
+  ratio_t                       floor_max;
+  logic                         code_load;
+  logic                         leak_load;
+  logic         [ EvalArgW-1:0] leak_arg;
+  logic                         leak_exp_valid;
+  power_t                       reserve;
+  logic                         reserve_valid;
+  spare_t                       demand;
+  spare_t                       charge;
+  spare_t                       spare;
 
-  assign spare = spare_t'(budget_q) - spare_t'(reserve) - spare_t'(cost_sum);
+  // Budget less the demand of the base pass, the floor cost or the granted
+  // sum, one phase at a time
+  assign demand = spare_t'(cost_sum) + spare_t'(reserve);
+
+  always_comb begin
+    unique case (state_q)
+      PhaseBudget: charge = spare_t'(floor_cost_q);
+      PhaseSum:    charge = spare_t'(granted);
+      default:     charge = demand;
+    endcase
+  end
+
+  assign spare = spare_t'(budget_q) - charge;
 
   mvp_alloc_cores #(
       .NUM_CORES(NUM_CORES)
@@ -290,6 +303,94 @@ module mvp_budget_alloc
       .reserve_o      (reserve),
       .reserve_valid_o(reserve_valid)
   );
+
+  // ==========================================================================
+  // Table counts
+  // ==========================================================================
+  // cnt(x) is the number of ratios legal at code x. The count of a code
+  // loaded in cycle t is valid from cycle t + 3 until two cycles after the
+  // next load. The active table is non-decreasing, so cnt(x) is the index of
+  // the first ratio whose need exceeds x. The first level finds its group
+  // from the last entry of every group, and the second finds the entry
+  // within that group through the shared group port.
+  logic                         table_load;
+  need_t                        table_code_d;
+  room_t                        table_room_q;
+  logic                         level1_q;
+  logic                         level2_q;
+  logic         [NumGroups-1:0] group_fits;
+  group_count_t                 group_q;
+  logic         [GroupSize-1:0] entry_fits;
+  entry_t                       entry;
+  table_count_t                 table_count_q;
+
+  // Shared group port
+  group_table_t                 groups;
+  vcode_t       [GroupSize-1:0] group_codes;
+  group_t                       group_select;
+  ratio_t                       lookup_ratio;
+  vcode_t                       lookup_code;
+  vcode_t                       lookup_rail;
+
+  assign groups = vf_q.codes;
+  assign group_select = level2_q ? group_t'(group_q) : lookup_ratio[RatioW-1:EntryW];
+  assign group_codes = groups[group_select];
+
+  // Level 1
+  always_comb begin
+    for (int g = 0; g < NumGroups; g++) begin
+      group_fits[g] = fits(groups[g][GroupSize-1], table_room_q);
+    end
+  end
+
+  // Level 2, where the last entry of the group never fits
+  always_comb begin
+    entry_fits = '0;
+    for (int e = 0; e < GroupSize - 1; e++) begin
+      entry_fits[e] = fits(group_codes[e], table_room_q);
+    end
+    entry = (group_q == group_count_t'(NumGroups)) ? '0 : entry_t'(first_miss(entry_fits));
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      level1_q <= 1'b0;
+      level2_q <= 1'b0;
+    end else begin
+      level1_q <= table_load;
+      level2_q <= level1_q;
+    end
+  end
+
+  always_ff @(posedge run_clk) begin
+    if (table_load) begin
+      table_room_q <= room_t'(table_code_d) - room_t'(vf_q.guard);
+    end
+    if (level1_q) begin
+      group_q <= first_miss(group_fits);
+    end
+    if (level2_q) begin
+      table_count_q <= {group_q, entry};
+    end
+  end
+
+  // Codes of the minimum ratio and the floors, one ratio per cycle
+  assign lookup_ratio = (slot_q == PrepEnd) ? floor_max : vf_q.ratio_min;
+  assign lookup_code  = group_codes[lookup_ratio[EntryW-1:0]];
+  assign lookup_rail  = code_of(need_t'(lookup_code) + need_t'(vf_q.guard));
+
+  // ==========================================================================
+  // Weight normalization
+  // ==========================================================================
+  // The weight sum is normalized at the end of PhasePrep and the freed weight
+  // in PhaseRecip, through one shifter. The fraction lies in [1, 2).
+  weight_sum_t                norm_sum;
+  logic        [         3:0] norm_position;
+  logic        [EvalArgW-1:0] norm_mantissa;
+
+  assign norm_sum = (state_q == PhaseRecip) ? freed_weight : weight_sum;
+  assign norm_position = leading_one(norm_sum);
+  assign norm_mantissa = EvalArgW'({norm_sum, {EvalArgW{1'b0}}} >> norm_position);
 
   // ==========================================================================
   // Evaluator requests
@@ -377,7 +478,7 @@ module mvp_budget_alloc
         if (slot_q == PrepEnd) begin
           slot_d = slot_q;
           eval_post_req.func = FuncRecip;
-          eval_post_req.arg = mantissa(weight_sum);
+          eval_post_req.arg = norm_mantissa;
           eval_post_req.tag = eval_tag_t'{generation: generation_q, kind: EvalWeights};
           if (weight_sum == '0) begin
             weights_ready_d = 1'b1;
@@ -387,7 +488,7 @@ module mvp_budget_alloc
           if (eval_free || (weight_sum == '0)) begin
             state_d   = PhaseSetup;
             context_d = CtxMin;
-            code_d    = code_of(need_of(vf_q.ratio_min));
+            code_d    = code_lo_q;
             slot_d    = '0;
           end
         end
@@ -445,7 +546,7 @@ module mvp_budget_alloc
       PhaseBudget: begin
         slot_d = '0;
         if (budget_seen_q) begin
-          conflict_d = floor_cost_q > cost_sum_t'(budget_q);
+          conflict_d = spare < 0;
           lo_d       = code_lo_q;
           hi_d       = vf_q.vmax;
           state_d    = PhaseSearch;
@@ -488,7 +589,7 @@ module mvp_budget_alloc
       PhaseRecip: begin
         slot_d = '0;
         eval_post_req.func = FuncRecip;
-        eval_post_req.arg = mantissa(freed_weight);
+        eval_post_req.arg = norm_mantissa;
         eval_post_req.tag = eval_tag_t'{generation: generation_q, kind: EvalFreed};
         if (freed_ready_q) begin
           state_d = PhaseShare2;
@@ -542,7 +643,7 @@ module mvp_budget_alloc
       PhaseSum: begin
         if (slot_q >= CoreSlots) begin
           slot_d  = '0;
-          state_d = (granted > cost_sum_t'(budget_q)) ? PhaseStep : PhasePublish;
+          state_d = (spare < 0) ? PhaseStep : PhasePublish;
         end
       end
 
@@ -647,12 +748,12 @@ module mvp_budget_alloc
 
     // Codes of the minimum ratio and the floors
     if ((state_q == PhasePrep) && (slot_q == PrepCount)) begin
-      rmax_q <= ratio_t'(table_count_q - table_count_t'(1));
+      rmax_q    <= ratio_t'(table_count_q - table_count_t'(1));
+      code_lo_q <= lookup_rail;
     end
     if ((state_q == PhasePrep) && (slot_q == PrepEnd)) begin
-      code_lo_q     <= code_of(need_of(vf_q.ratio_min));
-      code_floor_q  <= code_of(need_of(floor_max));
-      exp_weights_q <= leading_one(weight_sum);
+      code_floor_q  <= lookup_rail;
+      exp_weights_q <= norm_position;
       if (weight_sum == '0) begin
         recip_weights_q <= '0;
       end
@@ -666,7 +767,7 @@ module mvp_budget_alloc
       exp_freed_q   <= '0;
       recip_freed_q <= '0;
     end else if ((state_q == PhaseRecip) && (slot_q == '0)) begin
-      exp_freed_q <= leading_one(freed_weight);
+      exp_freed_q <= norm_position;
     end else if (eval_mine && (eval_rsp_tag.kind == EvalFreed)) begin
       recip_freed_q <= eval_less_one;
     end
@@ -680,7 +781,7 @@ module mvp_budget_alloc
     // Floor test and dynamic budget
     if ((state_q == PhaseBase) && (slot_q >= CoreSlots) && cost_idle && reserve_valid) begin
       if (context_q == CtxFloor) begin
-        floor_cost_q <= cost_sum + cost_sum_t'(reserve);
+        floor_cost_q <= cost_sum_t'(demand);
       end
       pool_q <= (spare < 0) ? '0 : pool_t'(spare);
     end
@@ -710,7 +811,7 @@ module mvp_budget_alloc
       granted_sum_q  <= '0;
     end else begin
       if (mf_publish) begin
-        min_feasible_q <= saturate_power(cost_sum + cost_sum_t'(reserve));
+        min_feasible_q <= saturate_power(cost_sum_t'(demand));
       end
       if (publish) begin
         target_ratio_q <= ratio;
@@ -763,6 +864,54 @@ module mvp_budget_alloc
       eval_outstanding_q <= eval_outstanding_q + 2'(eval_accept) - 2'(eval_returned);
     end
   end
+
+  // Table searches against their definitions
+  need_t table_key_q;
+  logic  table_count_used;
+  logic  lookup_min;
+  logic  lookup_floor;
+
+  function automatic need_t need_of(input ratio_t index);
+    return need_t'(vf_q.codes[index]) + need_t'(vf_q.guard);
+  endfunction
+
+  function automatic table_count_t count_of(input need_t key);
+    table_count_t count;
+    count = '0;
+    for (int r = 0; r < NumRatios; r++) begin
+      count += table_count_t'(need_of(ratio_t'(r)) <= key);
+    end
+    return count;
+  endfunction
+
+  function automatic logic rising(input vf_table_t codes);
+    for (int r = 0; r + 1 < NumRatios; r++) begin
+      if (codes[r+1] < codes[r]) begin
+        return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  always_ff @(posedge clk_i) begin
+    if (table_load) begin
+      table_key_q <= table_code_d;
+    end
+  end
+
+  assign table_count_used = ((state_q == PhasePrep) && (slot_q == PrepCount))
+      || ((state_q == PhaseSetup) && (slot_q == SetupEnd));
+  assign lookup_min = (state_q == PhasePrep) && (slot_q == PrepCount);
+  assign lookup_floor = (state_q == PhasePrep) && (slot_q == PrepEnd);
+
+  // The search relies on a non-decreasing table
+  `MVP_ASSERT(a_table_rising, state_q != PhaseIdle |-> rising(vf_q.codes), clk_i, rst_ni)
+  `MVP_ASSERT(a_table_count_exact, table_count_used |-> table_count_q == count_of(table_key_q),
+              clk_i, rst_ni)
+  `MVP_ASSERT(a_lookup_min_exact, lookup_min |-> lookup_rail == code_of(need_of(vf_q.ratio_min)),
+              clk_i, rst_ni)
+  `MVP_ASSERT(a_lookup_floor_exact, lookup_floor |-> lookup_rail == code_of(need_of(floor_max)),
+              clk_i, rst_ni)
 
   logic granted_over;
   logic reserve_over;

@@ -72,13 +72,23 @@ module mvp_alloc_cores
     KindFit  = 2'd3
   } cost_kind_e;
 
+  // A fit carries its ratio test, and a cap the weight it frees when it
+  // does not fit, so neither is read back at the result
   typedef struct packed {
     cost_kind_e kind;
     core_t      core;
     ratio_t     ratio;
+    logic       within_cap;
+    logic [7:0] weight;
   } cost_tag_t;
 
+  typedef struct packed {
+    core_t core;
+    logic  rho_fits;
+  } share_tag_t;
+
   localparam int unsigned CostTagW = $bits(cost_tag_t);
+  localparam int unsigned ShareTagW = $bits(share_tag_t);
   localparam slot_t PrepFirst = slot_t'(PrepFirstCore);
   localparam slot_t PrepEnd = slot_t'(NUM_CORES + PrepFirstCore);
   localparam slot_t CoreSlots = slot_t'(NUM_CORES);
@@ -126,66 +136,126 @@ module mvp_alloc_cores
       .clk_o    (run_clk)
   );
 
+  // Requests and floors are kept as configured and clamped where they are
+  // read, so the prep phase writes nothing back. The limits hold from the
+  // first prep slot of a core to the end of the run.
+  function automatic ratio_t clamp_request(input ratio_t request);
+    return ratio_min_of(ratio_max_of(request, ratio_min_i), rmax_i);
+  endfunction
+
   // Cap of a core: its clamped request, and in the final allocation also
   // the highest ratio legal at the chosen code
-  function automatic ratio_t cap_of(input core_t core);
-    ratio_t cap;
-    cap = request_q[core];
-    if ((context_i == CtxFinal) && (rcap_i < cap)) begin
-      cap = rcap_i;
-    end
-    return cap;
+  function automatic ratio_t cap_of(input ratio_t request);
+    return ((context_i == CtxFinal) && (rcap_i < request)) ? rcap_i : request;
   endfunction
 
-  function automatic ratio_t base_of(input core_t core);
-    ratio_t base;
-    base = ((context_i == CtxMin) || conflict_i) ? ratio_min_i : floor_q[core];
-    return ratio_min_of(base, cap_of(core));
-  endfunction
+  // ==========================================================================
+  // Read ports
+  // ==========================================================================
+  // Every phase reads the state of one core at issue and at most one core
+  // ahead of a result, so each field has a single read port on each side.
+  core_t         slot_core;
+  core_t         pair_core;
+  core_t         prep_core;
+  core_t         issue_core;
+  core_t         result_core;
+  core_t         cost_ahead_core;
+  core_t         share_ahead_core;
 
-  core_t  slot_core;
-  core_t  pair_core;
-  core_t  prep_core;
-  ratio_t prep_request;
-  ratio_t prep_floor;
-  ratio_t rho_ratio;
-  ratio_t candidate;
+  ratio_t        issue_request;
+  ratio_t        floor_raised;
+  ratio_t        issue_floor;
+  logic    [7:0] issue_weight;
+  ratio_t        issue_ratio;
+  logic          issue_capped;
+  target_t       result_target;
+  power_t        result_aux;
 
   assign slot_core = core_t'(slot_i);
   assign pair_core = core_t'(slot_i >> 1);
   assign prep_core = core_t'(slot_i - PrepFirst);
-  assign prep_request = ratio_min_of(ratio_max_of(request_q[prep_core], ratio_min_i), rmax_i);
-  assign prep_floor = ratio_min_of(ratio_max_of(floor_q[prep_core], ratio_min_i), prep_request);
+
+  always_comb begin
+    unique case (phase_i)
+      PhasePrep:               issue_core = prep_core;
+      PhaseCap:                issue_core = (context_i == CtxTrial) ? pair_core : slot_core;
+      PhaseStep, PhaseStepFit: issue_core = step_core_q;
+      default:                 issue_core = slot_core;
+    endcase
+  end
+
+  always_comb begin
+    unique case (phase_i)
+      PhaseShare1, PhaseShare2: result_core = share_ahead_core;
+      PhaseSum:                 result_core = slot_core;
+      PhaseStep, PhaseStepFit:  result_core = step_core_q;
+      default:                  result_core = cost_ahead_core;
+    endcase
+  end
+
+  assign issue_request = clamp_request(request_q[issue_core]);
+  assign floor_raised = ratio_max_of(floor_q[issue_core], ratio_min_i);
+  assign issue_floor = ratio_min_of(floor_raised, issue_request);
+  assign issue_weight = weight_q[issue_core];
+  assign issue_ratio = ratio_q[issue_core];
+  assign issue_capped = capped_q[issue_core];
+  assign result_target = target_q[result_core];
+  assign result_aux = aux_q[result_core];
+
+  // Issue values. The cap never exceeds the clamped request, so the base can
+  // take the floor raised to the minimum ratio directly, which keeps a
+  // compare off the issue path.
+  ratio_t issue_lower;
+  ratio_t issue_cap;
+  ratio_t issue_base;
+  ratio_t rho_ratio;
+  ratio_t candidate;
+  logic   rho_fits;
+
+  assign issue_cap = cap_of(issue_request);
+  assign issue_lower = ((context_i == CtxMin) || conflict_i) ? ratio_min_i : floor_raised;
+  assign issue_base = ratio_min_of(issue_lower, issue_cap);
   assign rho_ratio = rho_i[RatioW] ? '1 : rho_i[RatioW-1:0];
-  assign candidate = ratio_q[(phase_i == PhaseStepFit) ? step_core_q : slot_core]
-      | ratio_t'(1 << bit_i);
+  assign candidate = issue_ratio | ratio_t'(1 << bit_i);
+  assign rho_fits = !rho_i[RatioW] && (rho_i[RatioW-1:0] <= issue_request);
 
   // ==========================================================================
   // Datapaths
   // ==========================================================================
-  logic             cost_issue;
-  cost_tag_t        cost_issue_tag;
-  logic             cost_issue_valid_q;
-  cost_tag_t        cost_issue_tag_q;
-  act_sum_t         cost_issue_sum_q;
-  logic             cost_valid;
-  logic             cost_used;
-  cost_tag_t        cost_tag;
-  power_t           cost;
-  logic             cost_busy;
+  logic              cost_issue;
+  cost_tag_t         cost_issue_tag;
+  logic              cost_issue_valid_q;
+  cost_tag_t         cost_issue_tag_q;
+  act_sum_t          cost_issue_sum_q;
+  logic              cost_ahead_valid;
+  logic              cost_valid;
+  logic              cost_used;
+  cost_tag_t         cost_tag;
+  power_t            cost;
+  logic              cost_busy;
 
-  logic             share_issue;
-  logic      [ 7:0] share_weight;
-  pool_t            share_pool;
-  logic      [15:0] share_recip;
-  logic      [ 3:0] share_exp;
-  logic             share_ahead_valid;
-  core_t            share_ahead_core;
-  logic             share_valid;
-  logic             share_used;
-  core_t            share_core;
-  pool_t            share;
-  logic             share_busy;
+  logic              share_issue;
+  logic              share_start;
+  share_tag_t        share_issue_tag;
+  logic       [ 7:0] share_weight;
+  pool_t             share_pool;
+  logic       [15:0] share_recip;
+  logic       [ 3:0] share_exp;
+  logic              share_ahead_valid;
+  logic              share_valid;
+  logic              share_used;
+  share_tag_t        share_tag;
+  pool_t             share;
+  logic              share_busy;
+
+  // Only the core of a tag is read ahead of its result
+  /* verilator lint_off UNUSEDSIGNAL */
+  cost_tag_t         cost_ahead_tag;
+  share_tag_t        share_ahead_tag;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign cost_ahead_core  = cost_ahead_tag.core;
+  assign share_ahead_core = share_ahead_tag.core;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -198,7 +268,7 @@ module mvp_alloc_cores
   always_ff @(posedge run_clk) begin
     if (cost_issue) begin
       cost_issue_tag_q <= cost_issue_tag;
-      cost_issue_sum_q <= held_i.core[cost_issue_tag.core].act_sum;
+      cost_issue_sum_q <= held_i.core[issue_core].act_sum;
     end
   end
 
@@ -219,6 +289,8 @@ module mvp_alloc_cores
       .tag_i        (cost_issue_tag_q),
       .act_sum_i    (cost_issue_sum_q),
       .ratio_i      (cost_issue_tag_q.ratio),
+      .ahead_valid_o(cost_ahead_valid),
+      .ahead_tag_o  (cost_ahead_tag),
       .valid_o      (cost_valid),
       .tag_o        (cost_tag),
       .cost_o       (cost),
@@ -226,21 +298,22 @@ module mvp_alloc_cores
   );
 
   mvp_alloc_share #(
-      .TagW (IndexW),
+      .TagW (ShareTagW),
       .PoolW(PoolW)
   ) u_share (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .valid_i      (share_issue),
-      .tag_i        (slot_core),
+      .start_i      (share_start),
+      .tag_i        (share_issue_tag),
       .weight_i     (share_weight),
       .pool_i       (share_pool),
       .recip_i      (share_recip),
       .exponent_i   (share_exp),
       .ahead_valid_o(share_ahead_valid),
-      .ahead_tag_o  (share_ahead_core),
+      .ahead_tag_o  (share_ahead_tag),
       .valid_o      (share_valid),
-      .tag_o        (share_core),
+      .tag_o        (share_tag),
       .share_o      (share),
       .busy_o       (share_busy)
   );
@@ -249,19 +322,22 @@ module mvp_alloc_cores
   // Issue
   // ==========================================================================
   always_comb begin
-    cost_issue     = 1'b0;
-    cost_issue_tag = '{kind: KindBase, core: slot_core, ratio: '0};
-    share_issue    = 1'b0;
-    share_weight   = weight_q[slot_core];
-    share_pool     = pool_i;
-    share_recip    = recip_weights_i;
-    share_exp      = exp_weights_i;
+    cost_issue            = 1'b0;
+    cost_issue_tag        = '0;
+    cost_issue_tag.kind   = KindBase;
+    cost_issue_tag.core   = issue_core;
+    cost_issue_tag.weight = issue_weight;
+    share_issue           = 1'b0;
+    share_weight          = issue_weight;
+    share_pool            = pool_i;
+    share_recip           = recip_weights_i;
+    share_exp             = exp_weights_i;
 
     unique case (phase_i)
       PhaseBase: begin
         if (slot_i < CoreSlots) begin
           cost_issue           = 1'b1;
-          cost_issue_tag.ratio = base_of(slot_core);
+          cost_issue_tag.ratio = issue_base;
         end
       end
 
@@ -269,37 +345,37 @@ module mvp_alloc_cores
       PhaseCap: begin
         if (context_i == CtxTrial) begin
           if (slot_i < PairSlots) begin
-            cost_issue          = 1'b1;
-            cost_issue_tag.core = pair_core;
+            cost_issue = 1'b1;
             if (slot_i[0]) begin
               cost_issue_tag.kind  = KindRho;
               cost_issue_tag.ratio = rho_ratio;
             end else begin
               cost_issue_tag.kind  = KindCap;
-              cost_issue_tag.ratio = cap_of(pair_core);
+              cost_issue_tag.ratio = issue_cap;
             end
           end
         end else if (slot_i < CoreSlots) begin
           cost_issue           = 1'b1;
           cost_issue_tag.kind  = KindCap;
-          cost_issue_tag.ratio = cap_of(slot_core);
+          cost_issue_tag.ratio = issue_cap;
         end
       end
 
       PhaseFit: begin
-        if ((slot_i < CoreSlots) && !capped_q[slot_core]) begin
-          cost_issue           = 1'b1;
-          cost_issue_tag.kind  = KindFit;
-          cost_issue_tag.ratio = candidate;
+        if ((slot_i < CoreSlots) && !issue_capped) begin
+          cost_issue                = 1'b1;
+          cost_issue_tag.kind       = KindFit;
+          cost_issue_tag.ratio      = candidate;
+          cost_issue_tag.within_cap = (candidate <= issue_cap);
         end
       end
 
       PhaseStepFit: begin
         if (slot_i == '0) begin
-          cost_issue           = 1'b1;
-          cost_issue_tag.kind  = KindFit;
-          cost_issue_tag.core  = step_core_q;
-          cost_issue_tag.ratio = candidate;
+          cost_issue                = 1'b1;
+          cost_issue_tag.kind       = KindFit;
+          cost_issue_tag.ratio      = candidate;
+          cost_issue_tag.within_cap = (candidate <= step_cap_q);
         end
       end
 
@@ -309,7 +385,7 @@ module mvp_alloc_cores
 
       PhaseShare2: begin
         share_issue  = (slot_i < CoreSlots);
-        share_weight = capped_q[slot_core] ? '0 : weight_q[slot_core];
+        share_weight = issue_capped ? '0 : issue_weight;
         share_pool   = freed_q;
         share_recip  = recip_freed_i;
         share_exp    = exp_freed_i;
@@ -319,6 +395,9 @@ module mvp_alloc_cores
       end
     endcase
   end
+
+  assign share_start     = share_issue && (slot_i == '0);
+  assign share_issue_tag = '{core: slot_core, rho_fits: rho_fits};
 
   // ==========================================================================
   // Results
@@ -333,43 +412,34 @@ module mvp_alloc_cores
   ratio_t    ratio_value;
   logic      cap_fits;
   logic      fit_accept;
-  target_t   share_base_q;
-  power_t    share_aux_q;
-  ratio_t    share_request_q;
+  logic      result_load;
+  target_t   result_target_q;
+  power_t    result_aux_q;
   target_t   share_target;
   logic      share_yes;
   power_t    step_cost;
   cost_sum_t excess;
 
-  assign cap_fits = target_t'(cost) <= target_q[cost_tag.core];
+  // The target and cost of a core are read a cycle ahead of its result.
+  // Targets are written only by base costs and shares, and the result
+  // written in the cycle of such a read is always for another core.
+  assign result_load = cost_ahead_valid || share_ahead_valid;
 
-  // The core of a share is known a cycle before the share, so its target,
-  // cost and request are read then. No core comes twice in a pass, so the
-  // write of the share before cannot touch them.
   always_ff @(posedge run_clk) begin
-    if (share_ahead_valid) begin
-      share_base_q    <= target_q[share_ahead_core];
-      share_aux_q     <= aux_q[share_ahead_core];
-      share_request_q <= request_q[share_ahead_core];
+    if (result_load) begin
+      result_target_q <= result_target;
+      result_aux_q    <= result_aux;
     end
   end
 
-  assign share_target = share_base_q + target_t'(share);
-  assign share_yes = !rho_i[RatioW] && (rho_i[RatioW-1:0] <= share_request_q)
-      && (target_t'(share_aux_q) <= share_target);
-  assign step_cost = aux_q[step_core_q];
+  assign cap_fits = target_t'(cost) <= result_target_q;
+  assign fit_accept = cost_tag.within_cap && cap_fits;
+  assign share_target = result_target_q + target_t'(share);
+  assign share_yes = share_tag.rho_fits && (target_t'(result_aux_q) <= share_target);
+  assign step_cost = result_aux;
   assign excess = granted_q - cost_sum_t'(budget_i);
   assign step_fits_o = cost_sum_t'(step_cost) >= excess;
   assign step_last_o = (step_core_q == '0);
-
-  always_comb begin
-    if (phase_i == PhaseStepFit) begin
-      fit_accept = (cost_tag.ratio <= step_cap_q);
-    end else begin
-      fit_accept = !capped_q[cost_tag.core] && (cost_tag.ratio <= cap_of(cost_tag.core));
-    end
-    fit_accept = fit_accept && cap_fits;
-  end
 
   always_comb begin
     target_we    = 1'b0;
@@ -408,7 +478,7 @@ module mvp_alloc_cores
 
     if (share_used) begin
       target_we    = 1'b1;
-      target_index = share_core;
+      target_index = share_tag.core;
       target_value = share_target;
     end
 
@@ -428,15 +498,16 @@ module mvp_alloc_cores
     end
   end
 
+  logic prep_write;
+
+  assign prep_write = (phase_i == PhasePrep) && (slot_i >= PrepFirst) && (slot_i < PrepEnd);
+
   always_ff @(posedge run_clk) begin
     for (int core = 0; core < NUM_CORES; core++) begin
       if (start_i) begin
         request_q[core] <= alloc_cfg_i[core].request;
         floor_q[core]   <= alloc_cfg_i[core].floor;
         weight_q[core]  <= alloc_cfg_i[core].weight;
-      end else if ((phase_i == PhasePrep) && (slot_i == slot_t'(core) + PrepFirst)) begin
-        request_q[core] <= prep_request;
-        floor_q[core]   <= prep_floor;
       end
       if (target_we && (target_index == core_t'(core))) begin
         target_q[core] <= target_value;
@@ -463,10 +534,10 @@ module mvp_alloc_cores
         leak_sum_q   <= '0;
         weight_sum_q <= '0;
         floor_max_q  <= '0;
-      end else if ((slot_i >= PrepFirst) && (slot_i < PrepEnd)) begin
-        leak_sum_q   <= leak_sum_q + leak_sum_t'(held_i.core[prep_core].leak_power);
-        weight_sum_q <= weight_sum_q + weight_sum_t'(weight_q[prep_core]);
-        floor_max_q  <= ratio_max_of(floor_max_q, prep_floor);
+      end else if (prep_write) begin
+        leak_sum_q   <= leak_sum_q + leak_sum_t'(held_i.core[issue_core].leak_power);
+        weight_sum_q <= weight_sum_q + weight_sum_t'(issue_weight);
+        floor_max_q  <= ratio_max_of(floor_max_q, issue_floor);
       end
     end
 
@@ -489,9 +560,9 @@ module mvp_alloc_cores
       freed_weight_q <= '0;
     end else if (cost_used && (cost_tag.kind == KindCap)) begin
       if (cap_fits) begin
-        freed_q <= freed_q + pool_t'(target_q[cost_tag.core] - target_t'(cost));
+        freed_q <= freed_q + pool_t'(result_target_q) - pool_t'(cost);
       end else begin
-        freed_weight_q <= freed_weight_q + weight_sum_t'(weight_q[cost_tag.core]);
+        freed_weight_q <= freed_weight_q + weight_sum_t'(cost_tag.weight);
       end
     end
   end
@@ -511,17 +582,17 @@ module mvp_alloc_cores
       if ((phase_i == PhaseFit) || (phase_i == PhaseSetup)) begin
         granted_q <= cost_sum_t'(reserve_i);
       end else if ((phase_i == PhaseSum) && (slot_i < CoreSlots)) begin
-        granted_q <= granted_q + cost_sum_t'(aux_q[slot_core]);
+        granted_q <= granted_q + cost_sum_t'(result_aux);
       end else if (phase_i == PhaseStep) begin
         if (step_fits_o) begin
-          step_cap_q <= ratio_q[step_core_q];
+          step_cap_q <= issue_ratio;
           step_old_q <= step_cost;
         end else begin
           granted_q   <= granted_q - cost_sum_t'(step_cost);
           step_core_q <= step_core_q - core_t'(1);
         end
       end else if ((phase_i == PhaseStepFit) && (slot_i > TurnEnd) && cost_idle_o) begin
-        granted_q <= granted_q - cost_sum_t'(step_old_q) + cost_sum_t'(aux_q[step_core_q]);
+        granted_q <= granted_q - cost_sum_t'(step_old_q) + cost_sum_t'(result_aux);
       end
       if (phase_i == PhaseSum) begin
         step_core_q <= LastCore;
@@ -562,16 +633,54 @@ module mvp_alloc_cores
   assign second_split_end = (phase_i == PhaseShare2) && (slot_i >= CoreSlots) && !share_busy;
   assign fit_taken        = cost_used && (cost_tag.kind == KindFit) && (phase_i == PhaseFit);
 
+`ifndef SYNTHESIS
+  ratio_t fit_cap;
+  ratio_t share_request;
+  logic   fit_within_cap;
+  logic   ahead_written;
+  logic   cost_tag_target;
+  logic   cost_target_current;
+  logic   cap_weight_current;
+  logic   share_state_current;
+  logic   share_rho_current;
+
+  assign fit_cap = cap_of(clamp_request(request_q[cost_tag.core]));
+  assign share_request = clamp_request(request_q[share_tag.core]);
+  assign fit_within_cap = !capped_q[cost_tag.core] && (cost_tag.ratio <= fit_cap);
+  assign ahead_written = target_we && (target_index == result_core);
+  assign cost_tag_target = cost_tag.kind inside {KindCap, KindFit};
+  assign cost_target_current = result_target_q == target_q[cost_tag.core];
+  assign cap_weight_current = cost_tag.weight == weight_q[cost_tag.core];
+  assign share_state_current = (result_target_q == target_q[share_tag.core])
+      && (result_aux_q == aux_q[share_tag.core]);
+  assign share_rho_current = share_tag.rho_fits
+      == (!rho_i[RatioW] && (rho_i[RatioW-1:0] <= share_request));
+`endif
+
   `MVP_ASSERT(a_cost_expected, cost_valid && (phase_i != PhasePrep) |-> cost_used, clk_i, rst_ni)
   `MVP_ASSERT(a_share_expected, share_valid && (phase_i != PhasePrep) |-> share_used, clk_i, rst_ni)
   `MVP_ASSERT(a_share_ahead_other_core,
-              share_ahead_valid && share_valid |-> share_ahead_core != share_core, clk_i, rst_ni)
+              share_ahead_valid && share_valid |-> share_ahead_core != share_tag.core, clk_i,
+              rst_ni)
   `MVP_ASSERT(a_split_within_pool,
               first_split_end |-> (share_total_q < pool_i) || (share_total_q == '0), clk_i, rst_ni)
   `MVP_ASSERT(a_freed_within_pool,
               second_split_end |-> (share_total_q < freed_q) || (share_total_q == '0), clk_i,
               rst_ni)
-  `MVP_ASSERT(a_fit_within_cap,
-              fit_taken && fit_accept |-> cost_tag.ratio <= cap_of(cost_tag.core), clk_i, rst_ni)
+  `MVP_ASSERT(a_fit_within_cap, fit_taken && fit_accept |-> fit_within_cap, clk_i, rst_ni)
+
+  // Values read ahead or carried in a tag still match the state at the result
+  `MVP_ASSERT(a_ahead_not_written, result_load && (phase_i != PhasePrep) |-> !ahead_written, clk_i,
+              rst_ni)
+  `MVP_ASSERT(a_cost_target_current, cost_used && cost_tag_target |-> cost_target_current, clk_i,
+              rst_ni)
+  `MVP_ASSERT(a_cap_weight_current, cost_used && (cost_tag.kind == KindCap) |-> cap_weight_current,
+              clk_i, rst_ni)
+  `MVP_ASSERT(a_step_fit_core,
+              cost_ahead_valid && (phase_i == PhaseStepFit) |-> cost_ahead_core == step_core_q,
+              clk_i, rst_ni)
+  `MVP_ASSERT(a_share_state_current, share_used |-> share_state_current, clk_i, rst_ni)
+  `MVP_ASSERT(a_share_rho_current, share_used && (phase_i == PhaseShare2) |-> share_rho_current,
+              clk_i, rst_ni)
 
 endmodule

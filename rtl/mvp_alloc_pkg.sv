@@ -30,8 +30,8 @@ package mvp_alloc_pkg;
   // --------------------------------------------------------------------------
   // Schedule
   // --------------------------------------------------------------------------
-  // A fit result is written five cycles after its issue decision, so a fit
-  // round never takes fewer slots than that.
+  // A fit result is written four cycles after its issue decision, in time
+  // for the next round when a round takes at least five slots.
   localparam int unsigned FitTurn = 5;
 
   // Prep slot of core 0, after the table count at VMAX has settled

@@ -22,11 +22,14 @@ SIM_PLUSARGS    := +verilator+rand+reset+2
 
 .PHONY: all lint test elab synth synth-hier gates pnr gls gls-top clean
 
-all: lint test elab
+all: lint test elab formal
 
 # Unit and top-level test fragments add to TEST_TARGETS
 TEST_TARGETS :=
 include $(sort $(wildcard dv/*/unit.mk))
+
+# SymbiYosys proofs, with their assertions run in Verilator as a test
+include dv/formal/formal.mk
 
 test: $(TEST_TARGETS)
 

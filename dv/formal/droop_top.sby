@@ -1,0 +1,35 @@
+# ============================================================================
+# droop_top.sby : droop latency at two cores, top level
+# ============================================================================
+
+[tasks]
+stretch
+throttle
+
+[options]
+stretch: mode prove
+throttle: mode bmc
+throttle: depth 12
+
+[engines]
+stretch: abc pdr
+throttle: smtbmc --nopresat bitwuzla
+
+[script]
+read_slang -D FORMAL -G NUM_CORES=2 --top mvp_fv_droop_top -f @FORMAL_F@ @MVP_ROOT@/dv/formal/mvp_fv_pkg.sv @MVP_ROOT@/dv/formal/mvp_fv_droop_top.sv
+hierarchy -top mvp_fv_droop_top
+proc
+
+# Clock-gate latches to clock enables, so one global clock remains
+opt -keepdc -fast
+formalff -declockgate
+opt_clean
+select -assert-none t:$dlatch t:$adlatch t:$sr %u %u
+
+# One property per task
+stretch: chformal -assert -remove c:*a_trip_throttle*
+throttle: chformal -assert -remove c:*a_trip_stretch*
+
+# Assertions left for the solver
+select -assert-count 2 t:$check r:FLAVOR=assert %i
+prep -top mvp_fv_droop_top

@@ -1,0 +1,28 @@
+# ============================================================================
+# dvfs_top.sby : frequency and voltage invariant at two cores, top level
+# ============================================================================
+
+[tasks]
+bmc
+
+[options]
+mode bmc
+depth 24
+
+[engines]
+smtbmc --nopresat bitwuzla
+
+[script]
+read_slang -D FORMAL -G NUM_CORES=2 --top mvp_fv_dvfs_top -f @FORMAL_F@ @MVP_ROOT@/dv/formal/mvp_fv_dvfs_top.sv
+hierarchy -top mvp_fv_dvfs_top
+proc
+
+# Clock-gate latches to clock enables, so one global clock remains
+opt -keepdc -fast
+formalff -declockgate
+opt_clean
+select -assert-none t:$dlatch t:$adlatch t:$sr %u %u
+
+# Assertions left for the solver
+select -assert-count 2 t:$check r:FLAVOR=assert %i
+prep -top mvp_fv_dvfs_top

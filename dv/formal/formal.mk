@@ -1,0 +1,68 @@
+# ============================================================================
+# formal.mk : SymbiYosys proofs and their assertions in simulation
+# ============================================================================
+
+FORMAL_BUILD   := $(BUILD)/formal
+FORMAL_DIR     := $(MVP_ROOT)/dv/formal
+FORMAL_RTL_F   := $(FORMAL_BUILD)/rtl_formal.f
+SBY            ?= sby
+# Seconds per run; a run cut off by the limit fails
+FORMAL_TIMEOUT ?= 600
+
+# Proof runs as sby file and task. The cover that sets the sequencer's depth
+# and the top-level invariant have a target of their own, because the top
+# level alone takes longer than the rest together.
+FORMAL_RUNS       := droop_top.stretch \
+                     droop_top.throttle \
+                     droop_path.default \
+                     droop_path.minimal \
+                     dvfs_seq.bmc_fixed
+FORMAL_EXTRA_RUNS := dvfs_seq.cover_fixed \
+                     dvfs_top.bmc
+
+.PHONY: formal formal-extra test-formal-sva
+
+formal: $(addprefix formal-,$(FORMAL_RUNS))
+
+formal-extra: $(addprefix formal-,$(FORMAL_EXTRA_RUNS))
+
+# The proofs read the clock-gate cell model in place of rtl/mvp_clock_gate.sv
+$(FORMAL_RTL_F): $(RTL_F)
+	mkdir -p $(FORMAL_BUILD)
+	{ grep -v -e '^//' -e '/mvp_clock_gate\.sv$$' $(RTL_F); \
+	  echo '$${MVP_ROOT}/dv/formal/mvp_fv_clock_gate.sv'; } \
+	  | sed 's#$${MVP_ROOT}#$(MVP_ROOT)#g' > $@
+
+# Proof and task of a formal-PROOF.TASK target
+formal_proof = $(basename $*)
+formal_task  = $(subst .,,$(suffix $*))
+
+# Each run has its own sby file and work folder. It passes only when sby exits
+# cleanly and its status reads PASS, so a failure, an UNKNOWN, a time-out or a
+# missing tool fails the target.
+formal-%: $(FORMAL_RTL_F)
+	sed -e 's#@MVP_ROOT@#$(MVP_ROOT)#g' -e 's#@FORMAL_F@#$(FORMAL_RTL_F)#g' \
+	  $(FORMAL_DIR)/$(formal_proof).sby > $(FORMAL_BUILD)/$*.sby
+	cd $(FORMAL_BUILD) && \
+	  timeout $(FORMAL_TIMEOUT) $(SBY) -f -d $* $*.sby $(formal_task) > $*.log 2>&1; \
+	  status=$$?; grep -E 'summary|DONE' $(FORMAL_BUILD)/$*.log; \
+	  test $$status -eq 0 && grep -q '^PASS' $(FORMAL_BUILD)/$*/status \
+	  || { echo "formal-$*: not proved, see $(FORMAL_BUILD)/$*.log"; exit 1; }
+
+# ----------------------------------------------------------------------------
+# The same assertions in Verilator, on random traffic within the assumptions
+# ----------------------------------------------------------------------------
+FORMAL_SVA_SRCS := $(FORMAL_DIR)/mvp_fv_pkg.sv \
+                   $(FORMAL_DIR)/mvp_fv_droop_top.sv \
+                   $(FORMAL_DIR)/mvp_fv_droop_path.sv \
+                   $(FORMAL_DIR)/mvp_fv_dvfs_top.sv \
+                   $(FORMAL_DIR)/mvp_fv_dvfs_seq.sv \
+                   $(FORMAL_DIR)/tb_formal.sv
+
+TEST_TARGETS += test-formal-sva
+
+test-formal-sva:
+	mkdir -p $(FORMAL_BUILD)/sva
+	$(VERILATOR) $(VERILATOR_FLAGS) --top-module tb_formal -I$(MVP_ROOT)/rtl \
+	  --Mdir $(FORMAL_BUILD)/sva -f $(RTL_F) $(FORMAL_SVA_SRCS)
+	$(FORMAL_BUILD)/sva/Vtb_formal $(SIM_PLUSARGS)

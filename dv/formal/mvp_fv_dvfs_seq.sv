@@ -1,0 +1,283 @@
+// ============================================================================
+// mvp_fv_dvfs_seq.sv : frequency and voltage invariant on the sequencer
+// ============================================================================
+
+module mvp_fv_dvfs_seq
+  import mvp_pkg::*;
+#(
+    parameter int unsigned NUM_CORES  = 2,
+    // Zero keeps the shadow at its reset table, so every adoption adopts the
+    // same group
+    parameter bit          FREE_TABLE = 1'b1
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input logic                        boundary_i,
+    input logic                        auto_mode_i,
+    input logic        [         15:0] reg_timeout_i,
+    input logic        [         15:0] clk_timeout_i,
+    input logic                        reg_fault_i,
+    input ratio_t      [NUM_CORES-1:0] sw_target_i,
+    input target_set_t                 auto_target_i,
+    input logic                        auto_target_valid_i,
+
+    // Software side of the V/F group
+    input logic      shadow_write_i,
+    input vf_group_t shadow_data_i,
+    input logic      commit_i,
+
+    input logic                 rail_ack_i,
+    input logic [NUM_CORES-1:0] ratio_ack_i,
+
+    // Work the plants had in hand at reset
+    input logic                   rail_stale_i,
+    input vcode_t                 rail_stale_code_i,
+    input logic   [NUM_CORES-1:0] ratio_stale_i,
+    input ratio_t [NUM_CORES-1:0] ratio_stale_code_i
+);
+
+  localparam int unsigned BootRailAcks = 4;
+  localparam int unsigned NeedW        = VcodeW + 1;
+
+  typedef logic [NeedW-1:0] need_t;
+
+  // ==========================================================================
+  // V/F group registers
+  // ==========================================================================
+  // The shadow holds while a commit is pending, a commit is taken only when
+  // the check passes, and adoption copies the shadow into the active group at
+  // the end of the cycle of vf_adopt_o
+  vf_group_t vf_active_q;
+  vf_group_t vf_shadow_q;
+  vf_group_t vf_shadow;
+  logic      vf_pending_q;
+  logic      vf_adopt;
+
+  function automatic need_t code_need(vf_group_t group, ratio_t ratio_code);
+    return need_t'(group.codes[ratio_code]) + need_t'(group.guard);
+  endfunction
+
+  function automatic logic commit_ok(vf_group_t shadow, vf_group_t active);
+    logic  ok;
+    need_t zero_need;
+    need_t zero_limit;
+
+    ok = 1'b1;
+    for (int r = 0; r < NumRatios - 1; r++) begin
+      ok &= shadow.codes[r+1] >= shadow.codes[r];
+    end
+    ok &= code_need(shadow, shadow.ratio_min) <= need_t'(shadow.vmax);
+    ok &= shadow.vmax <= VmaxReset;
+
+    zero_need  = code_need(active, '0) > code_need(shadow, '0)
+        ? code_need(active, '0) : code_need(shadow, '0);
+    zero_limit = active.vmax < shadow.vmax ? need_t'(active.vmax) : need_t'(shadow.vmax);
+    ok &= zero_need <= zero_limit;
+    return ok;
+  endfunction
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      vf_active_q  <= vf_reset_group();
+      vf_shadow_q  <= vf_reset_group();
+      vf_pending_q <= 1'b0;
+    end else if (vf_adopt && vf_pending_q) begin
+      vf_active_q  <= vf_shadow;
+      vf_pending_q <= 1'b0;
+    end else if (!vf_pending_q) begin
+      if (shadow_write_i) begin
+        vf_shadow_q <= shadow_data_i;
+      end else if (commit_i && commit_ok(vf_shadow, vf_active_q)) begin
+        vf_pending_q <= 1'b1;
+      end
+    end
+  end
+
+  // The fixed table is selected here rather than in the register, because a
+  // register written only under reset reads X in the proofs
+  assign vf_shadow = FREE_TABLE ? vf_shadow_q : vf_reset_group();
+
+  // ==========================================================================
+  // Design
+  // ==========================================================================
+  vcode_t                       rail_vcode;
+  logic                         rail_req;
+  ratio_t     [NUM_CORES-1:0]   ratio;
+  logic       [NUM_CORES-1:0]   ratio_req;
+  logic                         reg_timeout;
+  logic                         clk_timeout;
+  rail_dvfs_t                   rail_status;
+  core_dvfs_t [NUM_CORES-1:0]   core_status;
+
+  mvp_dvfs_seq #(
+      .NUM_CORES(NUM_CORES)
+  ) u_dut (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .boundary_i         (boundary_i),
+      .auto_mode_i        (auto_mode_i),
+      .reg_timeout_i      (reg_timeout_i),
+      .clk_timeout_i      (clk_timeout_i),
+      .reg_fault_i        (reg_fault_i),
+      .vf_active_i        (vf_active_q),
+      .vf_shadow_i        (vf_shadow),
+      .vf_pending_i       (vf_pending_q),
+      .vf_adopt_o         (vf_adopt),
+      .sw_target_i        (sw_target_i),
+      .auto_target_i      (auto_target_i),
+      .auto_target_valid_i(auto_target_valid_i),
+      .rail_vcode_o       (rail_vcode),
+      .rail_req_o         (rail_req),
+      .rail_ack_i         (rail_ack_i),
+      .ratio_o            (ratio),
+      .ratio_req_o        (ratio_req),
+      .ratio_ack_i        (ratio_ack_i),
+      .reg_timeout_o      (reg_timeout),
+      .clk_timeout_o      (clk_timeout),
+      .rail_status_o      (rail_status),
+      .core_status_o      (core_status)
+  );
+
+`ifdef FORMAL
+  // Proofs start in reset, which is the only reset. The plants start in any
+  // state, which stands for whatever they were doing before it.
+  logic first_cycle_q = 1'b1;
+  logic rst_seen_q;
+
+  always_ff @(posedge clk_i) begin
+    first_cycle_q <= 1'b0;
+    rst_seen_q    <= rst_ni;
+  end
+
+  m_reset_first: assume property (@(posedge clk_i) !first_cycle_q || !rst_ni);
+  m_reset_once: assume property (@(posedge clk_i) first_cycle_q || rst_ni || !rst_seen_q);
+`endif
+
+  // ==========================================================================
+  // Plants
+  // ==========================================================================
+  // Not reset: reset does not reach the regulator or the clock generators.
+  // Each one moves to a code only when it acknowledges. A plant that had work
+  // in hand at reset finishes that work with its first acknowledge.
+  logic   rail_ack_q;
+  vcode_t rail_level_q;
+  logic   rail_stale_q;
+  vcode_t rail_stale_code_q;
+
+  logic   [NUM_CORES-1:0] ratio_ack_q;
+  ratio_t [NUM_CORES-1:0] ratio_level_q;
+  logic   [NUM_CORES-1:0] ratio_stale_q;
+  ratio_t [NUM_CORES-1:0] ratio_stale_code_q;
+
+  logic rail_ack_rise;
+  assign rail_ack_rise = rail_ack_i && !rail_ack_q;
+
+  always_ff @(posedge clk_i) begin
+    rail_ack_q <= rail_ack_i;
+    if (rail_ack_rise) begin
+      rail_level_q <= rail_stale_q ? rail_stale_code_q : rail_vcode;
+    end
+    if (!rst_ni) begin
+      rail_stale_q      <= rail_stale_i;
+      rail_stale_code_q <= rail_stale_code_i;
+    end else if (rail_ack_rise) begin
+      rail_stale_q <= 1'b0;
+    end
+  end
+
+  // Handshake rules, regulator side
+  m_rail_ack_rise: assume property (@(posedge clk_i) !rail_ack_rise || rail_req);
+  m_rail_ack_fall: assume property (@(posedge clk_i) !(rail_ack_q && !rail_ack_i) || !rail_req);
+
+  for (genvar core = 0; core < NUM_CORES; core++) begin : g_clock
+    logic ack_rise;
+    assign ack_rise = ratio_ack_i[core] && !ratio_ack_q[core];
+
+    always_ff @(posedge clk_i) begin
+      ratio_ack_q[core] <= ratio_ack_i[core];
+      if (ack_rise) begin
+        ratio_level_q[core] <= ratio_stale_q[core] ? ratio_stale_code_q[core] : ratio[core];
+      end
+      if (!rst_ni) begin
+        ratio_stale_q[core]      <= ratio_stale_i[core];
+        ratio_stale_code_q[core] <= ratio_stale_code_i[core];
+      end else if (ack_rise) begin
+        ratio_stale_q[core] <= 1'b0;
+      end
+    end
+
+    // Handshake rules, clock-generator side
+    m_ratio_ack_rise: assume property (@(posedge clk_i) !ack_rise || ratio_req[core]);
+    m_ratio_ack_fall: assume property (@(posedge clk_i)
+        !(ratio_ack_q[core] && !ratio_ack_i[core]) || !ratio_req[core]);
+  end
+
+  // ==========================================================================
+  // Resynchronization point
+  // ==========================================================================
+  // BOOT_DONE, or at the latest the fourth rail acknowledge after reset, when
+  // the plants hold the boot state
+  logic [2:0] rail_acks_q;
+  logic       synced;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rail_acks_q <= '0;
+    end else if (rail_ack_rise && rail_acks_q < 3'(BootRailAcks)) begin
+      rail_acks_q <= rail_acks_q + 3'd1;
+    end
+  end
+
+  assign synced = rail_status.boot_done || rail_acks_q >= 3'(BootRailAcks);
+
+  // ==========================================================================
+  // Invariant
+  // ==========================================================================
+  vcode_t voltage;
+  assign voltage = rail_req && rail_vcode < rail_level_q ? rail_vcode : rail_level_q;
+
+  for (genvar core = 0; core < NUM_CORES; core++) begin : g_invariant
+    ratio_t frequency;
+    assign frequency = ratio_req[core] && ratio[core] > ratio_level_q[core]
+        ? ratio[core] : ratio_level_q[core];
+
+    a_frequency_legal: assert property (@(posedge clk_i) disable iff (!rst_ni)
+        !synced || code_need(vf_active_q, frequency) <= need_t'(voltage));
+  end
+
+  a_adopt_pending: assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !vf_adopt || vf_pending_q);
+
+  // Every plant has acknowledged since reset
+  a_stale_done: assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !synced || (!rail_stale_q && ratio_stale_q == '0));
+
+  // Acknowledged state as RAIL_STATUS and DVFS_STATUS show it
+  a_rail_ack_state: assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !synced || rail_status.ack == rail_level_q);
+
+  for (genvar core = 0; core < NUM_CORES; core++) begin : g_ack_state
+    a_ratio_ack_state: assert property (@(posedge clk_i) disable iff (!rst_ni)
+        !synced || core_status[core].ack == ratio_level_q[core]);
+  end
+
+`ifdef FORMAL
+  // ==========================================================================
+  // Depth cover: one rise and one fall of the rail after resynchronization
+  // ==========================================================================
+  logic rail_rose_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rail_rose_q <= 1'b0;
+    end else if (synced && rail_level_q > BootVcode) begin
+      rail_rose_q <= 1'b1;
+    end
+  end
+
+  c_rail_rise_fall: cover property (@(posedge clk_i) disable iff (!rst_ni)
+      rail_rose_q && rail_level_q == BootVcode);
+`endif
+
+endmodule

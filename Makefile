@@ -31,6 +31,9 @@ include $(sort $(wildcard dv/*/unit.mk))
 # SymbiYosys proofs, with their assertions run in Verilator as a test
 include dv/formal/formal.mk
 
+# Line and branch coverage of the top-level tests
+include dv/coverage/coverage.mk
+
 test: $(TEST_TARGETS)
 
 # ----------------------------------------------------------------------------

@@ -10,6 +10,9 @@
 #include <type_traits>
 
 #include "Vmvp_pcu.h"
+#if VM_COVERAGE
+#include "verilated_cov.h"
+#endif
 #include "plants.h"
 #include "ref_model.h"
 #include "snap_model.h"
@@ -229,7 +232,13 @@ Harness::Harness(const std::string& test_name, uint64_t seed) : impl_(new Impl) 
 }
 
 Harness::~Harness() {
-  if (impl_ && impl_->dut) impl_->dut->final();
+  if (!impl_ || !impl_->dut) return;
+  impl_->dut->final();
+#if VM_COVERAGE
+  // Every test has its own context, so its coverage is written before the
+  // context goes
+  impl_->context->coveragep()->write(("coverage-" + impl_->name + ".dat").c_str());
+#endif
 }
 
 Vmvp_pcu&          Harness::dut() { return *impl_->dut; }

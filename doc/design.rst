@@ -139,6 +139,25 @@ ratio search, because cost only rises with ratio. A run at 16 cores
 publishes within 1,268 cycles of the budget, which fits a control period of
 three intervals or more.
 
+The allocator works only in the first part of each control period, so its
+operators are shared over time rather than copied. The count of ratios legal
+at a trial code is found by a two-level search, which relies on the table
+being non-decreasing. The last entry of each group of eight ratios is
+compared first, then the seven other entries of the group that holds the
+first miss, and the guard band is taken off the code once at the load. The
+same group port reads the codes of the minimum ratio and of the highest
+floor. One normalizer serves both weight sums, and one subtractor forms the
+budget less the base cost, the floor cost or the granted sum, whichever the
+phase needs. Each per-core field has one read port at issue and one a cycle
+ahead of a result, and what a result needs of its core (the fit ratio, the
+freed weight, the rho test) travels in the pipeline tag. The voltage factor of
+a code is formed on the cost multiplier in the setup cycles before the first
+cost, the pool times the reciprocal is formed once per split pass, and the
+leakage product is formed a byte of the exponent at a time on one multiplier.
+Every result stays exact against the model, and ``make test-alloc`` checks
+every run against the latest cycles of the interface datasheet's Allocation
+timing, at 2, 4 and 16 cores.
+
 The capping controller evaluates its three loops on one shared multiplier in
 turn, takes the minimum, clamps it, and updates the trims four cycles later.
 Its results are out eight cycles after the minimum feasible budget arrives.
@@ -234,13 +253,24 @@ Size and Timing
 
 The reference flow is ASAP7 at 575 MHz (1,739 ps). The full design at 16
 cores is synthesized and timed at the slow corner before placement by
-``make synth``, with the port delays of ``syn/constraint.sdc``. It has 136,815
-cells and a worst setup slack of +23.5 ps, with no timing exception. The 21
-endpoints within 10% of the period (174 ps) are all filter registers of the
-thermal file, from ``temp_code_i`` through the filter add to
-``u_telemetry_in.u_thermal.g_core[*].temp_q``, between +23.5 ps and
-+173.0 ps. Every endpoint of that margin is listed one per line in
-``synth_timing_near.rpt`` beside the timing report.
+``make synth``, with the port delays of ``syn/constraint.sdc``. It has 123,618
+cells and a worst setup slack of +36.9 ps, with no timing exception. Every
+endpoint within 10% of the period (174 ps) is listed, one per line with its
+start point, in ``synth_timing_near.rpt`` beside the timing report. There are
+528 of them, between +36.9 ps and +173.8 ps, in these groups:
+
+* the allocator (432): its phase register ``state_q`` through the phase
+  decode and the per-core write selects to the per-core targets
+  ``u_cores.target_q`` (336), the cost issue registers (53) and its sums,
+  slot and phase registers (34), and single multiply stages of its leakage
+  and share pipelines (9),
+* the capping controller's product and step registers to its step and trim
+  registers (50),
+* ``temp_code_i`` through the filter add to the thermal filter registers
+  ``u_telemetry_in.u_thermal.g_core[*].temp_q`` (22),
+* single multiply and accumulate stages of the leakage unit (15), the
+  estimator (6) and the window monitor (1),
+* the sequencer's table search results to two clock-gate enables (2).
 
 The first full synthesis failed by 247 ps on three groups of paths, each
 fixed in the RTL. The thermal trips were evaluated in the same cycle as the
@@ -256,42 +286,51 @@ The table below gives the size of each unit. The generic gates are counted
 by ``make gates`` after ``synth -noabc`` with the hierarchy kept. The mapped
 cells come from ``make synth-hier``, which keeps every module, so no logic is
 optimized across a unit boundary and its total is above the flat netlist of
-``make synth``. Both were run before four registers of the allocator were
-given a reset, which moves about 55 flops from a gated clock to the main
-clock with an enable.
+``make synth``.
 
-====================== ========= ============= ============
-Unit                   Instances Generic gates Mapped cells
-====================== ========= ============= ============
-``mvp_budget_alloc``   1         31,502        35,801
-``mvp_regfile``        1         28,648        22,441
-``mvp_throttle_arb``   16        27,952        20,584
-``mvp_sensor_fe``      16        25,264        23,328
-``mvp_telemetry_in``   1         15,050        12,569
-``mvp_dvfs_seq``       1         11,070        10,683
-``mvp_cap_ctrl``       1         7,312         6,123
-``mvp_leak_current``   1         6,178         7,351
-``mvp_power_est``      1         4,957         7,388
-``mvp_droop_det``      16        4,288         4,352
-``mvp_window_mon``     1         2,641         3,137
-``mvp_func_eval``      1         2,180         2,512
-``mvp_held_set``       1         1,383         4,043
-``mvp_timebase``       1         212           209
-``mvp_pcu`` own logic  1         55            53
-Total                            168,692       160,574
-====================== ========= ============= ============
+===================== ========= ============= ============
+Unit                  Instances Generic gates Mapped cells
+===================== ========= ============= ============
+``mvp_budget_alloc``  1         18,489        24,113
+``mvp_regfile``       1         28,648        22,174
+``mvp_sensor_fe``     16        25,264        23,328
+``mvp_throttle_arb``  16        19,472        19,512
+``mvp_telemetry_in``  1         15,048        12,509
+``mvp_dvfs_seq``      1         11,070        10,683
+``mvp_cap_ctrl``      1         7,312         6,123
+``mvp_leak_current``  1         6,178         7,351
+``mvp_power_est``     1         4,957         7,388
+``mvp_droop_det``     16        4,288         4,352
+``mvp_window_mon``    1         2,641         3,011
+``mvp_func_eval``     1         2,180         2,513
+``mvp_held_set``      1         1,383         4,043
+``mvp_timebase``      1         212           209
+``mvp_pcu`` own logic 1         55            53
+Total                           147,197       147,362
+===================== ========= ============= ============
 
-The design is about two and a half times the 50,000 to 60,000 cells the
+Units that decide once per control period or once per handshake share their
+logic over time (see *Control Path* and *DVFS Sequencer*). The sequencer was
+reduced from 32,787 to 11,070 generic gates by sharing its table search over
+the cores. The allocator and the throttle arbiters were reduced as the table
+below shows, in generic gates from ``make gates``.
+
+============================ ======= ======= ==============================================
+Unit                         Before  After   Change
+============================ ======= ======= ==============================================
+``mvp_budget_alloc``         31,502  18,489  Table count by a two-level search, one read
+                                             port per per-core field, multipliers shared
+                                             between phases
+``mvp_throttle_arb``, 16     27,952  19,472  One incrementer for the four residency
+                                             counters of a core
+============================ ======= ======= ==============================================
+
+The design is still more than twice the 50,000 to 60,000 cells the
 architecture expected. The per-core units that work every cycle (sensor
-front end, droop detector, throttle arbiter with six 32-bit counters per core)
-are 57,504 generic gates together, and the register file with its per-core
-blocks and shadow groups is 28,648. Of the units that decide once per
-control period, the sequencer was reduced from 32,787 to 11,070 generic gates
-by sharing its table search over the cores. The allocator is the largest
-unit at 31,502 generic gates although it works only in the first part of
-each control period. It already takes the cores in turn, and its size comes
-from its cost, share and leakage multipliers and the per-core state of a
-search. It has not been reduced further.
+front end, droop detector, throttle arbiter with its six 32-bit counters) are
+49,024 generic gates together, and the register file with its per-core
+blocks and shadow groups is 28,648. Both hold state that is read or counted
+every cycle or on any APB access, which sharing over time does not reduce.
 
 The layout flow (``make pnr``, stock OpenROAD flow at ``NUM_CORES = 4``) was
 run on the first-release design, before the interval and control paths were

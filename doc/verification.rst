@@ -155,6 +155,9 @@ telem_reset_cases              Reset alone and in mid-traffic, an APB access and
 telem_random_mix               Random responder modes and settings
 telem_model_closed_loop        The snapshot model driven by the plants alone, checked against the
                                datasheet's consequences
+telem_first_beat_then_idle     Wrappers that go quiet after a taken first beat, within and past
+                               STALL_LIMIT and past the next request, and a first beat presented,
+                               withdrawn untaken and presented again in a later interval
 power_estimator_exact          Every interval result register bit-exact at PERIOD_M1 0, 7 and 2, with
                                activity steps, stale and saturated cores, 33-bit sums and window
                                shifts past 20
@@ -182,6 +185,12 @@ control_review_top_code        Ratios 20 to 30 at the top code, budget for ratio
 control_review_steep_leakage   Leakage doubling per 100 mV, no rail swing
 control_mode_changes           Mode switches in mid-transition, table adoption and a regulator fault
                                under the allocator
+control_table_shapes           V/F tables with flat runs, one step at the top, one code for every
+                               ratio, VMAX on and one below a need, RATIO_MIN at the top of a run
+                               and the largest GUARD, at budgets on the edge of a ratio
+regs_residency_sources         Every residency counter of every core against a cycle model of the
+                               cause, each source alone and overlapping, clear while counting,
+                               counters absent in the minimal build
 plants_models                  Plant models on their own
 regs_*                         Reset values, access types, PSLVERR cases, lock, commit timing,
                                pending refusal, V/F refusal, setup and access on an adopting
@@ -207,6 +216,100 @@ internal handshakes, one slot per cycle on each shared multiplier, and one
 result per core and interval. The allocator asserts the granted sum at or
 below the budget.
 
+Formal Proofs
+=============
+
+``make formal`` runs SymbiYosys at two cores and passes only when every run
+reports PASS. ``make formal-extra`` adds the top-level invariant and a cover
+that sets the depth of the sequencer's run, and runs outside CI because the
+top-level run alone takes about six minutes. The wrappers in ``dv/formal``
+hold an environment and a reference written from the interface datasheet,
+and ``test-formal-sva`` runs the same assertions and assumptions in Verilator
+for 200,000 random cycles with a reset every 25,000, failing if a property is
+never exercised. The runs are listed below.
+
+==================== ============================================ ================ =======
+Run                  Property                                     Mode             Engine
+==================== ============================================ ================ =======
+droop_top.stretch    stretch_o three cycles after a sample that   Proved,          abc pdr
+                     trips an enabled level, on mvp_pcu           unbounded
+droop_top.throttle   throttle_o at least THROTTLE three cycles    BMC, 12 cycles   smtbmc
+                     after a level-two trip, on mvp_pcu
+droop_path.default   Both outputs on the front end, detector and  Proved,          smtbmc
+                     arbiter, configuration free every cycle      k-induction
+                                                                  depth 8
+droop_path.minimal   The same in the build with both options left Proved,          smtbmc
+                     out                                          k-induction
+                                                                  depth 8
+dvfs_seq.bmc_fixed   Frequency and voltage invariant on           BMC, 46 cycles   smtbmc
+                     mvp_dvfs_seq
+dvfs_seq.cover_fixed Shortest full rise and fall of the rail      Cover, reached   smtbmc
+                     (formal-extra)                               at cycle 39
+dvfs_top.bmc         Frequency and voltage invariant on mvp_pcu   BMC, 24 cycles   smtbmc
+                     (formal-extra)
+==================== ============================================ ================ =======
+
+A trip is judged with the DROOP_CFG and DROOP_CAL values written by the second
+cycle before the sample. The invariant is ``CODE[f] + GUARD <= v`` for each
+core under the active V/F group, with f the higher of the acknowledged and
+requested ratio and v the lower of the acknowledged and requested rail code,
+checked from BOOT_DONE or from the fourth rail acknowledge after reset,
+whichever comes first. The sequencer's 46 cycles cover resynchronization and
+one rise and fall of the rail.
+
+The assumptions are these. The APB master keeps the APB4 rules, and reset is
+asserted in the first cycle (in the DVFS runs only then). The regulator and
+the clock generators start in any state and raise or drop an acknowledge in
+any cycle within the four-phase rules. Every other input is free. Three
+assumptions do not come from the datasheet: the register file copies the
+shadow V/F group to the active one at the end of the ``vf_adopt_o`` cycle
+(sequencer run), the droop path is wired as in the droop testbench, and the
+V/F table keeps its reset values in the DVFS runs, so the adoption of a
+different table is covered only in simulation. The top-level DVFS run also
+forbids writes to 0x200 to 0x243. The proofs read a model of the clock-gate
+cell (``dv/formal/mvp_fv_clock_gate.sv``, enable latched while the clock is
+low) in place of ``rtl/mvp_clock_gate.sv``, which Yosys does not recognize
+as a clock gate, and that model must be kept in step with the RTL. The RTL's
+own concurrent assertions are not read by the proofs, because the Yosys
+frontend does not take implication operators.
+
+The invariant is not proved without a bound. PDR on the sequencer ran for 13
+minutes without a result, and k-induction at depth 30 failed its step from
+unreachable states. The top-level ``throttle_o`` proof did not close with PDR
+in 9 minutes either.
+
+Coverage
+========
+
+``make coverage`` builds both top-level builds with Verilator line coverage,
+runs every top-level test in each and merges the data of all tests with
+``verilator_coverage``. Line coverage counts procedural statements and the
+arms of every if, case and conditional operator, so continuous assignments and
+the terms of a condition are not measured. A point is counted once over every
+instance and both builds, and it is covered when any test reached it.
+Simulation-only code in ``ifndef SYNTHESIS`` blocks and three arms that no
+input can reach are excluded, each with its reason in
+``dv/coverage/exclusions.tsv``. The unit testbenches are not part of the
+figure. The results of the run on seed 1 are below.
+
+======================= ======================= =====================
+Points                  Covered                 Share
+======================= ======================= =====================
+Lines                   633 of 634              99.8%
+Branch arms             831 of 844              98.5%
+Total                   1,464 of 1,478          99.1% (target 90%)
+======================= ======================= =====================
+
+Of the 14 points not covered, nine are if arms that end in ``return`` inside a
+function, which Verilator 5.052 never counts although the tests reach them
+(the counts of the enclosing function show it). The other five are real gaps:
+a zero leakage product shifted past saturation in the allocator, the
+allocator's weight reciprocal waiting for a busy evaluator, the regulator
+timer saturating without a timeout, the leakage request held by a busy
+evaluator, and package current at rail code 0. The measure is coarse: two
+tests alone (``regs_reset_values`` and ``droop_codes``) reach 90.4%. The RTL
+has no cover points, and the test plan names none.
+
 Mutants
 =======
 
@@ -218,6 +321,18 @@ assertion code, no ``ifndef SYNTHESIS`` block and no enumeration member). A
 survivor named in ``waivers.tsv`` with a module is proved equivalent by eqy in
 the same run. Rows that do not build or whose line is gone are listed in
 ``dropped.tsv`` and are not run.
+
+The proof column can also name an ``.eqy`` file in ``dv/mutants``, whose
+sections are added to that row's configuration. M25 re-encodes a state of the
+estimator's sequence, so ``M25.eqy`` maps the original state codes to the
+mutated ones and proves the partition that holds both state registers and
+their decodes by k-induction with sby (depth 4). The other partitions, and the
+proofs of M15 and M29, use eqy's sat strategy (depth 2). Its base case finds
+no initial state once a partition holds a flop, so those proofs rest on the
+induction step alone, which holds because every flop is matched between the
+two designs. M24 and M28 are waived without a proof (see ``waivers.tsv``),
+because each is equivalent only given the behaviour of another unit or the
+reset rule.
 
 Row M04 was drawn before the rule on synthesized lines. Its line is in the
 sensor front end's assertion reference function, which is not built into the
@@ -236,11 +351,8 @@ of each unit.
 Not Run
 =======
 
-The coverage and formal targets of the requirements have not been built. The
-top-level test of the evaluator's two clients shows both sharing it with
+The top-level test of the evaluator's two clients shows both sharing it with
 exact results, but cannot show from the ports that two requests met in one
-cycle, and ``test-func-eval`` covers that collision at the unit. An interval
-in which TELEM_CFG is written before cycle 520, and reads of STATUS.HOT and
-STATUS.CRITICAL within two cycles of a trip, are not checked. A wrapper that
-presents its first beat and then drops ``snap_valid_i`` before the drain takes
-it has no test.
+cycle, and ``test-func-eval`` covers that collision at the unit. An interval in which
+TELEM_CFG is written before cycle 520, and reads of STATUS.HOT and
+STATUS.CRITICAL within two cycles of a trip, are not checked.

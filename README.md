@@ -90,10 +90,15 @@ budget to per-core frequency ratios and the rail voltage.
 The test command, which CI runs through `.ci/run`:
 
 ```
-make -j"$(nproc)" --output-sync=target lint test elab && make mutants
+make -j"$(nproc)" --output-sync=target lint test elab formal coverage && make mutants
 ```
 
-These targets run outside CI. `make synth` synthesizes and times the full
+`make formal` runs the SymbiYosys proofs at two cores, and `make coverage`
+builds both top-level builds with line coverage, runs every top-level test
+and reports the covered share of the RTL's lines and branches against 90%.
+
+These targets run outside CI. `make formal-extra` adds the bounded top-level
+invariant run and a depth cover. `make synth` synthesizes and times the full
 design at 16 cores, and `make synth-hier` does the same with every unit kept
 for a cell count per unit. `make gates` prints the generic gate count of each
 unit. `make pnr` takes the stock OpenROAD flow through layout at
@@ -123,9 +128,12 @@ The figures below were printed by the make targets named, on seed 1.
 | Granted sum at or below the budget | every control period of every control test and every allocator run | `make test-top-default`, `make test-alloc` |
 | Worst interval schedule, first beats at cycle 64 | last beat drained in cycle 512, package results final by cycle 542 (BUSY_END) | `make test-top-default` (telem_worst_delays, power_worst_schedule) |
 | Enable activity, 16 cores, steady state with no trips | 2.51% of 17,828 flop bits enabled per cycle (448.1 bits), target 15% | `make activity` |
-| Mutants, 30 active rows | 25 killed, 2 proved equivalent by eqy (M15, M29), 3 waived as equivalent without proof (M24, M25, M28); 7 rows dropped (4 lines gone, 3 do not build) | `make mutants` |
-| Full design at 16 cores, ASAP7, slow corner, before placement | 136,815 cells, worst setup slack +23.5 ps at 1,739 ps | `make synth` |
-| Generic gates at 16 cores | 168,692, largest unit `mvp_budget_alloc` with 31,502 | `make gates` |
+| Mutants, 30 active rows | 25 killed, 3 proved equivalent by eqy (M15, M25, M29), 2 waived as equivalent without proof (M24, M28); 8 rows dropped (5 lines gone, 3 do not build) | `make mutants` |
+| Full design at 16 cores, ASAP7, slow corner, before placement | 123,618 cells, worst setup slack +36.9 ps at 1,739 ps | `make synth` |
+| Cells per unit at 16 cores, every module kept | 147,362, largest `mvp_budget_alloc` with 24,113 | `make synth-hier` |
+| Generic gates at 16 cores | 147,197, largest unit `mvp_regfile` with 28,648, `mvp_budget_alloc` 18,489 | `make gates` |
+| Line and branch coverage of the RTL, top-level tests, both builds | 99.1% of 1,478 points (lines 99.8%, branch arms 98.5%), target 90% | `make coverage` |
+| Droop latency and the invariant by SymbiYosys, 2 cores | `stretch_o` latency proved unbounded at the top level, both outputs proved on the droop path, invariant checked to 46 cycles on the sequencer | `make formal` |
 | Layout at 4 cores of the first-release design | every net routed, 0 router DRC violations, slow corner setup +16.9 ps and hold +61.4 ps, fast corner setup +372.4 ps and hold -12.0 ps | `make pnr` |
 | 4-core netlist under the top-level harness | `dvfs_targets` and `droop_rail` pass, droop latency 3 cycles | `make gls-top` |
 | 4-core netlist from unknown state in Icarus, two control periods | every control output known in all 9,265 samples | `make gls` |
@@ -134,10 +142,15 @@ The figures below were printed by the make targets named, on seed 1.
 
 These are open. Each line gives the reason.
 
-- Size: the full design is 136,815 cells at 16 cores, about two and a half
-  times the 50,000 to 60,000 expected. The allocator (31,502 generic gates)
-  works only once per control period and has not been reduced beyond taking
-  the cores in turn. The per-unit breakdown is in the design datasheet.
+- Size: the full design is 123,618 cells at 16 cores, more than twice the
+  50,000 to 60,000 expected. The units that decide once per control period or
+  per handshake share their logic over time, but the per-core units that work
+  every cycle (49,024 generic gates) and the register file (28,648) hold state
+  that sharing does not reduce. The per-unit breakdown is in the design
+  datasheet.
+- Timing margin: `make synth` passes with +36.9 ps, and 528 endpoints lie
+  within 10% of the period, 432 of them in the allocator behind its phase
+  decode. They are listed in the design datasheet.
 - Layout: `make pnr` has been run only on the first-release design, where it
   misses hold at the fast corner by 12.0 ps. The present design has not been
   taken through layout.
@@ -145,21 +158,32 @@ These are open. Each line gives the reason.
   models but its own models of the three sequential cells
   (`syn/seq_cells_verilator.v`), because Verilator updates the platform's
   sequential primitives with blocking assignments and flop-to-flop paths race.
-- The coverage and formal targets of the requirements have not been built.
-- Mutants: three survivors are waived as equivalent without an eqy proof
-  (M24, M25 and M28), one more than the two waivers the requirements allow.
-  M25 re-encodes a state, M24 depends on the datasheet's rule that a reset
-  covers a clock edge, and M28 on the leakage unit holding the package power
-  from cycle 558. eqy could not prove M25, because the re-encoded state
-  register defeats its matching. M04 lies in an assertion reference function
-  and is kept, with M17 drawn from the sensor front end's logic in its place.
+- Coverage: `make coverage` measures Verilator line coverage (statements and
+  branch arms), which does not measure continuous assignments or condition
+  terms, over the top-level tests only. Five reachable branch arms are not
+  covered (listed in the verification datasheet), and the RTL has no cover
+  points.
+- Formal: the frequency and voltage invariant is checked by bounded model
+  checking only (46 cycles on the sequencer, 24 at the top level in
+  `make formal-extra`) with the reset V/F table, and top-level `throttle_o`
+  to 12 cycles. The unbounded runs did not close. The proofs read a model of
+  the clock-gate cell that must be kept in step with the RTL.
+- Mutants: two survivors are waived as equivalent without an eqy proof (M24
+  and M28), the two waivers the requirements allow. M24 depends on the
+  datasheet's rule that a reset covers a clock edge, and M28 on the leakage
+  unit holding the package power from cycle 558. The eqy proofs of M15 and
+  M29 rest on the induction step, because eqy's sat strategy checks no base
+  case once a partition holds a flop. M04 lies in an assertion reference
+  function and is kept, with M17 drawn from the sensor front end's logic in
+  its place.
 - The capping-loop target is met with SHORT_MARGIN at 1/128 of the limit.
   With a margin of 1/256 of the limit the 4-core build's steady mean came out
   0.03% above the limit in that run.
 - A wrapper that presents its first beat and then drops `snap_valid_i` before
-  the drain reaches it holds the drain, which counts stalls only after a first
-  beat is taken, so every later core in the order is stale for that interval.
-  No test covers it.
+  the drain reaches it holds the drain until the deadline, as the datasheet
+  specifies (stalls count only after a first beat is taken), so every later
+  core in the order is stale for that interval. `telem_first_beat_then_idle`
+  checks this behaviour against the model.
 - The top-level tests show the evaluator's two clients sharing it with exact
   results, but cannot show from the ports that two requests met in one cycle.
   The unit testbench covers that collision.

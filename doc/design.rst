@@ -243,9 +243,9 @@ six periods of warm-up. The result below is printed by ``make activity``.
 ======================================= =====================
 Quantity                                Value
 ======================================= =====================
-Flop bits                               17,828
-Enabled flop bits per cycle, average    448.1
-Share                                   2.51% (target 15%)
+Flop bits                               17,909
+Enabled flop bits per cycle, average    463.4
+Share                                   2.59% (target 15%)
 ======================================= =====================
 
 Size and Timing
@@ -333,8 +333,19 @@ blocks and shadow groups is 28,648. Both hold state that is read or counted
 every cycle or on any APB access, which sharing over time does not reduce.
 
 The layout flow (``make pnr``, stock OpenROAD flow at ``NUM_CORES = 4``) was
-run on the first-release design, before the interval and control paths were
-added. Every net was routed with no router DRC violation, with setup slack
-+16.9 ps and hold slack +61.4 ps at the slow corner and setup slack
-+372.4 ps and hold slack -12.0 ps at the fast corner. The layout of the
-present design has not been run.
+first run on the first-release design, before the interval and control paths
+were added. Every net was routed with no router DRC violation, with setup
+slack +16.9 ps and hold slack +61.4 ps at the slow corner and setup slack
++372.4 ps and hold slack -12.0 ps at the fast corner.
+
+The present design at 4 cores synthesizes to 75,507 cells and was taken by
+``make pnr`` through floorplan (46% utilization), placement, clock tree
+synthesis and global routing with no overflow. After global routing the slow
+corner shows a worst setup slack of -241.8 ps (total -2,613 ps) on the
+package-current path of the leakage unit (``u_leak_current.sum_q`` to
+``u_leak_current.g_current.amps_q``), where ``make synth`` had it within 10%
+of the period before placement, and -199.7 ps after clock tree synthesis.
+Detailed routing finished its first pass in 56 minutes with 23,192
+violations at a peak of 21.7 GB of the machine's 23 GB, and the run was
+stopped at the start of the second pass to free the machine, so no routed
+figures exist for this design.

@@ -62,7 +62,7 @@ No.  Failing case                             Severity Fix                      
      release position                                                                           zero); top: droop_codes
 14   A cut waits behind a rise                Minor    Rules act on the latest targets          ``test-dvfs-seq``: test_targets_during_rise;
                                                                                                 top: dvfs_random
-15   Narrow groups count as always enabled on Minor    Activity counted before mapping, where   ``make activity``: 2.51% of flop bits
+15   Narrow groups count as always enabled on Minor    Activity counted before mapping, where   ``make activity``: 2.59% of flop bits
      the mapped netlist                                enables are flop pins, and groups of     enabled per cycle, target 15%
                                                        eight bits or more are clock-gated
 16   Energy wraps in 104 days, long average   Minor    Power and current with 8 fraction bits,  top: power_estimator_exact (averages with
@@ -153,7 +153,7 @@ L2   ``apb_pready_o`` and ``apb_pslverr_o``   Serious  Address decoded in the se
 L3   With no ratio fitting both tables under  Serious  Such a V/F group is refused at commit    ``test-regfile``: test_vf_pair; top:
      the lower VMAX, adoption raises the rail          with VF_TABLE_ERR                        dvfs_vf_pair_refused; assertion that the
      to ratio 0's need above that VMAX                                                          rail never passes VMAX
-L4   No clock gate is instantiated            Medium   Clock gates on register groups of eight  ``make activity``: 2.51%, target 15%
+L4   No clock gate is instantiated            Medium   Clock gates on register groups of eight  ``make activity``: 2.59%, target 15%
                                                        bits or more that hold outside their
                                                        work, test enable tied low
 L5   Mutant M04 sits in the sensor front      Minor    Draws take only synthesized lines, M17   ``make mutants`` (M15 proved by eqy in the
@@ -161,4 +161,33 @@ L5   Mutant M04 sits in the sensor front      Minor    Draws take only synthesiz
      M15 is waived without proof                       proved equivalent
 L6   The top-level testbench takes register   Minor    Offsets, masks and shifts from           ``test-top-default``, ``test-top-minimal``
      offsets from the RTL package                      ``sw/mvp_pcu_regs.h``                    (build from the header)
+==== ======================================== ======== ======================================== ============================================
+
+Review of the Full Design
+=========================
+
+The design with all twelve units was synthesized at 16 cores and its units
+were counted with ``make gates``, and the top-level tests were extended. The
+findings are these.
+
+==== ======================================== ======== ======================================== ============================================
+No.  Failing case                             Severity Fix                                      Test or run
+==== ======================================== ======== ======================================== ============================================
+F1   The allocator is 31,502 of 168,692       Serious  Two-level table search, one read port    ``make gates``: 18,489 generic gates;
+     generic gates at 16 cores although it             per per-core field, multipliers shared   ``test-alloc`` and top control tests exact
+     works once per control period, mostly 64          between phases                           against the model
+     parallel table compares, per-core
+     16-to-1 reads and a multiplier per
+     product
+F2   Each core's four residency counters      Medium   One saturating incrementer per core for  ``make gates``: 1,217 per core against
+     carry an incrementer each, although only          the four                                 1,747; top: regs_residency_sources
+     the registered cause counts in a cycle
+F3   A first beat presented and withdrawn     Serious  A presented first beat starts its frame  top: telem_first_beat_then_idle
+     untaken in interval k and presented               whether or not it is taken
+     again in interval k+1 starts the
+     snapshot of k+1, whose activity then
+     covers interval k
+F4   Three equivalent mutants are waived      Minor    M25 proved by eqy with its state codes   ``make mutants``
+     without proof, one over the limit of two          mapped and the sequence partition proved
+                                                       by induction
 ==== ======================================== ======== ======================================== ============================================

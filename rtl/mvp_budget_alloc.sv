@@ -884,15 +884,6 @@ module mvp_budget_alloc
     return count;
   endfunction
 
-  function automatic logic rising(input vf_table_t codes);
-    for (int r = 0; r + 1 < NumRatios; r++) begin
-      if (codes[r+1] < codes[r]) begin
-        return 1'b0;
-      end
-    end
-    return 1'b1;
-  endfunction
-
   always_ff @(posedge clk_i) begin
     if (table_load) begin
       table_key_q <= table_code_d;
@@ -905,7 +896,7 @@ module mvp_budget_alloc
   assign lookup_floor = (state_q == PhasePrep) && (slot_q == PrepEnd);
 
   // The search relies on a non-decreasing table
-  `MVP_ASSERT(a_table_rising, state_q != PhaseIdle |-> rising(vf_q.codes), clk_i, rst_ni)
+  `MVP_ASSERT(a_table_rising, state_q != PhaseIdle |-> vf_rising(vf_q.codes), clk_i, rst_ni)
   `MVP_ASSERT(a_table_count_exact, table_count_used |-> table_count_q == count_of(table_key_q),
               clk_i, rst_ni)
   `MVP_ASSERT(a_lookup_min_exact, lookup_min |-> lookup_rail == code_of(need_of(vf_q.ratio_min)),

@@ -292,15 +292,6 @@ module mvp_dvfs_table
     return top;
   endfunction
 
-  function automatic logic rising(input vf_table_t codes);
-    for (int r = 0; r + 1 < NumRatios; r++) begin
-      if (codes[r+1] < codes[r]) begin
-        return 1'b0;
-      end
-    end
-    return 1'b1;
-  endfunction
-
   ratio_t cap_active;
   ratio_t cap_shadow;
   ratio_t cap_expected;
@@ -310,8 +301,8 @@ module mvp_dvfs_table
   assign cap_expected = (cap_active < cap_shadow) ? cap_active : cap_shadow;
 
   // The search relies on non-decreasing tables
-  `MVP_ASSERT(a_active_rising, rising(vf_active_i.codes), clk_i, rst_ni)
-  `MVP_ASSERT(a_shadow_rising, adopting_i |-> rising(vf_shadow_i.codes), clk_i, rst_ni)
+  `MVP_ASSERT(a_active_rising, vf_rising(vf_active_i.codes), clk_i, rst_ni)
+  `MVP_ASSERT(a_shadow_rising, adopting_i |-> vf_rising(vf_shadow_i.codes), clk_i, rst_ni)
 
   // Every valid result is the highest legal ratio for its key, and ratio 0
   // is legal there

@@ -487,4 +487,14 @@ package mvp_pkg;
     return group;
   endfunction
 
+  // Every entry at or above the one before it
+  function automatic logic vf_rising(vf_table_t codes);
+    for (int r = 0; r + 1 < NumRatios; r++) begin
+      if (codes[r+1] < codes[r]) begin
+        return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
 endpackage

@@ -128,12 +128,7 @@ module mvp_regfile
   function automatic logic vf_table_ok(vf_group_t group);
     logic  ok;
     need_t need;
-    ok = 1'b1;
-    for (int r = 0; r < NumRatios - 1; r++) begin
-      if (group.codes[r+1] < group.codes[r]) begin
-        ok = 1'b0;
-      end
-    end
+    ok   = vf_rising(group.codes);
     need = need_t'(group.codes[group.ratio_min]) + need_t'(group.guard);
     if (need > need_t'(group.vmax)) begin
       ok = 1'b0;

@@ -16,7 +16,7 @@ stretch: abc pdr
 throttle: smtbmc --nopresat bitwuzla
 
 [script]
-read_slang -D FORMAL -G NUM_CORES=2 --top mvp_fv_droop_top -f @FORMAL_F@ @MVP_ROOT@/dv/formal/mvp_fv_pkg.sv @MVP_ROOT@/dv/formal/mvp_fv_droop_top.sv
+read_slang -D FORMAL -G NUM_CORES=2 --top mvp_fv_droop_top -f @FORMAL_F@ @MVP_ROOT@/dv/formal/mvp_fv_pkg.sv @MVP_ROOT@/dv/formal/mvp_fv_apb_rules.sv @MVP_ROOT@/dv/formal/mvp_fv_droop_top.sv
 hierarchy -top mvp_fv_droop_top
 proc
 

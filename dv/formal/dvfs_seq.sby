@@ -18,7 +18,7 @@ bmc_fixed: smtbmc --nopresat bitwuzla
 cover_fixed: smtbmc bitwuzla
 
 [script]
-read_slang -D FORMAL -G NUM_CORES=2 -G FREE_TABLE=0 --top mvp_fv_dvfs_seq -I @MVP_ROOT@/rtl @MVP_ROOT@/rtl/mvp_pkg.sv @MVP_ROOT@/dv/formal/mvp_fv_clock_gate.sv @MVP_ROOT@/rtl/mvp_dvfs_table.sv @MVP_ROOT@/rtl/mvp_dvfs_seq.sv @MVP_ROOT@/dv/formal/mvp_fv_dvfs_seq.sv
+read_slang -D FORMAL -G NUM_CORES=2 -G FREE_TABLE=0 --top mvp_fv_dvfs_seq -I @MVP_ROOT@/rtl @MVP_ROOT@/rtl/mvp_pkg.sv @MVP_ROOT@/dv/formal/mvp_fv_clock_gate.sv @MVP_ROOT@/rtl/mvp_dvfs_table.sv @MVP_ROOT@/rtl/mvp_dvfs_seq.sv @MVP_ROOT@/dv/formal/mvp_fv_plants.sv @MVP_ROOT@/dv/formal/mvp_fv_dvfs_seq.sv
 hierarchy -top mvp_fv_dvfs_seq
 proc
 

@@ -13,7 +13,7 @@ depth 24
 smtbmc --nopresat bitwuzla
 
 [script]
-read_slang -D FORMAL -G NUM_CORES=2 --top mvp_fv_dvfs_top -f @FORMAL_F@ @MVP_ROOT@/dv/formal/mvp_fv_dvfs_top.sv
+read_slang -D FORMAL -G NUM_CORES=2 --top mvp_fv_dvfs_top -f @FORMAL_F@ @MVP_ROOT@/dv/formal/mvp_fv_apb_rules.sv @MVP_ROOT@/dv/formal/mvp_fv_plants.sv @MVP_ROOT@/dv/formal/mvp_fv_dvfs_top.sv
 hierarchy -top mvp_fv_dvfs_top
 proc
 

@@ -53,6 +53,8 @@ formal-%: $(FORMAL_RTL_F)
 # The same assertions in Verilator, on random traffic within the assumptions
 # ----------------------------------------------------------------------------
 FORMAL_SVA_SRCS := $(FORMAL_DIR)/mvp_fv_pkg.sv \
+                   $(FORMAL_DIR)/mvp_fv_plants.sv \
+                   $(FORMAL_DIR)/mvp_fv_apb_rules.sv \
                    $(FORMAL_DIR)/mvp_fv_droop_top.sv \
                    $(FORMAL_DIR)/mvp_fv_droop_path.sv \
                    $(FORMAL_DIR)/mvp_fv_dvfs_top.sv \

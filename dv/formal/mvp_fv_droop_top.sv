@@ -113,35 +113,22 @@ module mvp_fv_droop_top
   // ==========================================================================
   // APB master rules
   // ==========================================================================
-  // Environment state, so it is not reset with the block
-  logic  apb_open_q;
-  logic  rst_seen_q;
-  logic  apb_pwrite_q;
-  addr_t apb_paddr_q;
-  logic [31:0] apb_pwdata_q;
-  logic [ 3:0] apb_pstrb_q;
-  logic [ 2:0] apb_pprot_q;
+  // Unused here, because only the invariant run assumes a single reset
+  logic rst_seen;
 
-  always_ff @(posedge clk_i) begin
-    apb_open_q   <= apb_psel_i && !(apb_penable_i && apb_pready);
-    rst_seen_q   <= rst_ni;
-    apb_pwrite_q <= apb_pwrite_i;
-    apb_paddr_q  <= apb_paddr_i;
-    apb_pwdata_q <= apb_pwdata_i;
-    apb_pstrb_q  <= apb_pstrb_i;
-    apb_pprot_q  <= apb_pprot_i;
-  end
-
-  logic apb_held;
-  assign apb_held = apb_pwrite_i == apb_pwrite_q && apb_paddr_i == apb_paddr_q
-      && apb_pwdata_i == apb_pwdata_q && apb_pstrb_i == apb_pstrb_q
-      && apb_pprot_i == apb_pprot_q;
-
-  m_enable_needs_select: assume property (@(posedge clk_i) !apb_penable_i || apb_psel_i);
-  m_open_access_held: assume property (@(posedge clk_i)
-      !(rst_ni && rst_seen_q && apb_open_q) || (apb_psel_i && apb_penable_i && apb_held));
-  m_enable_after_setup: assume property (@(posedge clk_i)
-      !(rst_seen_q && apb_penable_i) || apb_open_q);
+  mvp_fv_apb_rules u_apb_rules (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .apb_psel_i   (apb_psel_i),
+      .apb_penable_i(apb_penable_i),
+      .apb_pwrite_i (apb_pwrite_i),
+      .apb_paddr_i  (apb_paddr_i),
+      .apb_pwdata_i (apb_pwdata_i),
+      .apb_pstrb_i  (apb_pstrb_i),
+      .apb_pprot_i  (apb_pprot_i),
+      .apb_pready_i (apb_pready),
+      .rst_seen_o   (rst_seen)
+  );
 
 `ifdef FORMAL
   // Proofs start in reset

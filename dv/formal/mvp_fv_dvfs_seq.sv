@@ -157,61 +157,33 @@ module mvp_fv_dvfs_seq
   // ==========================================================================
   // Plants
   // ==========================================================================
-  // Not reset: reset does not reach the regulator or the clock generators.
-  // Each one moves to a code only when it acknowledges. A plant that had work
-  // in hand at reset finishes that work with its first acknowledge.
-  logic   rail_ack_q;
-  vcode_t rail_level_q;
-  logic   rail_stale_q;
-  vcode_t rail_stale_code_q;
+  logic                   rail_ack_rise;
+  vcode_t                 rail_level;
+  logic                   rail_stale;
+  ratio_t [NUM_CORES-1:0] ratio_level;
+  logic   [NUM_CORES-1:0] ratio_stale;
 
-  logic   [NUM_CORES-1:0] ratio_ack_q;
-  ratio_t [NUM_CORES-1:0] ratio_level_q;
-  logic   [NUM_CORES-1:0] ratio_stale_q;
-  ratio_t [NUM_CORES-1:0] ratio_stale_code_q;
-
-  logic rail_ack_rise;
-  assign rail_ack_rise = rail_ack_i && !rail_ack_q;
-
-  always_ff @(posedge clk_i) begin
-    rail_ack_q <= rail_ack_i;
-    if (rail_ack_rise) begin
-      rail_level_q <= rail_stale_q ? rail_stale_code_q : rail_vcode;
-    end
-    if (!rst_ni) begin
-      rail_stale_q      <= rail_stale_i;
-      rail_stale_code_q <= rail_stale_code_i;
-    end else if (rail_ack_rise) begin
-      rail_stale_q <= 1'b0;
-    end
-  end
-
-  // Handshake rules, regulator side
-  m_rail_ack_rise: assume property (@(posedge clk_i) !rail_ack_rise || rail_req);
-  m_rail_ack_fall: assume property (@(posedge clk_i) !(rail_ack_q && !rail_ack_i) || !rail_req);
-
-  for (genvar core = 0; core < NUM_CORES; core++) begin : g_clock
-    logic ack_rise;
-    assign ack_rise = ratio_ack_i[core] && !ratio_ack_q[core];
-
-    always_ff @(posedge clk_i) begin
-      ratio_ack_q[core] <= ratio_ack_i[core];
-      if (ack_rise) begin
-        ratio_level_q[core] <= ratio_stale_q[core] ? ratio_stale_code_q[core] : ratio[core];
-      end
-      if (!rst_ni) begin
-        ratio_stale_q[core]      <= ratio_stale_i[core];
-        ratio_stale_code_q[core] <= ratio_stale_code_i[core];
-      end else if (ack_rise) begin
-        ratio_stale_q[core] <= 1'b0;
-      end
-    end
-
-    // Handshake rules, clock-generator side
-    m_ratio_ack_rise: assume property (@(posedge clk_i) !ack_rise || ratio_req[core]);
-    m_ratio_ack_fall: assume property (@(posedge clk_i)
-        !(ratio_ack_q[core] && !ratio_ack_i[core]) || !ratio_req[core]);
-  end
+  mvp_fv_plants #(
+      .NUM_CORES(NUM_CORES)
+  ) u_plants (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .rail_req_i        (rail_req),
+      .rail_vcode_i      (rail_vcode),
+      .rail_ack_i        (rail_ack_i),
+      .ratio_req_i       (ratio_req),
+      .ratio_i           (ratio),
+      .ratio_ack_i       (ratio_ack_i),
+      .rail_stale_i      (rail_stale_i),
+      .rail_stale_code_i (rail_stale_code_i),
+      .ratio_stale_i     (ratio_stale_i),
+      .ratio_stale_code_i(ratio_stale_code_i),
+      .rail_ack_rise_o   (rail_ack_rise),
+      .rail_level_o      (rail_level),
+      .rail_stale_o      (rail_stale),
+      .ratio_level_o     (ratio_level),
+      .ratio_stale_o     (ratio_stale)
+  );
 
   // ==========================================================================
   // Resynchronization point
@@ -235,12 +207,12 @@ module mvp_fv_dvfs_seq
   // Invariant
   // ==========================================================================
   vcode_t voltage;
-  assign voltage = rail_req && rail_vcode < rail_level_q ? rail_vcode : rail_level_q;
+  assign voltage = rail_req && rail_vcode < rail_level ? rail_vcode : rail_level;
 
   for (genvar core = 0; core < NUM_CORES; core++) begin : g_invariant
     ratio_t frequency;
-    assign frequency = ratio_req[core] && ratio[core] > ratio_level_q[core]
-        ? ratio[core] : ratio_level_q[core];
+    assign frequency = ratio_req[core] && ratio[core] > ratio_level[core]
+        ? ratio[core] : ratio_level[core];
 
     a_frequency_legal: assert property (@(posedge clk_i) disable iff (!rst_ni)
         !synced || code_need(vf_active_q, frequency) <= need_t'(voltage));
@@ -251,15 +223,15 @@ module mvp_fv_dvfs_seq
 
   // Every plant has acknowledged since reset
   a_stale_done: assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !synced || (!rail_stale_q && ratio_stale_q == '0));
+      !synced || (!rail_stale && ratio_stale == '0));
 
   // Acknowledged state as RAIL_STATUS and DVFS_STATUS show it
   a_rail_ack_state: assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !synced || rail_status.ack == rail_level_q);
+      !synced || rail_status.ack == rail_level);
 
   for (genvar core = 0; core < NUM_CORES; core++) begin : g_ack_state
     a_ratio_ack_state: assert property (@(posedge clk_i) disable iff (!rst_ni)
-        !synced || core_status[core].ack == ratio_level_q[core]);
+        !synced || core_status[core].ack == ratio_level[core]);
   end
 
 `ifdef FORMAL
@@ -271,13 +243,13 @@ module mvp_fv_dvfs_seq
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rail_rose_q <= 1'b0;
-    end else if (synced && rail_level_q > BootVcode) begin
+    end else if (synced && rail_level > BootVcode) begin
       rail_rose_q <= 1'b1;
     end
   end
 
   c_rail_rise_fall: cover property (@(posedge clk_i) disable iff (!rst_ni)
-      rail_rose_q && rail_level_q == BootVcode);
+      rail_rose_q && rail_level == BootVcode);
 `endif
 
 endmodule

@@ -98,34 +98,21 @@ module mvp_fv_dvfs_top
   // ==========================================================================
   // APB master rules
   // ==========================================================================
-  logic  apb_open_q;
-  logic  rst_seen_q;
-  logic  apb_pwrite_q;
-  addr_t apb_paddr_q;
-  logic [31:0] apb_pwdata_q;
-  logic [ 3:0] apb_pstrb_q;
-  logic [ 2:0] apb_pprot_q;
+  logic rst_seen;
 
-  always_ff @(posedge clk_i) begin
-    apb_open_q   <= apb_psel_i && !(apb_penable_i && apb_pready);
-    rst_seen_q   <= rst_ni;
-    apb_pwrite_q <= apb_pwrite_i;
-    apb_paddr_q  <= apb_paddr_i;
-    apb_pwdata_q <= apb_pwdata_i;
-    apb_pstrb_q  <= apb_pstrb_i;
-    apb_pprot_q  <= apb_pprot_i;
-  end
-
-  logic apb_held;
-  assign apb_held = apb_pwrite_i == apb_pwrite_q && apb_paddr_i == apb_paddr_q
-      && apb_pwdata_i == apb_pwdata_q && apb_pstrb_i == apb_pstrb_q
-      && apb_pprot_i == apb_pprot_q;
-
-  m_enable_needs_select: assume property (@(posedge clk_i) !apb_penable_i || apb_psel_i);
-  m_open_access_held: assume property (@(posedge clk_i)
-      !(rst_ni && rst_seen_q && apb_open_q) || (apb_psel_i && apb_penable_i && apb_held));
-  m_enable_after_setup: assume property (@(posedge clk_i)
-      !(rst_seen_q && apb_penable_i) || apb_open_q);
+  mvp_fv_apb_rules u_apb_rules (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .apb_psel_i   (apb_psel_i),
+      .apb_penable_i(apb_penable_i),
+      .apb_pwrite_i (apb_pwrite_i),
+      .apb_paddr_i  (apb_paddr_i),
+      .apb_pwdata_i (apb_pwdata_i),
+      .apb_pstrb_i  (apb_pstrb_i),
+      .apb_pprot_i  (apb_pprot_i),
+      .apb_pready_i (apb_pready),
+      .rst_seen_o   (rst_seen)
+  );
 
   // The V/F shadow keeps its reset table, so a commit adopts the same group
   logic vf_shadow_write;
@@ -144,67 +131,39 @@ module mvp_fv_dvfs_top
   end
 
   m_reset_first: assume property (@(posedge clk_i) !first_cycle_q || !rst_ni);
-  m_reset_once: assume property (@(posedge clk_i) first_cycle_q || rst_ni || !rst_seen_q);
+  m_reset_once: assume property (@(posedge clk_i) first_cycle_q || rst_ni || !rst_seen);
 `endif
 
   // ==========================================================================
   // Plants
   // ==========================================================================
-  // Not reset: reset does not reach the regulator or the clock generators.
-  // Each one moves to a code only when it acknowledges. A plant that had work
-  // in hand at reset finishes that work with its first acknowledge.
-  logic   rail_ack_q;
-  vcode_t rail_level_q;
-  logic   rail_stale_q;
-  vcode_t rail_stale_code_q;
+  logic                   rail_ack_rise;
+  vcode_t                 rail_level;
+  logic                   rail_stale;
+  ratio_t [NUM_CORES-1:0] ratio_level;
+  logic   [NUM_CORES-1:0] ratio_stale;
 
-  logic   [NUM_CORES-1:0] ratio_ack_q;
-  ratio_t [NUM_CORES-1:0] ratio_level_q;
-  logic   [NUM_CORES-1:0] ratio_stale_q;
-  ratio_t [NUM_CORES-1:0] ratio_stale_code_q;
-
-  logic rail_ack_rise;
-  assign rail_ack_rise = rail_ack_i && !rail_ack_q;
-
-  always_ff @(posedge clk_i) begin
-    rail_ack_q <= rail_ack_i;
-    if (rail_ack_rise) begin
-      rail_level_q <= rail_stale_q ? rail_stale_code_q : rail_vcode;
-    end
-    if (!rst_ni) begin
-      rail_stale_q      <= rail_stale_i;
-      rail_stale_code_q <= rail_stale_code_i;
-    end else if (rail_ack_rise) begin
-      rail_stale_q <= 1'b0;
-    end
-  end
-
-  // Handshake rules, regulator side
-  m_rail_ack_rise: assume property (@(posedge clk_i) !rail_ack_rise || rail_req);
-  m_rail_ack_fall: assume property (@(posedge clk_i) !(rail_ack_q && !rail_ack_i) || !rail_req);
-
-  for (genvar core = 0; core < NUM_CORES; core++) begin : g_clock
-    logic ack_rise;
-    assign ack_rise = ratio_ack_i[core] && !ratio_ack_q[core];
-
-    always_ff @(posedge clk_i) begin
-      ratio_ack_q[core] <= ratio_ack_i[core];
-      if (ack_rise) begin
-        ratio_level_q[core] <= ratio_stale_q[core] ? ratio_stale_code_q[core] : ratio[core];
-      end
-      if (!rst_ni) begin
-        ratio_stale_q[core]      <= ratio_stale_i[core];
-        ratio_stale_code_q[core] <= ratio_stale_code_i[core];
-      end else if (ack_rise) begin
-        ratio_stale_q[core] <= 1'b0;
-      end
-    end
-
-    m_ratio_ack_rise: assume property (@(posedge clk_i) !ack_rise || ratio_req[core]);
-    m_ratio_ack_fall: assume property (@(posedge clk_i)
-        !(ratio_ack_q[core] && !ratio_ack_i[core]) || !ratio_req[core]);
-  end
-
+  mvp_fv_plants #(
+      .NUM_CORES(NUM_CORES)
+  ) u_plants (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .rail_req_i        (rail_req),
+      .rail_vcode_i      (rail_vcode),
+      .rail_ack_i        (rail_ack_i),
+      .ratio_req_i       (ratio_req),
+      .ratio_i           (ratio),
+      .ratio_ack_i       (ratio_ack_i),
+      .rail_stale_i      (rail_stale_i),
+      .rail_stale_code_i (rail_stale_code_i),
+      .ratio_stale_i     (ratio_stale_i),
+      .ratio_stale_code_i(ratio_stale_code_i),
+      .rail_ack_rise_o   (rail_ack_rise),
+      .rail_level_o      (rail_level),
+      .rail_stale_o      (rail_stale),
+      .ratio_level_o     (ratio_level),
+      .ratio_stale_o     (ratio_stale)
+  );
 
   // ==========================================================================
   // Resynchronization point
@@ -234,12 +193,12 @@ module mvp_fv_dvfs_top
   endfunction
 
   vcode_t voltage;
-  assign voltage = rail_req && rail_vcode < rail_level_q ? rail_vcode : rail_level_q;
+  assign voltage = rail_req && rail_vcode < rail_level ? rail_vcode : rail_level;
 
   for (genvar core = 0; core < NUM_CORES; core++) begin : g_invariant
     ratio_t frequency;
-    assign frequency = ratio_req[core] && ratio[core] > ratio_level_q[core]
-        ? ratio[core] : ratio_level_q[core];
+    assign frequency = ratio_req[core] && ratio[core] > ratio_level[core]
+        ? ratio[core] : ratio_level[core];
 
     a_frequency_legal: assert property (@(posedge clk_i) disable iff (!rst_ni)
         !synced || need(frequency) <= need_t'(voltage));

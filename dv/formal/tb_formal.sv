@@ -456,10 +456,10 @@ module tb_formal;
       // fall of core 0 and the rail with prompt acknowledges, whose length is
       // a depth at which a bounded proof covers both.
       if (directed) begin
-        if (u_dvfs_seq.synced && u_dvfs_seq.ratio_level_q[0] == DirectedRatio) begin
+        if (u_dvfs_seq.synced && u_dvfs_seq.ratio_level[0] == DirectedRatio) begin
           directed_rose = 1'b1;
         end
-        if (directed_rose && u_dvfs_seq.rail_level_q == BootVcode) begin
+        if (directed_rose && u_dvfs_seq.rail_level == BootVcode) begin
           directed = 1'b0;
           $display("tb_formal: sequencer rail rise and fall done in cycle %0d after reset",
                    cycle - ResetCycles);

@@ -295,9 +295,9 @@ figure. The results of the run on seed 1 are below.
 ======================= ======================= =====================
 Points                  Covered                 Share
 ======================= ======================= =====================
-Lines                   633 of 634              99.8%
-Branch arms             831 of 844              98.5%
-Total                   1,464 of 1,478          99.1% (target 90%)
+Lines                   632 of 633              99.8%
+Branch arms             829 of 842              98.5%
+Total                   1,461 of 1,475          99.1% (target 90%)
 ======================= ======================= =====================
 
 Of the 14 points not covered, nine are if arms that end in ``return`` inside a
@@ -307,7 +307,7 @@ a zero leakage product shifted past saturation in the allocator, the
 allocator's weight reciprocal waiting for a busy evaluator, the regulator
 timer saturating without a timeout, the leakage request held by a busy
 evaluator, and package current at rail code 0. The measure is coarse: two
-tests alone (``regs_reset_values`` and ``droop_codes``) reach 90.4%. The RTL
+tests alone (``regs_reset_values`` and ``droop_codes``) reach about 90%. The RTL
 has no cover points, and the test plan names none.
 
 Mutants

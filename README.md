@@ -132,9 +132,9 @@ The figures below were printed by the make targets named, on seed 1.
 | Full design at 16 cores, ASAP7, slow corner, before placement | 123,618 cells, worst setup slack +36.9 ps at 1,739 ps | `make synth` |
 | Cells per unit at 16 cores, every module kept | 147,362, largest `mvp_budget_alloc` with 24,113 | `make synth-hier` |
 | Generic gates at 16 cores | 147,197, largest unit `mvp_regfile` with 28,648, `mvp_budget_alloc` 18,489 | `make gates` |
-| Line and branch coverage of the RTL, top-level tests, both builds | 99.1% of 1,478 points (lines 99.8%, branch arms 98.5%), target 90% | `make coverage` |
+| Line and branch coverage of the RTL, top-level tests, both builds | 99.1% of 1,475 points (lines 99.8%, branch arms 98.5%), target 90% | `make coverage` |
 | Droop latency and the invariant by SymbiYosys, 2 cores | `stretch_o` latency proved unbounded at the top level, both outputs proved on the droop path, invariant checked to 46 cycles on the sequencer | `make formal` |
-| CI: lint, test, elab, formal, coverage and mutants on 8 cores | 22 min 9 s, aim 30 min | `.ci/run` |
+| CI: lint, test, elab, formal, coverage and mutants on 8 cores | 20 min 42 s, aim 30 min | `.ci/run` |
 | Layout at 4 cores, present design, 75,507 cells | placed, clock tree built, globally routed with no overflow, slow-corner setup slack -241.8 ps after global routing, detailed routing stopped after its first pass with 23,192 violations | `make pnr` |
 | Layout at 4 cores of the first-release design | every net routed, 0 router DRC violations, slow corner setup +16.9 ps and hold +61.4 ps, fast corner setup +372.4 ps and hold -12.0 ps | `make pnr` |
 | 4-core netlist under the top-level harness | `dvfs_targets` and `droop_rail` pass, droop latency 3 cycles | `make gls-top` |

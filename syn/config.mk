@@ -71,8 +71,11 @@ export PLACE_DENSITY      = 0.60
 
 # The held set and the register file have more ports than cells to spare, so
 # their die is sized for the pins along its edge rather than for the cells.
+# At 20% the register file's 3,839 pins left about two and a half M4 tracks
+# per pin along the edge, and detailed routing kept thousands of violations
+# at the pins.
 UTILIZATION_mvp_held_set  = 10
-UTILIZATION_mvp_regfile   = 20
+UTILIZATION_mvp_regfile   = 12
 
 # ----------------------------------------------------------------------------
 # Timing repair

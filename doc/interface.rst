@@ -591,7 +591,10 @@ Every request to the regulator and to each clock generator is a four-phase
 handshake. The request rises with its code, holds the code until the
 acknowledge rises, and then falls. No new request is issued until the
 acknowledge has fallen. A request is never withdrawn except by reset. The
-acknowledged state is updated when the acknowledge rises.
+acknowledged state is updated when the acknowledge rises. RAIL_STATUS.ACK_CODE
+and DVFS_STATUS.ACK_RATIO take the requested code in the cycle after the first
+cycle in which the acknowledge is high with its request high, also during the
+resynchronization after reset.
 
 Rules
 -----
@@ -633,6 +636,25 @@ been up without an acknowledge for L consecutive cycles, where
 bound holds for a request during which CLK_TIMEOUT is not written. TIMED_OUT
 clears when the acknowledge arrives. While any core is TIMED_OUT, the rail is
 not lowered.
+
+Both timeouts are read in every cycle, so a write to DVFS_TIMEOUT applies from
+the cycle after its access cycle, also to a request that is already waiting,
+and the time already waited counts against the new value. A rail request
+whose wait has reached the new REG_TIMEOUT times out in the cycle after the
+access cycle, as if its REG_TIMEOUT cycles had ended there, unless the
+acknowledge is seen in that cycle. A write that raises REG_TIMEOUT extends the
+wait to the new value. Writing 0 stops the timeout of a waiting request, and
+a later nonzero write counts every cycle it has waited.
+
+A ratio request counts the ticks since its rise, and times out at the first
+tick at which that count has reached the number of whole ticks in
+``CLK_TIMEOUT - 1`` cycles, rounded up, with P and the tick count of the
+present CLK_TIMEOUT. A write that lowers CLK_TIMEOUT to or below the time a
+request has already waited therefore sets TIMED_OUT at the next tick, which
+for P = 1 is the cycle after the access cycle, and a write that raises
+CLK_TIMEOUT extends the wait. For a write that keeps P, the bound on L above
+holds for the new value. Ticks stop while CLK_TIMEOUT is 0, so a ratio
+request does not count the time it waits with the timeout disabled.
 
 A handshake is outstanding while its request or its acknowledge is high.
 
@@ -706,7 +728,10 @@ Cycle   Event
 Every interval result uses the acknowledged rail code ``v``
 (RAIL_STATUS.ACK_CODE), each core's acknowledged ratio ``r``
 (DVFS_STATUS.ACK_RATIO), each core's filtered temperature ``T``
-(TEMP_STATUS.TEMP) as they are in cycle 0. LEAK_L0, LEAK_COEF, LEAK_REF and
+(TEMP_STATUS.TEMP) as they are in cycle 0. An acknowledge first seen high in
+cycle 574 of the interval before or earlier therefore counts for the
+interval, and one first seen high in cycle 0 or later counts from the next
+interval, with no exception around the resynchronization. LEAK_L0, LEAK_COEF, LEAK_REF and
 WINDOW_CFG are also used as they are in cycle 0, and so are the snapshot
 fields of TELEM_CFG (FIRST_BEAT_TIMEOUT and STALL_LIMIT), which then hold for
 the whole interval. A write to TELEM_CFG in cycle 0 or later therefore changes

@@ -170,6 +170,14 @@ is set, every write to ``CTRL``, ``COMMIT`` and every register of access type
 RW (including the shadow registers) returns PSLVERR. Writes to W1C registers
 and to ``COUNTER_CLEAR`` are still accepted.
 
+Interrupt
+---------
+
+``irq_o`` is a registered OR of the STATUS bits whose IRQ_EN bit is set. It
+is high in cycle t+1 exactly when some STATUS bit and its IRQ_EN bit are both
+set in cycle t, so it rises one cycle after the bit reads set and falls one
+cycle after the W1C write or the IRQ_EN write takes effect.
+
 Collisions
 ----------
 
@@ -554,7 +562,9 @@ points*.
 
 SENSOR_STATUS.WINMIN holds the minimum of the values CODE shows during the
 cycles of the last complete window. A window is ``2^WINDOW`` intervals and
-starts at an interval whose INTERVAL_COUNT is a multiple of ``2^WINDOW``.
+starts at an interval whose INTERVAL_COUNT is a multiple of ``2^WINDOW``. It
+runs from cycle 0 of its first interval to cycle 574 of its last, and WINMIN
+shows its minimum from cycle 1 of the interval that starts the next window.
 WINDOW is read at every interval start, so a change ends the running window
 at the next aligned start. The values CODE shows in the first three cycles
 after reset are left out. Until the first window completes WINMIN reads 63.

@@ -104,6 +104,15 @@ Reset does not reach the regulator, the clock generators or the cores. The
 sequencer therefore resynchronizes with them after reset (see *Resynchronization after reset*),
 and the telemetry input realigns the snapshot framing (see *Snapshots*).
 
+A regulator or clock generator that is reset on its own is seen by the block
+only through its acknowledge. A request that it loses stays up, times out and
+raises its fault as any missing acknowledge does, and a later acknowledge of
+that request is still taken. The frequency and voltage invariant rests on the
+acknowledged state, so a regulator must hold the rail at or above its last
+acknowledged code, and a clock generator its clock at or below its last
+acknowledged ratio, while it is in reset. Software can restore a lost
+handshake only by a reset of the block.
+
 Timebase
 ========
 
@@ -630,7 +639,9 @@ Timeouts and faults
 A rail request not acknowledged within REG_TIMEOUT cycles of its rise sets
 STATUS.REG_FAULT once. The timeout is reached when the request has been up
 without an acknowledge for REG_TIMEOUT consecutive cycles, and an acknowledge
-seen in the last of them is in time. Timeouts also apply to the handshakes of
+seen in the last of them is in time. For a request that rises in cycle r the
+timeout is reached in cycle ``r + REG_TIMEOUT - 1``, and STATUS.REG_FAULT reads
+set from two cycles after the cycle in which the timeout is reached. Timeouts also apply to the handshakes of
 the resynchronization after reset. While REG_FAULT is set, no rail request and no ratio
 increase is issued, and decreases are still requested. The outstanding request
 stays up, and a late acknowledge updates the acknowledged code. Software
@@ -643,7 +654,8 @@ below 128, and otherwise the power of two for which
 ``64 x P <= CLK_TIMEOUT < 128 x P``. TIMED_OUT is set after the request has
 been up without an acknowledge for L consecutive cycles, where
 ``CLK_TIMEOUT <= L <= CLK_TIMEOUT + 2P - 2``, so it is exact below 128. The
-bound holds for a request during which CLK_TIMEOUT is not written. TIMED_OUT
+bound holds for a request during which CLK_TIMEOUT is not written.
+STATUS.CLK_FAULT reads set from the cycle after TIMED_OUT. TIMED_OUT
 clears when the acknowledge arrives. While any core is TIMED_OUT, the rail is
 not lowered.
 
@@ -820,7 +832,8 @@ latched its counts but not yet sent its first beat answers interval 0 with
 those counts, so the snapshot of interval 0 can cover time before the reset.
 
 A wrapper reset on its own in mid-snapshot therefore makes its core stale for
-at most two intervals. A first beat that is late in every interval makes the
+at most two intervals, or three when its reset also covers cycle 1 of the
+next interval. A first beat that is late in every interval makes the
 core stale in every interval, and its answer is never used for a later
 interval, so each snapshot that is used covers exactly one interval.
 

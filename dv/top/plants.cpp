@@ -258,7 +258,30 @@ void SnapResponder::start(const std::array<uint16_t, kBeats>& snapshot, int dela
   }
 }
 
+void SnapResponder::hold_reset(int cycles) {
+  reset_left = std::max(reset_left, cycles);
+  ++resets;
+}
+
+bool SnapResponder::reset_tick(bool ready) {
+  if (reset_left <= 0) return false;
+  if (valid && ready_prev) ++beats_taken;  // taken at the edge into the reset
+  --reset_left;
+  sending = false;
+  waiting = false;
+  valid   = false;
+  beat    = 0;
+  wait    = 0;
+  count   = 0;
+  last    = false;
+  events.fill(0.0);
+  ready_prev = ready;
+  return true;
+}
+
 void SnapResponder::tick(bool req, bool ready, double activity, std::mt19937_64& rng) {
+  if (reset_tick(ready)) return;
+
   // Beat handshake at the last edge
   if (valid && ready_prev) {
     valid = false;

@@ -229,9 +229,17 @@ struct SnapResponder {
 
   void tick(bool req, bool ready, double activity, std::mt19937_64& rng);
 
+  // Reset of the wrapper on its own over the next `cycles` cycles: valid is
+  // low, a request in them is not seen, and the counts, the snapshot being
+  // sent and the one waiting are lost. Counting restarts after it.
+  int  reset_left = 0;
+  void hold_reset(int cycles);
+  bool in_reset() const { return reset_left > 0; }
+
  private:
   void start(const std::array<uint16_t, kBeats>& snapshot, int delay, std::mt19937_64& rng);
   bool marks_last(int index) const;
+  bool reset_tick(bool ready);
 };
 
 // Thermal sensor: a code with a valid strobe every period cycles, from the

@@ -166,8 +166,6 @@ constexpr int64_t kCodeSkipped  = 3;
 // The update latency of WINMIN after a window ends is not given, so reads
 // this close after a window start are not predicted
 constexpr int64_t kWindowSlack  = 10;
-// Latency of irq_o behind STATUS, not given either
-constexpr int64_t kIrqSlack     = 4;
 // Samples that may stand behind L1_TRIP and L2_TRIP
 constexpr int64_t kTripWindow   = 8;
 
@@ -408,9 +406,18 @@ struct RefModel::State {
   unsigned pending_at_boundary = 0;  // commits seen at the start of a boundary cycle
   bool     boundary_open = false;    // now is a boundary not yet applied
   bool     vf_due    = false;
-  uint32_t status    = 0;
   uint32_t status_tracked = 0;  // hardware bits the test reports
+  uint32_t status_learned = 0;  // bits taken from STATUS reads
   std::vector<int64_t> status_clears[11];
+  // VF_TABLE_ERR and tracked bits as (first cycle a read sees it, set, clear)
+  struct StatusEvent {
+    int64_t  from;
+    uint32_t set;
+    uint32_t clear;
+  };
+  std::vector<StatusEvent>                  status_events;
+  std::vector<std::pair<int64_t, uint32_t>> status_reads;    // first access cycle, value
+  std::vector<std::pair<int64_t, uint32_t>> irq_en_history;  // value from a cycle on
   uint32_t plain[sizeof(kPlainRegs) / sizeof(kPlainRegs[0])];
   std::vector<int64_t> droop_count_clears;
   std::vector<int64_t> residency_clears;
@@ -731,9 +738,66 @@ bool RefModel::vf_commit_ok(const std::array<uint8_t, kRatios>& codes, unsigned 
 // ============================================================================
 // Status and interrupt
 // ============================================================================
-void RefModel::status_set(unsigned bit) { state_->status |= (1u << bit) & kStatusMask; }
+namespace {
+
+// Events are kept in cycle order. A set and a clear seen from the same cycle
+// leave the bit set, because the hardware set wins over a W1C in one cycle.
+void add_status_event(RefModel::State& s, int64_t from, uint32_t set, uint32_t clear) {
+  auto it = std::upper_bound(s.status_events.begin(), s.status_events.end(), from,
+                             [](int64_t cycle, const RefModel::State::StatusEvent& event) {
+                               return cycle < event.from;
+                             });
+  s.status_events.insert(it, {from, set & RefModel::kStatusMask, clear & RefModel::kStatusMask});
+}
+
+uint32_t status_events_at(const RefModel::State& s, int64_t t) {
+  uint32_t value = 0;
+  for (size_t i = 0; i < s.status_events.size() && s.status_events[i].from <= t;) {
+    int64_t  from = s.status_events[i].from;
+    uint32_t set = 0, clear = 0;
+    for (; i < s.status_events.size() && s.status_events[i].from == from; ++i) {
+      set |= s.status_events[i].set;
+      clear |= s.status_events[i].clear;
+    }
+    value = (value & ~clear) | set;
+  }
+  return value;
+}
+
+// A learned bit in cycle t: set when a read at or before t saw it set with
+// no W1C since, clear when a read at or after t saw it clear with no W1C
+// in between
+std::optional<bool> learned_bit(const RefModel::State& s, unsigned bit, int64_t t) {
+  const auto& clears = s.status_clears[bit];
+  auto        clear_in = [&](int64_t first, int64_t last) {
+    for (int64_t w : clears) {
+      if (w >= first && w <= last) return true;
+    }
+    return false;
+  };
+  for (const auto& [cycle, value] : s.status_reads) {
+    bool set = (value >> bit) & 1u;
+    if (set && cycle <= t && !clear_in(cycle, t - 1)) return true;
+    if (!set && cycle >= t && !clear_in(t, cycle - 1)) return false;
+  }
+  return std::nullopt;
+}
+
+}  // namespace
+
+void RefModel::status_set(unsigned bit) { status_set(bit, state_->now); }
+
+void RefModel::status_set(unsigned bit, uint64_t from) {
+  add_status_event(*state_, static_cast<int64_t>(from), 1u << bit, 0);
+}
 
 void RefModel::track_status(uint32_t bits) { state_->status_tracked |= bits & kStatusMask; }
+
+void RefModel::learn_status(uint32_t bits) { state_->status_learned |= bits & kStatusMask; }
+
+void RefModel::status_read(uint64_t cycle, uint32_t value) {
+  state_->status_reads.emplace_back(static_cast<int64_t>(cycle), value & kStatusMask);
+}
 
 namespace {
 
@@ -788,7 +852,7 @@ std::optional<bool> status_from_samples(const RefModel::State& s, unsigned bit, 
 
 // STATUS in read cycle t and the bits of it that are predicted
 std::pair<uint32_t, uint32_t> status_at(const RefModel::State& s, int64_t t) {
-  uint32_t value = s.status;
+  uint32_t value = status_events_at(s, t);
   uint32_t known = (1u << RefModel::kStVfTableErr) | s.status_tracked;
   if (!s.build.current_limit_en) known |= MVP_ST_CURRENT;
   const TelemetryModel* tm = s.telemetry;
@@ -817,7 +881,25 @@ std::pair<uint32_t, uint32_t> status_at(const RefModel::State& s, int64_t t) {
     known |= 1u << bit;
     if (*b) value |= 1u << bit;
   }
+  for (unsigned bit = 0; bit < 11; ++bit) {
+    uint32_t mask = 1u << bit;
+    if (!(s.status_learned & mask) || (known & mask)) continue;
+    auto b = learned_bit(s, bit, t);
+    if (!b) continue;
+    known |= mask;
+    if (*b) value |= mask;
+  }
   return {value & known, known};
+}
+
+// IRQ_EN as a register in cycle t
+uint32_t irq_en_at(const RefModel::State& s, int64_t t) {
+  uint32_t value = MVP_IRQ_EN_RESET;
+  for (const auto& [from, written] : s.irq_en_history) {
+    if (from > t) break;
+    value = written;
+  }
+  return value;
 }
 
 }  // namespace
@@ -832,20 +914,17 @@ uint32_t RefModel::status_known() const {
 
 uint32_t RefModel::irq_en() const { return state_->plain[plain_slot(kRegIrqEn)]; }
 
-std::optional<bool> RefModel::irq() const {
-  const State& s       = *state_;
-  uint32_t     enabled = irq_en();
-  int64_t      now     = static_cast<int64_t>(s.now);
-  auto         present = status_at(s, now);
-  if (enabled & ~present.second) return std::nullopt;
-  // irq_o follows STATUS after a register stage or so, so enabled bits that
-  // moved in the last cycles leave it unpredicted
-  for (int64_t t = std::max<int64_t>(0, now - kIrqSlack); t < now; ++t) {
-    auto earlier = status_at(s, t);
-    if (enabled & ~earlier.second) return std::nullopt;
-    if ((earlier.first ^ present.first) & enabled) return std::nullopt;
-  }
-  return (present.first & enabled) != 0;
+std::optional<bool> RefModel::irq() const { return irq_at(state_->now); }
+
+// irq_o in cycle t is the OR of STATUS and IRQ_EN of cycle t - 1
+std::optional<bool> RefModel::irq_at(uint64_t cycle) const {
+  const State& s = *state_;
+  if (cycle == 0) return false;
+  int64_t  t       = static_cast<int64_t>(cycle) - 1;
+  uint32_t enabled = irq_en_at(s, t);
+  auto     status  = status_at(s, t);
+  if (enabled & ~status.second) return std::nullopt;
+  return (status.first & enabled) != 0;
 }
 
 bool     RefModel::locked() const { return state_->lock; }
@@ -950,7 +1029,7 @@ ApbExpect RefModel::write(uint32_t addr, uint32_t data, uint8_t strb) {
                          s.vf_shadow.ratio_min)) {
           s.pending |= kGroupVf;
         } else {
-          s.status |= 1u << kStVfTableErr;
+          add_status_event(s, static_cast<int64_t>(s.now) + 1, 1u << kStVfTableErr, 0);
         }
       }
       s.pending |= bits & (kGroupWeights | kGroupLimits);
@@ -961,7 +1040,7 @@ ApbExpect RefModel::write(uint32_t addr, uint32_t data, uint8_t strb) {
       for (unsigned bit = 0; bit < 11; ++bit) {
         if (data & (1u << bit)) s.status_clears[bit].push_back(static_cast<int64_t>(s.now));
       }
-      s.status &= ~(data & kStatusMask);
+      add_status_event(s, static_cast<int64_t>(s.now) + 1, 0, data & kStatusMask);
       break;
 
     case Kind::CounterClear:
@@ -977,8 +1056,9 @@ ApbExpect RefModel::write(uint32_t addr, uint32_t data, uint8_t strb) {
       }
       s.plain[d.index] = data & plain_mask(static_cast<size_t>(d.index), s.build);
       // IRQ_EN.CURRENT goes with the current limit
-      if (kPlainRegs[d.index].offset == kRegIrqEn && !s.build.current_limit_en) {
-        s.plain[d.index] &= ~(1u << kStCurrent);
+      if (kPlainRegs[d.index].offset == kRegIrqEn) {
+        if (!s.build.current_limit_en) s.plain[d.index] &= ~(1u << kStCurrent);
+        s.irq_en_history.emplace_back(static_cast<int64_t>(s.now) + 1, s.plain[d.index]);
       }
       break;
 

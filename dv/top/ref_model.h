@@ -101,15 +101,24 @@ class RefModel {
   bool vf_adoption_due() const;
   // A status bit was set by hardware (fault, trip) as observed at a port
   void status_set(unsigned bit);
+  // As above, with the first cycle in which a read shows the bit set
+  void status_set(unsigned bit, uint64_t from);
   // STATUS bits that the test keeps track of through status_set(); the
   // regulator and clock faults are live state unless named here
   void track_status(uint32_t bits);
+  // STATUS bits whose set cycle the datasheet bounds but does not fix. They
+  // are taken from the STATUS reads passed to status_read(), as sticky bits
+  // between W1C writes.
+  void learn_status(uint32_t bits);
+  void status_read(uint64_t cycle, uint32_t value);
 
   uint32_t status() const;        // STATUS bits as modelled
   uint32_t status_known() const;  // STATUS bits predicted now
   uint32_t irq_en() const;
-  // Expected irq_o level, empty when an enabled bit is not predicted
+  // Expected irq_o level, empty when an enabled bit is not predicted. The
+  // form with a cycle gives any cycle up to now from what is known so far.
   std::optional<bool> irq() const;
+  std::optional<bool> irq_at(uint64_t cycle) const;
   bool     locked() const;
   bool     auto_mode() const;
   unsigned pending() const;

@@ -204,21 +204,24 @@ class Bench {
     }
   }
 
-  // irq_o against the model, a few cycles after the last register change.
-  // Sensor flags set by the plants move STATUS at any time, so the check
-  // waits for a cycle in which the model predicts the level.
+  // irq_o against the model in the four cycles from now. Sensor flags set by
+  // the plants can leave STATUS unpredicted, so cycles the model does not
+  // predict are passed over.
   void check_irq(const char* where) {
-    h.step(4);
-    for (int wait = 0; wait < 64; ++wait) {
-      m.advance_to(now());
-      auto expected = m.irq();
+    int checked = 0;
+    for (int wait = 0; wait < 64 && checked < 4; ++wait) {
+      auto expected = m.irq_at(now());
       if (expected) {
-        if (h.irq() != *expected) h.fail("%s: irq_o %d, expected %d", where, h.irq(), *expected);
-        return;
+        ++checked;
+        if (h.irq() != *expected) {
+          h.fail("%s: irq_o %d in cycle %llu, expected %d", where, h.irq(),
+                 static_cast<unsigned long long>(now()), *expected);
+          return;
+        }
       }
       h.step();
     }
-    h.fail("%s: irq not predicted by the model for 64 cycles", where);
+    if (checked == 0) h.fail("%s: irq not predicted by the model for 64 cycles", where);
   }
 
   void expect(bool ok, const char* fmt, unsigned long long a = 0, unsigned long long b = 0) {

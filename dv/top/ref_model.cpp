@@ -163,9 +163,8 @@ constexpr int64_t kCauseDelay   = 4;  // RES_* (the cause of cycle n+3 counts in
 constexpr int64_t kCodeDelay    = 3;  // SENSOR_STATUS.CODE
 // Cycles after reset whose CODE values WINMIN leaves out
 constexpr int64_t kCodeSkipped  = 3;
-// The update latency of WINMIN after a window ends is not given, so reads
-// this close after a window start are not predicted
-constexpr int64_t kWindowSlack  = 10;
+// WINMIN takes a finished window's minimum in cycle 1 of the next interval
+constexpr int64_t kWindowShow   = 1;
 // Samples that may stand behind L1_TRIP and L2_TRIP
 constexpr int64_t kTripWindow   = 8;
 
@@ -1151,13 +1150,13 @@ bool window_start(const RefModel::State::Core& core, int64_t interval) {
 }
 
 // SENSOR_STATUS.WINMIN in read cycle t: the minimum of the CODE values shown
-// over the last complete window
+// over the last complete window, shown from cycle 1 of the next window
 std::optional<uint32_t> window_minimum(const RefModel::State::Core& core, int64_t t) {
   const int64_t interval = static_cast<int64_t>(RefModel::kIntervalCycles);
-  int64_t       last     = t / interval;
+  if (t < kWindowShow) return 0x3Fu;
+  int64_t last = (t - kWindowShow) / interval;
   while (last > 0 && !window_start(core, last)) --last;
   if (last == 0) return 0x3Fu;
-  if (t < last * interval + kWindowSlack) return std::nullopt;
   int64_t first = last - 1;
   while (first > 0 && !window_start(core, first)) --first;
   if (!core.tracking || core.shown.empty()) return std::nullopt;

@@ -5,6 +5,7 @@
 #include <array>
 #include <cstdint>
 #include <functional>
+#include <map>
 #include <random>
 #include <vector>
 
@@ -1982,4 +1983,448 @@ MVP_TEST(regs_residency_sources) {
     if (build.current_limit_en && cause.total(kCauseCurrent) == 0) h.fail("no current cause cycles in the run");
   }
   b.report("residency sources");
+}
+
+// ============================================================================
+// Interrupt sources
+// ============================================================================
+namespace {
+
+// STATUS bits the model predicts in every cycle, and the two whose set cycle
+// the datasheet bounds but does not fix (publication and cap run)
+constexpr uint32_t kExactBits = MVP_ST_VF_TABLE_ERR | MVP_ST_REG_FAULT | MVP_ST_CLK_FAULT | MVP_ST_DROOP |
+                                MVP_ST_SENSOR | MVP_ST_HOT | MVP_ST_CRITICAL | MVP_ST_STALE | MVP_ST_CURRENT;
+constexpr uint32_t kLearnedBits = MVP_ST_FLOOR_CONFLICT | MVP_ST_CAP;
+
+// irq_o of every cycle against the model, compared as soon as the model
+// knows STATUS and IRQ_EN of the cycle before
+class IrqWatch {
+ public:
+  static constexpr uint64_t kHorizon = 400;  // cycles a level may wait for its prediction
+
+  explicit IrqWatch(Bench& bench) : b_(bench) {
+    b_.h.add_checker([this](Harness& hh) {
+      if (hh.in_reset()) return;
+      pending_.push_back({hh.cycles_since_reset(), hh.irq()});
+      resolve(false);
+    });
+  }
+
+  // Levels still unpredicted are counted once they pass the horizon, or all
+  // of them when `final` is set
+  void resolve(bool final) {
+    const uint64_t     now = b_.now();
+    std::vector<Level> kept;
+    for (const Level& level : pending_) {
+      auto expected = b_.m.irq_at(level.cycle);
+      if (expected) {
+        ++checked;
+        high += *expected ? 1 : 0;
+        if (level.irq != *expected) {
+          ++mismatches;
+          if (++reported <= 6)
+            b_.h.fail("irq_o %d in cycle %llu, expected %d", level.irq,
+                      static_cast<unsigned long long>(level.cycle), *expected);
+        }
+      } else if (final || level.cycle + kHorizon < now) {
+        ++unpredicted;
+      } else {
+        kept.push_back(level);
+      }
+    }
+    pending_.swap(kept);
+  }
+
+  void restart() { checked = high = unpredicted = 0; }
+
+  uint64_t checked     = 0;  // since restart()
+  uint64_t high        = 0;  // compared cycles with irq_o expected high
+  uint64_t unpredicted = 0;
+  uint64_t mismatches  = 0;  // whole test
+
+ private:
+  struct Level {
+    uint64_t cycle;
+    bool     irq;
+  };
+  Bench&             b_;
+  std::vector<Level> pending_;
+  uint64_t           reported = 0;
+};
+
+struct IrqSource {
+  const char*           name;
+  uint32_t              bit;
+  bool                  removed;  // left out by a build option
+  std::function<void()> raise;    // returns once STATUS reads the bit set
+  std::function<void()> quiet;    // keeps the source from setting it again
+  std::function<void()> rearm;    // before the second raise
+};
+
+}  // namespace
+
+// Each STATUS source raised with its enable clear and then with only its
+// enable set. irq_o is compared with the model in every cycle, which checks
+// its rise one cycle after the bit or the enable and its fall one cycle
+// after the W1C.
+MVP_TEST(regs_irq_sources) {
+  Bench              b(h);
+  Plants&            p     = h.plants();
+  const BuildConfig& build = h.build();
+  const int          n     = b.cores();
+  constexpr int      kQuietCount  = 40;
+  constexpr int      kTripCount   = 30;
+  constexpr unsigned kRegTimeout  = 300;
+  constexpr unsigned kClkTimeout  = 100;  // below 128, so the clock timeout is exact
+  const int          hot_core     = 1 % n;
+  const int          crit_core    = 2 % n;
+  const int          clk_core     = n - 2;
+  const int          mute_core    = n - 1;
+  const double       hot_celsius  = static_cast<double>(MVP_FIELD_GET(MVP_THERMAL_CFG_RESET, MVP_THERMAL_CFG_HOT)) - 37.0;
+  const double       crit_celsius = static_cast<double>(MVP_FIELD_GET(MVP_THERMAL_CFG_RESET, MVP_THERMAL_CFG_CRITICAL)) - 37.0;
+  h.set_watchdog(400000);
+
+  auto arm_model = [&]() {
+    b.m.track_status(kFaultBits | MVP_ST_CURRENT);
+    b.m.learn_status(kLearnedBits);
+  };
+  arm_model();
+
+  // Sensor script of core 0 by sample cycle (-1 all ones), clean codes elsewhere
+  std::map<uint64_t, int> script;
+  auto drive = [&](Harness& hh) {
+    auto it    = script.find(hh.cycles_since_reset());
+    int  count = it == script.end() ? kQuietCount : it->second;
+    for (int c = 0; c < n; ++c) {
+      int value               = c == 0 ? count : kQuietCount;
+      p.sensors[c].fault       = value < 0 ? SensorFault::kAllOnes : SensorFault::kForce;
+      p.sensors[c].force_count = std::max(value, 0);
+    }
+  };
+  h.add_checker(drive);
+  drive(h);
+  for (auto& thermal : p.thermals) {
+    thermal.forced         = true;
+    thermal.forced_celsius = 45.0;
+    thermal.invalid_rate   = 0.0;
+  }
+
+  // Request rises of the hung regulator and clock. STATUS reads the fault
+  // from the cycle after the last cycle of its timeout.
+  bool     reg_armed = false, clk_armed = false, rail_prev = false, ratio_prev = false;
+  uint64_t reg_rise = 0, clk_rise = 0;
+  h.add_checker([&](Harness& hh) {
+    if (hh.in_reset()) return;
+    bool rail = hh.rail_req(), ratio = hh.ratio_req(clk_core);
+    if (reg_armed && rail && !rail_prev) {
+      reg_armed = false;
+      reg_rise  = hh.cycles_since_reset();
+      b.m.status_set(RefModel::kStRegFault, reg_rise + kRegTimeout);
+    }
+    if (clk_armed && ratio && !ratio_prev) {
+      clk_armed = false;
+      clk_rise  = hh.cycles_since_reset();
+      b.m.status_set(RefModel::kStClkFault, clk_rise + kClkTimeout);
+    }
+    rail_prev  = rail;
+    ratio_prev = ratio;
+  });
+
+  IrqWatch watch(b);
+
+  // STATUS reads, which also teach the model the two learned bits
+  uint32_t last_status = 0;
+  h.add_apb_observer([&](Harness& hh, const ApbTransfer& t) {
+    if (hh.in_reset() || t.write || (t.addr & 0xFFFu) != kStatus || t.result.slverr) return;
+    last_status = t.result.data;
+    b.m.status_read(t.cycle - 1, t.result.data);
+  });
+  auto poll_to = [&](uint64_t until) {
+    while (b.now() < until && h.failures() < 20) b.rd(kStatus);
+  };
+  auto poll_for = [&](const std::function<bool()>& done, uint64_t max_cycles, const char* what) {
+    const uint64_t end = b.now() + max_cycles;
+    while (!done()) {
+      if (b.now() >= end || h.failures() >= 20) {
+        h.fail("timed out after %llu cycles waiting for %s", static_cast<unsigned long long>(max_cycles), what);
+        return false;
+      }
+      b.rd(kStatus);
+    }
+    return true;
+  };
+  auto await_bit = [&](uint32_t bit, uint64_t max_cycles, const char* what) {
+    last_status = 0;
+    poll_for([&]() { return (last_status & bit) != 0; }, max_cycles, what);
+  };
+  auto settled = [&]() {
+    if (h.rail_req() || !p.regulator.idle()) return false;
+    for (int c = 0; c < n; ++c) {
+      if (h.ratio_req(c) || !p.clocks[c].idle()) return false;
+    }
+    return true;
+  };
+
+  // Limit group with the fields the current, cap and floor sources move,
+  // returning the adopting boundary
+  auto commit_limits = [&](uint32_t peak, uint32_t budget_max, uint32_t short_limit) {
+    std::array<uint32_t, MVP_LIMIT_WORDS> words = {
+        MVP_LIM_SHORT_LIMIT_RESET,  MVP_LIM_LONG_LIMIT_RESET,   MVP_LIM_THERMAL_LIMIT_RESET,
+        MVP_LIM_PEAK_CURRENT_RESET, MVP_LIM_CURRENT_HYST_RESET, MVP_LIM_BUDGET_MAX_RESET,
+        MVP_LIM_SHORT_GAIN_RESET,   MVP_LIM_LONG_GAIN_RESET,    MVP_LIM_THERMAL_GAIN_RESET,
+        MVP_LIM_SHORT_MARGIN_RESET, MVP_LIM_LONG_MARGIN_RESET,  MVP_LIM_THERMAL_MARGIN_RESET};
+    words[MVP_LIM_PEAK_CURRENT] = peak;
+    words[MVP_LIM_BUDGET_MAX]   = budget_max;
+    words[MVP_LIM_SHORT_LIMIT]  = short_limit;
+    for (unsigned w = 0; w < MVP_LIMIT_WORDS; ++w) b.wr(MVP_LIMIT_SHADOW(w), words[w]);
+    uint64_t access = b.now() + 2;
+    if (b.write_at(access, kCommit, kCommitLimits).slverr) h.fail("limit commit refused");
+    return b.m.next_boundary(access + 1);
+  };
+
+  // --------------------------------------------------------------------------
+  // Set-up
+  // --------------------------------------------------------------------------
+  b.wait_boot();
+  b.wr(kDvfsTimeout, MVP_FIELD_PUT(MVP_DVFS_TIMEOUT_REG, kRegTimeout) | MVP_FIELD_PUT(MVP_DVFS_TIMEOUT_CLK, kClkTimeout));
+  b.wr(MVP_TELEM_CFG, MVP_TELEM_CFG_RESET & ~MVP_TELEM_CFG_TEMP_FILTER_SHIFT_MASK);
+  b.wr(core_addr(0, kDroopCfg), MVP_FIELD_PUT(MVP_DROOP_CFG_LEVEL1, 35u) | MVP_DROOP_CFG_L1_EN_MASK);
+  b.wr(core_addr(clk_core, kCoreReq), core_req(14));
+  poll_for(settled, 20000, "the sequencer to settle");
+
+  // --------------------------------------------------------------------------
+  // Sources
+  // --------------------------------------------------------------------------
+  auto nothing = []() {};
+  unsigned reg_ratio = 20, clk_ratio = 12;
+  int      reg_raises = 0, clk_raises = 0;
+  bool     floor_limits = false;
+  std::vector<IrqSource> sources;
+
+  sources.push_back({"VF_TABLE_ERR", MVP_ST_VF_TABLE_ERR, false,
+                     [&]() {
+                       b.wr(kVfShadow, 0x0000FF00u);  // decreasing
+                       b.wr(kCommit, kCommitVf);
+                       await_bit(MVP_ST_VF_TABLE_ERR, 100, "VF_TABLE_ERR");
+                     },
+                     nothing, nothing});
+
+  sources.push_back({"SENSOR", MVP_ST_SENSOR, false,
+                     [&]() {
+                       script[b.now() + 6] = -1;
+                       await_bit(MVP_ST_SENSOR, 100, "STATUS.SENSOR");
+                     },
+                     nothing, nothing});
+
+  sources.push_back({"DROOP", MVP_ST_DROOP, false,
+                     [&]() {
+                       script[b.now() + 6] = kTripCount;
+                       await_bit(MVP_ST_DROOP, 100, "STATUS.DROOP");
+                     },
+                     nothing, nothing});
+
+  // Silent across one request only
+  sources.push_back({"STALE", MVP_ST_STALE, false,
+                     [&]() {
+                       uint64_t start = (b.now() / kInterval + 1) * kInterval;
+                       if (start < b.now() + 40) start += kInterval;
+                       poll_to(start - 20);
+                       p.snaps[mute_core].mode = SnapMode::kSilent;
+                       poll_to(start + 10);
+                       p.snaps[mute_core].mode = SnapMode::kPrompt;
+                       await_bit(MVP_ST_STALE, kInterval, "STATUS.STALE");
+                     },
+                     nothing, nothing});
+
+  sources.push_back({"HOT", MVP_ST_HOT, false,
+                     [&]() {
+                       p.thermals[hot_core].forced_celsius = hot_celsius;
+                       await_bit(MVP_ST_HOT, 600, "STATUS.HOT");
+                     },
+                     [&]() {
+                       p.thermals[hot_core].forced_celsius = 45.0;
+                       poll_to(b.now() + 300);
+                     },
+                     nothing});
+
+  // A rail rise the regulator never acknowledges, with STATUS read on both
+  // sides of the cycle REG_FAULT is due
+  sources.push_back({"REG_FAULT", MVP_ST_REG_FAULT, false,
+                     [&]() {
+                       poll_for(settled, 20000, "the sequencer to settle");
+                       p.regulator.mode = AckMode::kNever;
+                       reg_armed        = true;
+                       b.wr(core_addr(0, kCoreReq), core_req(reg_ratio));
+                       reg_ratio += 10;
+                       if (!poll_for([&]() { return !reg_armed; }, 2000, "the rail request")) return;
+                       // One cycle before and two after the first set cycle, then on it
+                       const uint64_t first_read = reg_rise + kRegTimeout - (reg_raises++ == 0 ? 1 : 0);
+                       poll_to(first_read - 8);
+                       b.read_at(first_read, kStatus);
+                       b.read_at(first_read + 3, kStatus);
+                       if (!(last_status & MVP_ST_REG_FAULT)) h.fail("STATUS.REG_FAULT clear after REG_TIMEOUT");
+                     },
+                     [&]() { p.regulator.mode = AckMode::kNormal; },
+                     nothing});
+
+  // A ratio decrease the clock generator never acknowledges
+  sources.push_back({"CLK_FAULT", MVP_ST_CLK_FAULT, false,
+                     [&]() {
+                       poll_for(settled, 20000, "the sequencer to settle");
+                       p.clocks[clk_core].mode = AckMode::kNever;
+                       clk_armed               = true;
+                       b.wr(core_addr(clk_core, kCoreReq), core_req(clk_ratio));
+                       clk_ratio -= 2;
+                       if (!poll_for([&]() { return !clk_armed; }, 2000, "the ratio request")) return;
+                       // TIMED_OUT is set by the same timeout as CLK_FAULT, exactly
+                       // CLK_TIMEOUT cycles after the rise. It is read one cycle
+                       // before that, then on it.
+                       const bool     before = clk_raises++ == 0;
+                       const uint64_t at     = clk_rise + kClkTimeout - (before ? 1 : 0);
+                       poll_to(at - 8);
+                       uint32_t dvfs = b.read_at(at, core_addr(clk_core, kDvfsStatus)).data;
+                       if (((dvfs & MVP_DVFS_STATUS_TIMED_OUT_MASK) != 0) == before)
+                         h.fail("DVFS_STATUS 0x%08x in cycle %llu, %u cycles after the ratio request rose", dvfs,
+                                static_cast<unsigned long long>(at), static_cast<unsigned>(at - clk_rise));
+                       b.read_at(at + 3, kStatus);
+                       if (!(last_status & MVP_ST_CLK_FAULT)) h.fail("STATUS.CLK_FAULT clear after CLK_TIMEOUT");
+                     },
+                     [&]() { p.clocks[clk_core].mode = AckMode::kNormal; },
+                     nothing});
+
+  // PEAK_CURRENT at zero turns the throttle on in cycle 560 of the adopting
+  // interval, so STATUS.CURRENT reads set from its cycle 561
+  sources.push_back({"CURRENT", MVP_ST_CURRENT, !build.current_limit_en,
+                     [&]() {
+                       b.wr(kPeriod, 0);
+                       uint64_t boundary = commit_limits(0, MVP_LIM_BUDGET_MAX_RESET, MVP_LIM_SHORT_LIMIT_RESET);
+                       if (build.current_limit_en) b.m.status_set(RefModel::kStCurrent, boundary + 561);
+                       poll_to(boundary + 550);
+                       b.read_at(boundary + 560, kStatus);
+                       b.read_at(boundary + 563, kStatus);
+                       bool set = last_status & MVP_ST_CURRENT;
+                       if (set != build.current_limit_en)
+                         h.fail("STATUS.CURRENT %d after PEAK_CURRENT 0, expected %d", set, build.current_limit_en);
+                     },
+                     [&]() {
+                       uint64_t boundary = commit_limits(MVP_LIM_PEAK_CURRENT_RESET, MVP_LIM_BUDGET_MAX_RESET,
+                                                         MVP_LIM_SHORT_LIMIT_RESET);
+                       poll_to(boundary + 600);
+                     },
+                     nothing});
+
+  // BUDGET_MAX and SHORT_LIMIT at zero hold the budget at MF with SHORT_AVG
+  // above the limit, so every run raises the cap level
+  sources.push_back({"CAP", MVP_ST_CAP, false,
+                     [&]() {
+                       b.wr(kPeriod, 2);
+                       uint64_t boundary = commit_limits(MVP_LIM_PEAK_CURRENT_RESET, 0, 0);
+                       poll_to(boundary);
+                       await_bit(MVP_ST_CAP, 3 * 3 * kInterval, "STATUS.CAP");
+                     },
+                     [&]() {
+                       uint64_t boundary = commit_limits(MVP_LIM_PEAK_CURRENT_RESET, MVP_LIM_BUDGET_MAX_RESET,
+                                                         MVP_LIM_SHORT_LIMIT_RESET);
+                       poll_to(boundary + 400);
+                     },
+                     nothing});
+
+  // Floors at ratio 30 cost more than MF, and BUDGET_MAX at zero holds the
+  // budget there
+  sources.push_back({"FLOOR_CONFLICT", MVP_ST_FLOOR_CONFLICT, false,
+                     [&]() {
+                       for (int c = 0; c < n; ++c) {
+                         b.wr(core_addr(c, kCoreReq), MVP_FIELD_PUT(MVP_CORE_REQ_RATIO, 30u) |
+                                                          MVP_FIELD_PUT(MVP_CORE_REQ_FLOOR, 30u) |
+                                                          MVP_FIELD_PUT(MVP_CORE_REQ_WEIGHT, 1u));
+                       }
+                       if (!floor_limits) {
+                         poll_to(commit_limits(MVP_LIM_PEAK_CURRENT_RESET, 0, MVP_LIM_SHORT_LIMIT_RESET));
+                         floor_limits = true;
+                       }
+                       await_bit(MVP_ST_FLOOR_CONFLICT, 4 * 3 * kInterval, "STATUS.FLOOR_CONFLICT");
+                     },
+                     [&]() {
+                       // The run under way still publishes, and the next one samples the new floors
+                       for (int c = 0; c < n; ++c) b.wr(core_addr(c, kCoreReq), core_req(30));
+                       poll_to(b.m.next_boundary(b.now() + 1) + 20);
+                     },
+                     nothing});
+
+  // HOT out of reach, so the critical trip is the only thermal event
+  auto critical_cfg = [&]() {
+    b.wr(MVP_THERMAL_CFG, (MVP_THERMAL_CFG_RESET & ~MVP_THERMAL_CFG_HOT_MASK) | MVP_FIELD_PUT(MVP_THERMAL_CFG_HOT, 0xBEu));
+  };
+  sources.push_back({"CRITICAL", MVP_ST_CRITICAL, false,
+                     [&]() {
+                       critical_cfg();
+                       p.thermals[crit_core].forced_celsius = crit_celsius;
+                       await_bit(MVP_ST_CRITICAL, 600, "STATUS.CRITICAL");
+                     },
+                     nothing,
+                     // The trip holds until reset, so the second raise follows one
+                     [&]() {
+                       p.thermals[crit_core].forced_celsius = 45.0;
+                       poll_to(b.now() + 20);
+                       watch.resolve(true);
+                       b.reset(3);
+                       arm_model();
+                       script.clear();
+                       b.wr(MVP_TELEM_CFG, MVP_TELEM_CFG_RESET & ~MVP_TELEM_CFG_TEMP_FILTER_SHIFT_MASK);
+                       b.wr(kIrqEn, MVP_ST_CRITICAL);
+                       poll_to(b.now() + 200);
+                     }});
+
+  // --------------------------------------------------------------------------
+  // Rounds
+  // --------------------------------------------------------------------------
+  for (const IrqSource& source : sources) {
+    const bool learned = source.bit & kLearnedBits;
+    watch.resolve(true);
+    watch.restart();
+    b.wr(kStatus, MVP_ST_ALL_MASK);
+
+    // Raised with its enable clear
+    b.wr(kIrqEn, kExactBits & ~source.bit);
+    source.raise();
+    poll_to(b.now() + 30);
+    watch.resolve(false);
+    uint64_t high_disabled = watch.high;
+
+    // Its enable alone, then the W1C
+    b.wr(kIrqEn, source.bit);
+    b.rd(kIrqEn);
+    poll_to(b.now() + 20);
+    source.quiet();
+    b.wr(kStatus, source.bit);
+    poll_to(b.now() + 40);
+
+    // Raised again with its enable alone, then the W1C
+    source.rearm();
+    source.raise();
+    poll_to(b.now() + 20);
+    source.quiet();
+    b.wr(kStatus, source.bit);
+    poll_to(b.now() + 40);
+    b.wr(kIrqEn, 0);
+    poll_to(b.now() + 8);
+    watch.resolve(true);
+
+    h.info("%-14s irq_o compared in %llu cycles, expected high in %llu, not predicted in %llu", source.name,
+           static_cast<unsigned long long>(watch.checked), static_cast<unsigned long long>(watch.high),
+           static_cast<unsigned long long>(watch.unpredicted));
+    if (high_disabled != 0)
+      h.fail("%s: irq_o expected high in %llu cycles with the enable clear", source.name,
+             static_cast<unsigned long long>(high_disabled));
+    if (!source.removed && watch.high == 0) h.fail("%s: irq_o never expected high", source.name);
+    if (source.removed && watch.high != 0) h.fail("%s: irq_o expected high for a removed bit", source.name);
+    // A learned bit leaves the cycles between the last read that saw it
+    // clear and the first that saw it set
+    if (watch.unpredicted > (learned ? 8u : 0u))
+      h.fail("%s: irq_o not predicted in %llu cycles", source.name,
+             static_cast<unsigned long long>(watch.unpredicted));
+  }
+  if (watch.mismatches > 0)
+    h.fail("irq_o differs from the model in %llu cycles", static_cast<unsigned long long>(watch.mismatches));
+  b.report("interrupt sources");
 }

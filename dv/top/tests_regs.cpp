@@ -2428,3 +2428,118 @@ MVP_TEST(regs_irq_sources) {
     h.fail("irq_o differs from the model in %llu cycles", static_cast<unsigned long long>(watch.mismatches));
   b.report("interrupt sources");
 }
+
+// ============================================================================
+// WINMIN around window starts
+// ============================================================================
+// WINMIN read in the last cycle of a window, in cycle 0 of the next and in
+// cycles 1 to 5 after it, with a distinct minimum in every window shown in
+// its first, last or a middle cycle. Windows of one and four intervals, a
+// WINDOW change in mid-window and the first window after reset.
+MVP_TEST(regs_winmin_edges) {
+  Bench         b(h);
+  Plants&       p = h.plants();
+  const int     n = b.cores();
+  constexpr int kBase  = 40;
+  constexpr int kReset = 10;  // code driven while rst_ni is low
+  const uint32_t status_addr = core_addr(0, kSensorStatus);
+
+  // Core 0 from a script of sample cycles, every other core steady
+  std::map<uint64_t, int> script;
+  auto drive = [&](Harness& hh) {
+    auto it    = script.find(hh.cycles_since_reset());
+    int  count = hh.in_reset() ? kReset : it == script.end() ? kBase : it->second;
+    for (int c = 0; c < n; ++c) {
+      p.sensors[c].fault       = SensorFault::kForce;
+      p.sensors[c].force_count = c == 0 ? count : kBase;
+    }
+  };
+  h.add_checker(drive);
+  drive(h);
+
+  // A dip of CODE shown in a given cycle comes from the sample three before
+  auto show = [&](uint64_t cycle, int value) { script[cycle - 3] = value; };
+  int  compared = 0;
+  auto winmin   = [&](uint64_t cycle, unsigned expected, const char* what) {
+    ApbResult r = b.read_at(cycle, status_addr);
+    ApbExpect e = b.m.read(status_addr);
+    if (!(e.mask & MVP_SENSOR_STATUS_WINMIN_MASK))
+      h.fail("%s: WINMIN in cycle %llu not predicted by the model", what, static_cast<unsigned long long>(cycle));
+    unsigned value = MVP_FIELD_GET(r.data, MVP_SENSOR_STATUS_WINMIN);
+    if (value != expected)
+      h.fail("%s: WINMIN %u in cycle %llu (interval cycle %llu), expected %u", what, value,
+             static_cast<unsigned long long>(cycle), static_cast<unsigned long long>(cycle % kInterval), expected);
+    ++compared;
+  };
+
+  // --------------------------------------------------------------------------
+  // One-interval windows
+  // --------------------------------------------------------------------------
+  b.wr(core_addr(0, kDroopCal), 0);
+  const uint64_t first = b.now() / kInterval + 2;
+  constexpr int  kWindows = 10;
+  std::map<uint64_t, unsigned> minimum;  // by interval
+  for (int j = 0; j < kWindows; ++j) {
+    uint64_t interval = first + static_cast<uint64_t>(j);
+    unsigned value    = 20u + static_cast<unsigned>(j);
+    uint64_t start    = interval * kInterval;
+    uint64_t at       = j % 3 == 0 ? start : j % 3 == 1 ? start + kInterval - 1 : start + 287;
+    show(at, static_cast<int>(value));
+    minimum[interval] = value;
+  }
+  // Read pairs three cycles apart, starting one cycle before the window
+  // start up to two after it
+  const int64_t offsets[] = {-1, 0, 1, 2};
+  for (int j = 2; j < kWindows; ++j) {
+    uint64_t start = (first + static_cast<uint64_t>(j)) * kInterval;
+    int64_t  lead  = offsets[j % 4];
+    for (int64_t offset : {lead, lead + 3}) {
+      uint64_t cycle = static_cast<uint64_t>(static_cast<int64_t>(start) + offset);
+      // Cycle 0 of a window still shows the window before the last
+      uint64_t shown = (cycle - 1) / kInterval - 1;
+      winmin(cycle, minimum[shown], "one-interval windows");
+    }
+  }
+
+  // --------------------------------------------------------------------------
+  // Four-interval windows, then WINDOW lowered in mid-window
+  // --------------------------------------------------------------------------
+  uint64_t m = (b.now() / kInterval + 3) / 4 + 1;  // windows start at 4m, 4m + 4 and 4m + 8
+  b.step_to((4 * m - 1) * kInterval + 100);
+  b.wr(core_addr(0, kDroopCal), MVP_FIELD_PUT(MVP_DROOP_CAL_WINDOW, 2u));
+  const uint64_t a_start = 4 * m * kInterval;
+  const uint64_t b_start = a_start + 4 * kInterval;
+  const uint64_t c_start = b_start + 4 * kInterval;
+  show(a_start - 1, 27);           // last cycle of the one-interval window 4m - 1
+  show(a_start + 2 * kInterval, 25);
+  show(b_start - 1, 22);           // last cycle of window A
+  show(b_start, 24);               // first cycle of window B
+  show(c_start - 1, 23);           // last cycle of window B
+  show(c_start + kInterval + 40, 21);
+  show(c_start + 2 * kInterval, 26);  // first cycle after window C
+  winmin(b_start, 27, "cycle 0 of window B");
+  winmin(b_start + 3, 22, "cycle 3 of window B");
+  winmin(c_start - 1, 22, "last cycle of window B");
+  winmin(c_start + 2, 23, "cycle 2 of window C");
+  // WINDOW 0 from the interval after c_start + 1 ends window C there
+  b.step_to(c_start + kInterval + 200);
+  b.wr(core_addr(0, kDroopCal), 0);
+  const uint64_t d_start = c_start + 2 * kInterval;
+  winmin(d_start, 23, "cycle 0 after WINDOW lowered");
+  winmin(d_start + 3, 21, "cycle 3 after WINDOW lowered");
+  winmin(d_start + kInterval + 1, 26, "cycle 1 of the next one-interval window");
+
+  // --------------------------------------------------------------------------
+  // First window after reset, without the codes shown in cycles 0 to 2
+  // --------------------------------------------------------------------------
+  for (uint64_t lead : {kInterval, kInterval + 1}) {
+    script.clear();
+    b.reset(4);
+    drive(h);
+    show(300, 33);
+    winmin(lead, lead == kInterval ? 0x3Fu : 33u, "first window after reset");
+    winmin(lead + 3, 33, "first window after reset");
+  }
+  h.info("%d WINMIN reads around window starts compared by hand and with the model", compared);
+  b.report("WINMIN edges");
+}

@@ -2543,3 +2543,62 @@ MVP_TEST(regs_winmin_edges) {
   h.info("%d WINMIN reads around window starts compared by hand and with the model", compared);
   b.report("WINMIN edges");
 }
+
+// ============================================================================
+// V/F shadow written across a boundary without a commit
+// ============================================================================
+// Half the V/F shadow written before a boundary that adopts a weight commit
+// and the rest after it, with no V/F commit. The active group, COMMIT and
+// RAIL_STATUS.ADOPTING stay as they were over that boundary and two more,
+// and a commit afterwards adopts the whole group.
+MVP_TEST(regs_vf_uncommitted) {
+  Bench            b(h);
+  std::mt19937_64& rng = h.rng();
+  b.wait_boot();
+  b.wr(kPeriod, 1);
+  b.check_settled("before the shadow writes");
+
+  VfGroup  g        = random_vf_group(rng);
+  uint64_t boundary = b.boundary_after(300);
+  b.step_to(boundary - 120);
+  for (int i = 0; i < 8; ++i) b.wr(kVfShadow + 4 * i, g.word(i));
+  b.wr(kWeightShadow, 5);
+  b.wr(kCommit, kCommitWeights);
+  while (b.now() + 4 < boundary) b.rd(kRailStatus);
+  b.step_to(boundary + 1);
+  for (int i = 8; i < 16; ++i) b.wr(kVfShadow + 4 * i, g.word(i));
+  b.wr(kVfCfgShadow, g.cfg());
+  b.expect(b.rd(kWeightActive).data == 5, "weight commit not adopted at the boundary: 0x%llx",
+           b.rd(kWeightActive).data);
+
+  // Active group against its reset value, read directly and by the model
+  int adopting = 0;
+  for (int round = 0; round < 3; ++round) {
+    for (int i = 0; i < 16; ++i) {
+      uint32_t v = b.rd(kVfActive + 4 * i).data;
+      b.expect(v == b.m.reset_value(kVfActive + 4 * i), "VF_ACTIVE word %llu 0x%08llx after an uncommitted write",
+               static_cast<unsigned long long>(i), v);
+    }
+    b.expect(b.rd(kVfCfgActive).data == b.m.reset_value(kVfCfgActive), "VF_CFG_ACTIVE 0x%08llx changed",
+             b.rd(kVfCfgActive).data);
+    b.expect((b.rd(kCommit).data & kCommitVf) == 0, "COMMIT.VF set without a commit");
+    uint64_t next = b.m.next_boundary(b.now() + 1);
+    while (b.now() < next + 40) adopting += (b.rd(kRailStatus).data & kRailAdopting) ? 1 : 0;
+  }
+  if (adopting) h.fail("RAIL_STATUS.ADOPTING read set %d times without a V/F commit", adopting);
+  for (int i = 0; i < 16; ++i) b.rd(kVfShadow + 4 * i);
+  b.rd(kVfCfgShadow);
+  b.check_settled("old group over three boundaries");
+
+  // The commit adopts the whole group
+  b.wr(kCommit, kCommitVf);
+  b.sync_vf();
+  for (int i = 0; i < 16; ++i) {
+    uint32_t v = b.rd(kVfActive + 4 * i).data;
+    b.expect(v == g.word(i), "VF_ACTIVE 0x%08llx after the commit, expected 0x%08llx", v, g.word(i));
+  }
+  b.expect(b.rd(kVfCfgActive).data == g.cfg(), "VF_CFG_ACTIVE 0x%08llx after the commit, expected 0x%08llx",
+           b.rd(kVfCfgActive).data, g.cfg());
+  b.check_settled("after the commit");
+  b.report("uncommitted V/F group");
+}

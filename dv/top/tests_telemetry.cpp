@@ -5,6 +5,7 @@
 #include <array>
 #include <cstdint>
 #include <map>
+#include <memory>
 #include <random>
 #include <string>
 #include <vector>
@@ -1441,6 +1442,130 @@ MVP_TEST(telem_model_closed_loop) {
     h.info("closed loop %d cores: %zu intervals, %llu mismatches", n, records.size(),
            static_cast<unsigned long long>(model.mismatches()));
   }
+}
+
+// ============================================================================
+// Wrapper reset of several cycles
+// ============================================================================
+
+// A core wrapper reset on its own, placed against interval k: the cycles it
+// covers relative to the start of interval k, the core's place in the drain
+// order of interval k - 1 and its behaviour there, its first-beat delay once
+// the reset starts, and the intervals (relative to k) in which the
+// snapshot rules make its core stale
+struct WrapperReset {
+  const char*      what;
+  int64_t          from;
+  int              cycles;
+  int              place;
+  SnapMode         before;
+  int              slow_delay;
+  int              first_delay;
+  std::vector<int> stale;
+};
+
+void run_wrapper_resets(TelemetryBench& b, const std::vector<WrapperReset>& plans) {
+  Harness&  h = b.h;
+  Plants&   p = h.plants();
+  const int n = b.cores();
+  set_prompt_all(h);
+
+  // The reset starts in a checker, so it covers the cycle driven next. The
+  // checker outlives this function, so its state is shared.
+  struct Scheduled {
+    int64_t at          = -1;
+    int     core        = 0;
+    int     cycles      = 0;
+    int     first_delay = -1;
+    bool    cut         = false;  // the wrapper was sending when it was reset
+  };
+  auto scheduled = std::make_shared<Scheduled>();
+  h.add_checker([scheduled](Harness& hh) {
+    Scheduled& next = *scheduled;
+    if (hh.in_reset() || next.at < 0 || static_cast<int64_t>(hh.cycles_since_reset()) != next.at) return;
+    SnapResponder& snap = hh.plants().snaps[next.core];
+    next.cut            = snap.sending;
+    snap.hold_reset(next.cycles);
+    snap.mode        = SnapMode::kPrompt;
+    snap.first_delay = next.first_delay;
+    next.at          = -1;
+  });
+
+  for (const WrapperReset& plan : plans) {
+    b.run_intervals(1);
+    const uint64_t k    = b.interval() + 2;
+    const int      core = static_cast<int>((k - 1 + static_cast<uint64_t>(plan.place)) % static_cast<uint64_t>(n));
+    SnapResponder& snap = p.snaps[core];
+    snap.mode        = plan.before;
+    snap.slow_delay  = plan.slow_delay;
+    snap.first_delay = -1;
+    *scheduled = {static_cast<int64_t>(k * kInterval) + plan.from, core, plan.cycles, plan.first_delay, false};
+    while (b.records.empty() || b.records.back().interval < k + 2) b.run_intervals(1);
+    b.read_status();
+    if (scheduled->at >= 0) h.fail("%s: the wrapper reset was never applied", plan.what);
+
+    std::string line;
+    for (int rel = -1; rel <= 2; ++rel) {
+      const SnapInterval* record = nullptr;
+      for (const auto& r : b.records) {
+        if (r.interval == k + static_cast<uint64_t>(static_cast<int64_t>(rel))) record = &r;
+      }
+      if (!record) {
+        h.fail("%s: no record of interval k%+d", plan.what, rel);
+        continue;
+      }
+      const bool want_stale = std::find(plan.stale.begin(), plan.stale.end(), rel) != plan.stale.end();
+      for (int c = 0; c < n; ++c) {
+        bool stale = !record->complete[c];
+        bool want  = c == core && want_stale;
+        if (stale != want)
+          h.fail("%s: core %d %s in interval k%+d, expected %s (wrapper of core %d reset for %d cycles from "
+                 "cycle %lld of interval k)",
+                 plan.what, c, stale ? "stale" : "complete", rel, want ? "stale" : "complete", core, plan.cycles,
+                 static_cast<long long>(plan.from));
+      }
+      line += record->complete[core] ? " fresh" : " stale";
+    }
+    h.info("%s: core %d reset for %d cycles from cycle %lld of interval k%s; intervals k-1 to k+2:%s", plan.what, core,
+           plan.cycles, static_cast<long long>(plan.from), scheduled->cut ? ", cut in mid-frame" : "", line.c_str());
+    snap.first_delay = -1;
+  }
+}
+
+// A wrapper reset over cycle 1 of interval k, when snap_req_o is high, for
+// one cycle, for six, and for 210 from interval k - 1, its core stale in
+// interval k alone. Two more resets start in a frame the block is still
+// taking, a late one and one in the drain. The cut frame closes with the
+// answer to the request of interval k + 1, so their cores are stale in
+// intervals k - 1 to k + 1.
+MVP_TEST(telem_wrapper_reset_request) {
+  TelemetryBench b(h);
+  if (!b.built()) return;
+  const std::vector<WrapperReset> plans = {
+      {"request cycle only", 1, 1, 1, SnapMode::kPrompt, 40, -1, {0}},
+      {"cycles 572 to 2", -3, 6, 2, SnapMode::kPrompt, 40, -1, {0}},
+      {"from cycle 375 before", -200, 210, 0, SnapMode::kPrompt, 40, -1, {0}},
+      {"late frame cut", -3, 10, 1, SnapMode::kSlow, 555, -1, {-1, 0, 1}},
+      {"drained frame cut", -475, 480, 3, SnapMode::kPrompt, 40, -1, {-1, 0, 1}},
+  };
+  run_wrapper_resets(b, plans);
+  b.report("wrapper reset over a request");
+}
+
+// A wrapper whose reset ends in cycle 0 presents its first beat in cycle 1,
+// the first cycle after the reset. A wrapper idle before the reset has its
+// snapshot taken whole. One cut in a late frame closes that frame with the
+// beat instead, and only interval k is lost beyond the late one.
+MVP_TEST(telem_beat_after_wrapper_reset) {
+  TelemetryBench b(h);
+  if (!b.built()) return;
+  const std::vector<WrapperReset> plans = {
+      {"idle wrapper", -3, 4, 2, SnapMode::kPrompt, 40, 0, {}},
+      {"idle wrapper, one cycle", 0, 1, 0, SnapMode::kPrompt, 40, 0, {}},
+      {"late frame cut", -3, 4, 1, SnapMode::kSlow, 555, 0, {-1, 0}},
+  };
+  run_wrapper_resets(b, plans);
+  b.report("beat after a wrapper reset");
 }
 
 }  // namespace

@@ -1568,4 +1568,109 @@ MVP_TEST(telem_beat_after_wrapper_reset) {
   b.report("beat after a wrapper reset");
 }
 
+// ============================================================================
+// Thermal code in the first cycle after reset
+// ============================================================================
+// One code with temp_valid_i in cycle 0 after rst_ni rises, valid, hot,
+// critical or invalid, and TEMP_STATUS, STATUS and MAX_TEMP read from cycle
+// 1 on. The reads are compared with the model, and the fields the thermal
+// rules fix for that cycle also by hand.
+MVP_TEST(telem_thermal_cycle0) {
+  TelemetryBench b(h);
+  if (!b.built()) return;
+  Plants&   p    = h.plants();
+  const int n    = b.cores();
+  const int core = p.uniform(0, n - 1);
+  const unsigned hot      = MVP_FIELD_GET(MVP_THERMAL_CFG_RESET, MVP_THERMAL_CFG_HOT);
+  const unsigned critical = MVP_FIELD_GET(MVP_THERMAL_CFG_RESET, MVP_THERMAL_CFG_CRITICAL);
+  const uint32_t temp_addr = MVP_CORE_REG(core, MVP_TEMP_STATUS);
+
+  struct Case {
+    const char* what;
+    int         code;  // -1 invalid
+    uint32_t    reg[2];
+    uint64_t    at[2];  // first access cycles
+  };
+  const Case cases[] = {
+      {"valid", 0x55, {temp_addr, MVP_MAX_TEMP}, {1, 4}},
+      {"hot", static_cast<int>(hot) + 1, {temp_addr, MVP_STATUS}, {1, 4}},
+      {"hot", static_cast<int>(hot) + 1, {temp_addr, MVP_STATUS}, {2, 5}},
+      {"hot", static_cast<int>(hot) + 1, {MVP_STATUS, temp_addr}, {2, 5}},
+      {"hot", static_cast<int>(hot) + 1, {MVP_STATUS, MVP_MAX_TEMP}, {3, 6}},
+      {"critical", static_cast<int>(critical) + 2, {MVP_STATUS, temp_addr}, {2, 5}},
+      {"critical", static_cast<int>(critical) + 2, {MVP_STATUS, temp_addr}, {3, 6}},
+      {"invalid", -1, {temp_addr, MVP_STATUS}, {1, 4}},
+      {"invalid", -1, {temp_addr, MVP_MAX_TEMP}, {2, 5}},
+  };
+
+  // The sensor of the core is on for cycle 0 only
+  bool armed = false;
+  h.add_checker([&](Harness& hh) {
+    if (armed && !hh.in_reset() && hh.cycles_since_reset() >= 1) {
+      p.thermals[core].enabled = false;
+      armed                    = false;
+    }
+  });
+
+  int hand_checked = 0;
+  for (const Case& test : cases) {
+    for (auto& thermal : p.thermals) thermal.enabled = false;
+    h.telemetry().set_check_throttle(false);
+    b.reset(p.uniform(1, 4));
+    ThermalSensor& sensor = p.thermals[core];
+    sensor.enabled        = true;
+    sensor.period         = 1;
+    sensor.phase          = 0;
+    sensor.forced         = true;
+    sensor.forced_celsius = static_cast<double>(std::max(test.code, 1)) - 40.0;
+    sensor.invalid_rate   = test.code < 0 ? 1.0 : 0.0;
+    armed                 = true;
+    h.telemetry().set_check_throttle(true);
+
+    for (int r = 0; r < 2; ++r) {
+      while (b.now() + 1 < test.at[r]) h.step();
+      if (b.now() + 1 != test.at[r]) h.fail("%s: read planned for cycle %llu placed late", test.what,
+                                            static_cast<unsigned long long>(test.at[r]));
+      h.apb_begin(false, test.reg[r], 0);
+      while (h.apb_busy()) h.step();
+      const uint32_t value = h.apb_last().data;
+      const uint64_t t     = test.at[r];
+
+      // Fields by hand, TEMP from cycle 1, HOT and CRITICAL of TEMP_STATUS
+      // from cycle 2 and those of STATUS from cycle 3
+      if (test.reg[r] == temp_addr) {
+        uint32_t want = test.code < 0 ? MVP_FIELD_PUT(MVP_TEMP_STATUS_INVALID_COUNT, 1u)
+                                      : MVP_FIELD_PUT(MVP_TEMP_STATUS_TEMP, static_cast<uint32_t>(test.code) * 16u);
+        if (test.code >= static_cast<int>(hot) && t >= 2) want |= MVP_TEMP_STATUS_HOT_MASK;
+        if (test.code >= static_cast<int>(critical) && t >= 2) want |= MVP_TEMP_STATUS_CRITICAL_MASK;
+        if (value != want)
+          h.fail("%s code in cycle 0: TEMP_STATUS 0x%08x in cycle %llu, expected 0x%08x", test.what, value,
+                 static_cast<unsigned long long>(t), want);
+        ++hand_checked;
+      } else if (test.reg[r] == MVP_STATUS) {
+        uint32_t want = 0;
+        if (test.code >= static_cast<int>(hot) && test.code < static_cast<int>(critical) && t >= 3) want = kHotBit;
+        if (test.code >= static_cast<int>(critical) && t >= 3) want = kCriticalBit | kHotBit;
+        uint32_t thermal = value & (kHotBit | kCriticalBit);
+        if (thermal != want)
+          h.fail("%s code in cycle 0: STATUS thermal bits 0x%03x in cycle %llu, expected 0x%03x", test.what, thermal,
+                 static_cast<unsigned long long>(t), want);
+        ++hand_checked;
+      }
+    }
+    h.step(8);
+    if (test.code >= static_cast<int>(critical) && !h.shutdown_req())
+      h.fail("%s code in cycle 0: shutdown_req_o low in cycle %llu", test.what,
+             static_cast<unsigned long long>(b.now()));
+    b.read_status();
+    h.info("%s code 0x%02x in cycle 0 on core %d: model T %u, hot %d, critical %d, invalid %u", test.what,
+           test.code < 0 ? 0 : test.code, core, h.telemetry().temp(core), h.telemetry().hot(core),
+           h.telemetry().critical(core), h.telemetry().invalid_count(core));
+  }
+  h.telemetry().set_check_throttle(false);
+  h.info("%d reads checked by hand", hand_checked);
+  b.run_intervals(1);
+  b.report("thermal code in cycle 0");
+}
+
 }  // namespace

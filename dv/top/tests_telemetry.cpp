@@ -1673,4 +1673,52 @@ MVP_TEST(telem_thermal_cycle0) {
   b.report("thermal code in cycle 0");
 }
 
+// ============================================================================
+// First beats and stalls at their limits together
+// ============================================================================
+// Every core presents its first beat in cycle 1 + FIRST_BEAT_TIMEOUT, every
+// other core stalls exactly STALL_LIMIT cycles, and one core stalls one
+// cycle more. Only that core is stale, in every interval of the drain
+// order's rotation.
+MVP_TEST(telem_first_beat_and_stalls) {
+  TelemetryBench b(h);
+  if (!b.built()) return;
+  Plants&        p       = h.plants();
+  const int      n       = b.cores();
+  const unsigned timeout = 63;
+  const int      past    = p.uniform(0, n - 1);
+  int            at_limit = 0;
+  for (int c = 0; c < n; ++c) at_limit += (c % 2 == 1 && c != past) ? 1 : 0;
+
+  // Drain from cycle 2 + timeout, 24 beats per core, the stalls on top
+  const int      start  = static_cast<int>(timeout) + 2;
+  const int      budget = static_cast<int>(kDeadline) - 1 - (start + 24 * n - 1);
+  const unsigned limit  = static_cast<unsigned>(std::min(63, (budget - 1) / (at_limit + 1)));
+  b.write_telem(telem_cfg(timeout, limit, 2));
+  for (int c = 0; c < n; ++c) {
+    SnapResponder& snap = p.snaps[c];
+    snap.mode           = SnapMode::kStalled;
+    snap.first_delay    = static_cast<int>(timeout);
+    snap.stall_total    = c == past ? static_cast<int>(limit) + 1 : (c % 2 == 1 ? static_cast<int>(limit) : 0);
+    snap.stall_pieces   = p.uniform(1, 3);
+  }
+  b.run_intervals(1);
+  const size_t first = b.records.size() - 1;
+  for (int k = 0; k < n + 1; ++k) {
+    b.run_intervals(1);
+    b.read_status();
+  }
+  for (size_t i = first; i < b.records.size(); ++i) {
+    for (int c = 0; c < n; ++c) {
+      if (b.complete(i, c) == (c == past))
+        h.fail("interval %llu core %d: %s (first beat in cycle %u, %d stall cycles, STALL_LIMIT %u)",
+               static_cast<unsigned long long>(b.records[i].interval), c, b.complete(i, c) ? "complete" : "stale",
+               timeout + 1, p.snaps[c].stall_total, limit);
+    }
+  }
+  h.info("FIRST_BEAT_TIMEOUT %u, STALL_LIMIT %u on %d cores, %u on core %d; last beat of the last interval in cycle %d",
+         timeout, limit, at_limit, limit + 1, past, h.telemetry().last_beat_cycle());
+  b.report("first beats and stalls at their limits");
+}
+
 }  // namespace

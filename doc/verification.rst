@@ -69,7 +69,8 @@ runs these plant models, which keep running through reset:
 * a snapshot wrapper per core that latches its counts at the request, keeps
   one waiting snapshot, and can be prompt, slow by a set delay, silent,
   stalled, saturated, reset on its own after a set beat, late in every
-  interval or misframed,
+  interval or misframed, and can be held in a reset of its own for a set
+  number of cycles,
 * a thermal sensor per core with a valid strobe at a set period, forced
   temperatures and injected invalid codes.
 
@@ -174,6 +175,16 @@ telem_cfg_timing               TELEM_CFG written in cycle 0, the first-beat wind
                                the last cycle before, snapshot fields of cycle 0 for the interval,
                                filter shift from the next code with a code every cycle
 telem_counters_saturate        STALE_COUNT and INVALID_COUNT held at 255
+telem_wrapper_reset_request    A wrapper reset on its own for 1 to 480 cycles over the snap_req_o
+                               cycle, idle or in a frame still being taken, stale intervals of its
+                               core against the snapshot rules, every other core fresh
+telem_beat_after_wrapper_reset A first beat in the first cycle after a wrapper's reset, from an idle
+                               wrapper and from one cut in a late frame
+telem_thermal_cycle0           Valid, hot, critical and invalid thermal codes in cycle 0 after
+                               reset, TEMP_STATUS, STATUS and MAX_TEMP read from cycle 1
+telem_first_beat_and_stalls    Every first beat in cycle 1 + FIRST_BEAT_TIMEOUT, stalls at
+                               STALL_LIMIT on half the cores and one core past it, only that core
+                               stale through the drain order's rotation
 power_estimator_exact          Every interval result register bit-exact at PERIOD_M1 0, 7 and 2, with
                                activity steps, stale and saturated cores, 33-bit sums and window
                                shifts past 20
@@ -219,6 +230,15 @@ control_zero_leak_search       LEAK_L0 at 0 and LEAK_COEF.V at 0x7FFF, searches 
 regs_residency_sources         Every residency counter of every core against a cycle model of the
                                cause, each source alone and overlapping, clear while counting,
                                counters absent in the minimal build
+regs_irq_sources               Every STATUS source raised with its enable clear and then alone,
+                               ``irq_o`` against the model in every cycle, one cycle behind STATUS
+                               and IRQ_EN, falling one cycle after the W1C, CURRENT removed in the
+                               minimal build
+regs_winmin_edges              WINMIN read from the last cycle of a window to cycle 5 of the next,
+                               windows of one and four intervals, WINDOW lowered in mid-window and
+                               the first window after reset
+regs_vf_uncommitted            V/F shadow written across a boundary without a commit, nothing
+                               adopted over three boundaries, the whole group adopted on a commit
 plants_models                  Plant models on their own
 regs_*                         Reset values, access types, PSLVERR cases, lock, commit timing,
                                pending refusal, V/F refusal, setup and access on an adopting
@@ -550,7 +570,10 @@ Event counts saturating at full activity ``c_count_saturated``, ``c_act_sum_wide
 ======================================== =================================================
 
 The rows of the test plan are covered by the points below. ``plants_models``
-exercises the plant models alone and has none.
+exercises the plant models alone and has none. The four telemetry tests of
+wrapper resets, cycle-0 thermal codes and first beats with stalls at their
+limits have not been run under ``make coverage``, so they are not mapped to
+points.
 
 ============================== ======================================================================
 Test                           Cover points
@@ -670,8 +693,7 @@ Not Run
 
 The top-level test of the evaluator's two clients shows both sharing it with
 exact results, but cannot show from the ports that two requests met in one
-cycle, and ``test-func-eval`` covers that collision at the unit. Reads of
-STATUS.HOT and STATUS.CRITICAL within two cycles of a trip are not checked.
-The saturation of DROOP_COUNT1, DROOP_COUNT2 and the RES_* counters at
+cycle, and ``test-func-eval`` covers that collision at the unit. The
+saturation of DROOP_COUNT1, DROOP_COUNT2 and the RES_* counters at
 2^32 - 1 and the wrap of ENERGY at 2^64 take too long to reach in
 simulation and are not tested at the top level.

@@ -5,6 +5,7 @@
 #include <array>
 #include <cstdint>
 #include <map>
+#include <memory>
 #include <random>
 #include <string>
 #include <vector>
@@ -1441,6 +1442,283 @@ MVP_TEST(telem_model_closed_loop) {
     h.info("closed loop %d cores: %zu intervals, %llu mismatches", n, records.size(),
            static_cast<unsigned long long>(model.mismatches()));
   }
+}
+
+// ============================================================================
+// Wrapper reset of several cycles
+// ============================================================================
+
+// A core wrapper reset on its own, placed against interval k: the cycles it
+// covers relative to the start of interval k, the core's place in the drain
+// order of interval k - 1 and its behaviour there, its first-beat delay once
+// the reset starts, and the intervals (relative to k) in which the
+// snapshot rules make its core stale
+struct WrapperReset {
+  const char*      what;
+  int64_t          from;
+  int              cycles;
+  int              place;
+  SnapMode         before;
+  int              slow_delay;
+  int              first_delay;
+  std::vector<int> stale;
+};
+
+void run_wrapper_resets(TelemetryBench& b, const std::vector<WrapperReset>& plans) {
+  Harness&  h = b.h;
+  Plants&   p = h.plants();
+  const int n = b.cores();
+  set_prompt_all(h);
+
+  // The reset starts in a checker, so it covers the cycle driven next. The
+  // checker outlives this function, so its state is shared.
+  struct Scheduled {
+    int64_t at          = -1;
+    int     core        = 0;
+    int     cycles      = 0;
+    int     first_delay = -1;
+    bool    cut         = false;  // the wrapper was sending when it was reset
+  };
+  auto scheduled = std::make_shared<Scheduled>();
+  h.add_checker([scheduled](Harness& hh) {
+    Scheduled& next = *scheduled;
+    if (hh.in_reset() || next.at < 0 || static_cast<int64_t>(hh.cycles_since_reset()) != next.at) return;
+    SnapResponder& snap = hh.plants().snaps[next.core];
+    next.cut            = snap.sending;
+    snap.hold_reset(next.cycles);
+    snap.mode        = SnapMode::kPrompt;
+    snap.first_delay = next.first_delay;
+    next.at          = -1;
+  });
+
+  for (const WrapperReset& plan : plans) {
+    b.run_intervals(1);
+    const uint64_t k    = b.interval() + 2;
+    const int      core = static_cast<int>((k - 1 + static_cast<uint64_t>(plan.place)) % static_cast<uint64_t>(n));
+    SnapResponder& snap = p.snaps[core];
+    snap.mode        = plan.before;
+    snap.slow_delay  = plan.slow_delay;
+    snap.first_delay = -1;
+    *scheduled = {static_cast<int64_t>(k * kInterval) + plan.from, core, plan.cycles, plan.first_delay, false};
+    while (b.records.empty() || b.records.back().interval < k + 2) b.run_intervals(1);
+    b.read_status();
+    if (scheduled->at >= 0) h.fail("%s: the wrapper reset was never applied", plan.what);
+
+    std::string line;
+    for (int rel = -1; rel <= 2; ++rel) {
+      const SnapInterval* record = nullptr;
+      for (const auto& r : b.records) {
+        if (r.interval == k + static_cast<uint64_t>(static_cast<int64_t>(rel))) record = &r;
+      }
+      if (!record) {
+        h.fail("%s: no record of interval k%+d", plan.what, rel);
+        continue;
+      }
+      const bool want_stale = std::find(plan.stale.begin(), plan.stale.end(), rel) != plan.stale.end();
+      for (int c = 0; c < n; ++c) {
+        bool stale = !record->complete[c];
+        bool want  = c == core && want_stale;
+        if (stale != want)
+          h.fail("%s: core %d %s in interval k%+d, expected %s (wrapper of core %d reset for %d cycles from "
+                 "cycle %lld of interval k)",
+                 plan.what, c, stale ? "stale" : "complete", rel, want ? "stale" : "complete", core, plan.cycles,
+                 static_cast<long long>(plan.from));
+      }
+      line += record->complete[core] ? " fresh" : " stale";
+    }
+    h.info("%s: core %d reset for %d cycles from cycle %lld of interval k%s; intervals k-1 to k+2:%s", plan.what, core,
+           plan.cycles, static_cast<long long>(plan.from), scheduled->cut ? ", cut in mid-frame" : "", line.c_str());
+    snap.first_delay = -1;
+  }
+}
+
+// A wrapper reset over cycle 1 of interval k, when snap_req_o is high, for
+// one cycle, for six, and for 210 from interval k - 1, its core stale in
+// interval k alone. Two more resets start in a frame the block is still
+// taking, a late one and one in the drain. The cut frame closes with the
+// answer to the request of interval k + 1, so their cores are stale in
+// intervals k - 1 to k + 1.
+MVP_TEST(telem_wrapper_reset_request) {
+  TelemetryBench b(h);
+  if (!b.built()) return;
+  const std::vector<WrapperReset> plans = {
+      {"request cycle only", 1, 1, 1, SnapMode::kPrompt, 40, -1, {0}},
+      {"cycles 572 to 2", -3, 6, 2, SnapMode::kPrompt, 40, -1, {0}},
+      {"from cycle 375 before", -200, 210, 0, SnapMode::kPrompt, 40, -1, {0}},
+      {"late frame cut", -3, 10, 1, SnapMode::kSlow, 555, -1, {-1, 0, 1}},
+      {"drained frame cut", -475, 480, 3, SnapMode::kPrompt, 40, -1, {-1, 0, 1}},
+  };
+  run_wrapper_resets(b, plans);
+  b.report("wrapper reset over a request");
+}
+
+// A wrapper whose reset ends in cycle 0 presents its first beat in cycle 1,
+// the first cycle after the reset. A wrapper idle before the reset has its
+// snapshot taken whole. One cut in a late frame closes that frame with the
+// beat instead, and only interval k is lost beyond the late one.
+MVP_TEST(telem_beat_after_wrapper_reset) {
+  TelemetryBench b(h);
+  if (!b.built()) return;
+  const std::vector<WrapperReset> plans = {
+      {"idle wrapper", -3, 4, 2, SnapMode::kPrompt, 40, 0, {}},
+      {"idle wrapper, one cycle", 0, 1, 0, SnapMode::kPrompt, 40, 0, {}},
+      {"late frame cut", -3, 4, 1, SnapMode::kSlow, 555, 0, {-1, 0}},
+  };
+  run_wrapper_resets(b, plans);
+  b.report("beat after a wrapper reset");
+}
+
+// ============================================================================
+// Thermal code in the first cycle after reset
+// ============================================================================
+// One code with temp_valid_i in cycle 0 after rst_ni rises, valid, hot,
+// critical or invalid, and TEMP_STATUS, STATUS and MAX_TEMP read from cycle
+// 1 on. The reads are compared with the model, and the fields the thermal
+// rules fix for that cycle also by hand.
+MVP_TEST(telem_thermal_cycle0) {
+  TelemetryBench b(h);
+  if (!b.built()) return;
+  Plants&   p    = h.plants();
+  const int n    = b.cores();
+  const int core = p.uniform(0, n - 1);
+  const unsigned hot      = MVP_FIELD_GET(MVP_THERMAL_CFG_RESET, MVP_THERMAL_CFG_HOT);
+  const unsigned critical = MVP_FIELD_GET(MVP_THERMAL_CFG_RESET, MVP_THERMAL_CFG_CRITICAL);
+  const uint32_t temp_addr = MVP_CORE_REG(core, MVP_TEMP_STATUS);
+
+  struct Case {
+    const char* what;
+    int         code;  // -1 invalid
+    uint32_t    reg[2];
+    uint64_t    at[2];  // first access cycles
+  };
+  const Case cases[] = {
+      {"valid", 0x55, {temp_addr, MVP_MAX_TEMP}, {1, 4}},
+      {"hot", static_cast<int>(hot) + 1, {temp_addr, MVP_STATUS}, {1, 4}},
+      {"hot", static_cast<int>(hot) + 1, {temp_addr, MVP_STATUS}, {2, 5}},
+      {"hot", static_cast<int>(hot) + 1, {MVP_STATUS, temp_addr}, {2, 5}},
+      {"hot", static_cast<int>(hot) + 1, {MVP_STATUS, MVP_MAX_TEMP}, {3, 6}},
+      {"critical", static_cast<int>(critical) + 2, {MVP_STATUS, temp_addr}, {2, 5}},
+      {"critical", static_cast<int>(critical) + 2, {MVP_STATUS, temp_addr}, {3, 6}},
+      {"invalid", -1, {temp_addr, MVP_STATUS}, {1, 4}},
+      {"invalid", -1, {temp_addr, MVP_MAX_TEMP}, {2, 5}},
+  };
+
+  // The sensor of the core is on for cycle 0 only
+  bool armed = false;
+  h.add_checker([&](Harness& hh) {
+    if (armed && !hh.in_reset() && hh.cycles_since_reset() >= 1) {
+      p.thermals[core].enabled = false;
+      armed                    = false;
+    }
+  });
+
+  int hand_checked = 0;
+  for (const Case& test : cases) {
+    for (auto& thermal : p.thermals) thermal.enabled = false;
+    h.telemetry().set_check_throttle(false);
+    b.reset(p.uniform(1, 4));
+    ThermalSensor& sensor = p.thermals[core];
+    sensor.enabled        = true;
+    sensor.period         = 1;
+    sensor.phase          = 0;
+    sensor.forced         = true;
+    sensor.forced_celsius = static_cast<double>(std::max(test.code, 1)) - 40.0;
+    sensor.invalid_rate   = test.code < 0 ? 1.0 : 0.0;
+    armed                 = true;
+    h.telemetry().set_check_throttle(true);
+
+    for (int r = 0; r < 2; ++r) {
+      while (b.now() + 1 < test.at[r]) h.step();
+      if (b.now() + 1 != test.at[r]) h.fail("%s: read planned for cycle %llu placed late", test.what,
+                                            static_cast<unsigned long long>(test.at[r]));
+      h.apb_begin(false, test.reg[r], 0);
+      while (h.apb_busy()) h.step();
+      const uint32_t value = h.apb_last().data;
+      const uint64_t t     = test.at[r];
+
+      // Fields by hand, TEMP from cycle 1, HOT and CRITICAL of TEMP_STATUS
+      // from cycle 2 and those of STATUS from cycle 3
+      if (test.reg[r] == temp_addr) {
+        uint32_t want = test.code < 0 ? MVP_FIELD_PUT(MVP_TEMP_STATUS_INVALID_COUNT, 1u)
+                                      : MVP_FIELD_PUT(MVP_TEMP_STATUS_TEMP, static_cast<uint32_t>(test.code) * 16u);
+        if (test.code >= static_cast<int>(hot) && t >= 2) want |= MVP_TEMP_STATUS_HOT_MASK;
+        if (test.code >= static_cast<int>(critical) && t >= 2) want |= MVP_TEMP_STATUS_CRITICAL_MASK;
+        if (value != want)
+          h.fail("%s code in cycle 0: TEMP_STATUS 0x%08x in cycle %llu, expected 0x%08x", test.what, value,
+                 static_cast<unsigned long long>(t), want);
+        ++hand_checked;
+      } else if (test.reg[r] == MVP_STATUS) {
+        uint32_t want = 0;
+        if (test.code >= static_cast<int>(hot) && test.code < static_cast<int>(critical) && t >= 3) want = kHotBit;
+        if (test.code >= static_cast<int>(critical) && t >= 3) want = kCriticalBit | kHotBit;
+        uint32_t thermal = value & (kHotBit | kCriticalBit);
+        if (thermal != want)
+          h.fail("%s code in cycle 0: STATUS thermal bits 0x%03x in cycle %llu, expected 0x%03x", test.what, thermal,
+                 static_cast<unsigned long long>(t), want);
+        ++hand_checked;
+      }
+    }
+    h.step(8);
+    if (test.code >= static_cast<int>(critical) && !h.shutdown_req())
+      h.fail("%s code in cycle 0: shutdown_req_o low in cycle %llu", test.what,
+             static_cast<unsigned long long>(b.now()));
+    b.read_status();
+    h.info("%s code 0x%02x in cycle 0 on core %d: model T %u, hot %d, critical %d, invalid %u", test.what,
+           test.code < 0 ? 0 : test.code, core, h.telemetry().temp(core), h.telemetry().hot(core),
+           h.telemetry().critical(core), h.telemetry().invalid_count(core));
+  }
+  h.telemetry().set_check_throttle(false);
+  h.info("%d reads checked by hand", hand_checked);
+  b.run_intervals(1);
+  b.report("thermal code in cycle 0");
+}
+
+// ============================================================================
+// First beats and stalls at their limits together
+// ============================================================================
+// Every core presents its first beat in cycle 1 + FIRST_BEAT_TIMEOUT, every
+// other core stalls exactly STALL_LIMIT cycles, and one core stalls one
+// cycle more. Only that core is stale, in every interval of the drain
+// order's rotation.
+MVP_TEST(telem_first_beat_and_stalls) {
+  TelemetryBench b(h);
+  if (!b.built()) return;
+  Plants&        p       = h.plants();
+  const int      n       = b.cores();
+  const unsigned timeout = 63;
+  const int      past    = p.uniform(0, n - 1);
+  int            at_limit = 0;
+  for (int c = 0; c < n; ++c) at_limit += (c % 2 == 1 && c != past) ? 1 : 0;
+
+  // Drain from cycle 2 + timeout, 24 beats per core, the stalls on top
+  const int      start  = static_cast<int>(timeout) + 2;
+  const int      budget = static_cast<int>(kDeadline) - 1 - (start + 24 * n - 1);
+  const unsigned limit  = static_cast<unsigned>(std::min(63, (budget - 1) / (at_limit + 1)));
+  b.write_telem(telem_cfg(timeout, limit, 2));
+  for (int c = 0; c < n; ++c) {
+    SnapResponder& snap = p.snaps[c];
+    snap.mode           = SnapMode::kStalled;
+    snap.first_delay    = static_cast<int>(timeout);
+    snap.stall_total    = c == past ? static_cast<int>(limit) + 1 : (c % 2 == 1 ? static_cast<int>(limit) : 0);
+    snap.stall_pieces   = p.uniform(1, 3);
+  }
+  b.run_intervals(1);
+  const size_t first = b.records.size() - 1;
+  for (int k = 0; k < n + 1; ++k) {
+    b.run_intervals(1);
+    b.read_status();
+  }
+  for (size_t i = first; i < b.records.size(); ++i) {
+    for (int c = 0; c < n; ++c) {
+      if (b.complete(i, c) == (c == past))
+        h.fail("interval %llu core %d: %s (first beat in cycle %u, %d stall cycles, STALL_LIMIT %u)",
+               static_cast<unsigned long long>(b.records[i].interval), c, b.complete(i, c) ? "complete" : "stale",
+               timeout + 1, p.snaps[c].stall_total, limit);
+    }
+  }
+  h.info("FIRST_BEAT_TIMEOUT %u, STALL_LIMIT %u on %d cores, %u on core %d; last beat of the last interval in cycle %d",
+         timeout, limit, at_limit, limit + 1, past, h.telemetry().last_beat_cycle());
+  b.report("first beats and stalls at their limits");
 }
 
 }  // namespace

@@ -16,6 +16,7 @@ package mvp_alloc_pkg;
   localparam int unsigned WeightSumW  = 12;
   localparam int unsigned LeakSumW    = PowerW + CoreIdxW;
   localparam int unsigned TableCountW = RatioW + 1;
+  localparam int unsigned NeedW       = VcodeW + 1;
   localparam int unsigned SlotW       = 6;
   localparam int unsigned BitW        = 3;
   // verilog_format: on
@@ -27,6 +28,7 @@ package mvp_alloc_pkg;
   typedef logic [WeightSumW-1:0]  weight_sum_t;
   typedef logic [LeakSumW-1:0]    leak_sum_t;
   typedef logic [TableCountW-1:0] table_count_t;
+  typedef logic [NeedW-1:0]       need_t;
   typedef logic [SlotW-1:0]       slot_t;
   typedef logic [BitW-1:0]        bit_t;
   // verilog_format: on

@@ -44,31 +44,9 @@ module mvp_budget_alloc
   // ==========================================================================
   // Local types and constants
   // ==========================================================================
-  // verilog_format: off
-  localparam int unsigned NeedW      = VcodeW + 1;
-  localparam int unsigned SpareW     = CostSumW + 2;
-  localparam int unsigned RoundSlots = (NUM_CORES > FitTurn) ? NUM_CORES : FitTurn;
-  // verilog_format: on
+  localparam int unsigned SpareW = CostSumW + 2;
 
-  // verilog_format: off
-  localparam int unsigned GroupSize = 8;
-  localparam int unsigned NumGroups = NumRatios / GroupSize;
-  localparam int unsigned EntryW    = $clog2(GroupSize);
-  localparam int unsigned GroupW    = RatioW - EntryW;
-  // verilog_format: on
-
-  typedef logic [NeedW-1:0] need_t;
   typedef logic signed [SpareW-1:0] spare_t;
-
-  // Code less guard band, with the borrow in the top bit
-  typedef logic [NeedW:0] room_t;
-
-  // verilog_format: off
-  typedef logic [EntryW-1:0] entry_t;
-  typedef logic [GroupW-1:0] group_t;
-  typedef logic [GroupW:0]   group_count_t;
-  // verilog_format: on
-  typedef vcode_t [NumGroups-1:0][GroupSize-1:0] group_table_t;
 
   typedef enum logic [2:0] {
     EvalLeak    = 3'd0,
@@ -81,67 +59,12 @@ module mvp_budget_alloc
     eval_kind_e kind;
   } eval_tag_t;
 
-  typedef enum logic [1:0] {
-    SlotStep  = 2'd0,
-    SlotHold  = 2'd1,
-    SlotClear = 2'd2,
-    SlotFirst = 2'd3
-  } slot_op_e;
-
-  // verilog_format: off
-  localparam slot_t CountSlot = slot_t'(3);
-  localparam slot_t PrepFirst = slot_t'(PrepFirstCore);
-  localparam slot_t PrepEnd   = slot_t'(NUM_CORES + PrepFirstCore);
-  localparam slot_t SetupPost = slot_t'(1);
-  localparam slot_t CoreSlots = slot_t'(NUM_CORES);
-  localparam slot_t PairSlots = slot_t'(2 * NUM_CORES);
-  localparam slot_t RoundEnd  = slot_t'(RoundSlots - 1);
-  localparam slot_t TurnEnd   = slot_t'(FitTurn - 1);
-  localparam bit_t TopBit     = bit_t'(RatioW - 1);
-  // verilog_format: on
-
   if ((NUM_CORES < 2) || (NUM_CORES > MaxCores)) begin : g_num_cores_check
     $error("mvp_budget_alloc: NUM_CORES must be 2 to %0d", MaxCores);
   end
 
   function automatic power_t saturate_power(input cost_sum_t sum);
     return (sum[CostSumW-1:PowerW] != '0) ? '1 : sum[PowerW-1:0];
-  endfunction
-
-  function automatic phase_set_t phase_bit(input alloc_phase_e phase);
-    return phase_set_t'(1) << phase;
-  endfunction
-
-  function automatic slot_flags_t decode_slot(input slot_t slot);
-    slot_flags_t flags;
-    flags.zero       = (slot == '0);
-    flags.post       = (slot == SetupPost);
-    flags.count      = (slot == CountSlot);
-    flags.prep_end   = (slot == PrepEnd);
-    flags.prep_core  = (slot >= PrepFirst) && (slot < PrepEnd);
-    flags.core       = (slot < CoreSlots);
-    flags.pair       = (slot < PairSlots);
-    flags.round_end  = (slot == RoundEnd);
-    flags.round_past = (slot > RoundEnd);
-    flags.turn_end   = (slot == TurnEnd);
-    flags.turn_past  = (slot > TurnEnd);
-    return flags;
-  endfunction
-
-  function automatic logic fits(input vcode_t code, input room_t room);
-    return !room[NeedW] && (need_t'(code) <= room[NeedW-1:0]);
-  endfunction
-
-  // Index of the first entry that does not fit
-  function automatic group_count_t first_miss(input logic [GroupSize-1:0] fit);
-    group_count_t index;
-    index = group_count_t'(GroupSize);
-    for (int i = GroupSize - 1; i >= 0; i--) begin
-      if (!fit[i]) begin
-        index = group_count_t'(i);
-      end
-    end
-    return index;
   endfunction
 
   // Position of the leading one of a weight sum
@@ -157,37 +80,25 @@ module mvp_budget_alloc
   endfunction
 
   // ==========================================================================
-  // Control state
+  // Run control
   // ==========================================================================
-  alloc_phase_e   state_q;
-  alloc_phase_e   state_d;
-  phase_set_t     phase_q;
-  alloc_context_e context_q;
-  alloc_context_e context_d;
-  slot_t          slot_q;
-  slot_t          slot_d;
-  slot_op_e       slot_op;
-  slot_flags_t    slot_flags_q;
-  slot_flags_t    slot_flags_d;
-  slot_flags_t    slot_step_flags;
-  bit_t           bit_q;
-  bit_t           bit_d;
-  logic           generation_q;
-  logic           conflict_q;
-  logic           conflict_d;
-  logic           budget_wait_q;
-  logic           budget_seen_q;
-  logic           weights_ready_q;
-  logic           weights_ready_d;
-  logic           freed_ready_q;
-  logic           freed_ready_d;
-  logic           mf_valid_q;
-  logic           mf_publish;
-  logic           publish;
   logic           run_active;
+  phase_set_t     phase;
+  alloc_context_e run_context;
+  slot_t          slot;
+  slot_flags_t    slot_flags;
+  bit_t           fit_bit;
+  logic           generation;
+  logic           conflict;
+  vcode_t         code;
+  logic           code_load;
+  logic           leak_load;
+  logic           eval_post;
+  logic           mf_publish;
+  logic           budget_load;
+  logic           publish;
 
-  assign run_active = start_i || !phase_q[PhaseIdle];
-  assign publish    = phase_q[PhasePublish] && !start_i;
+  assign publish = phase[PhasePublish] && !start_i;
 
   // ==========================================================================
   // Sampled inputs
@@ -218,24 +129,14 @@ module mvp_budget_alloc
     coef_q  <= coef_v_i;
   end
 
-  function automatic vcode_t code_of(input need_t need);
-    return need[VcodeW] ? '1 : need[VcodeW-1:0];
-  endfunction
-
   // ==========================================================================
   // Run data
   // ==========================================================================
-  vcode_t                       code_q;
-  vcode_t                       code_d;
-  vcode_t                       lo_q;
-  vcode_t                       lo_d;
-  vcode_t                       hi_q;
-  vcode_t                       hi_d;
-  vcode_t                       code_lo_q;
-  vcode_t                       code_floor_q;
-  ratio_t                       rmax_q;
-  table_count_t                 rho_q;
-  ratio_t                       rcap_q;
+  ratio_t                       rmax;
+  table_count_t                 rho;
+  ratio_t                       rcap;
+  vcode_t                       code_lo;
+  vcode_t                       code_floor;
   logic         [         15:0] recip_weights_q;
   logic         [          3:0] exp_weights_q;
   logic         [         15:0] recip_freed_q;
@@ -260,8 +161,6 @@ module mvp_budget_alloc
   leak_sum_t                    leak_sum;
   weight_sum_t                  weight_sum;
   ratio_t                       floor_max;
-  logic                         code_load;
-  logic                         leak_load;
   logic         [ EvalArgW-1:0] leak_arg;
   logic                         leak_exp_valid;
   power_t                       reserve;
@@ -276,10 +175,10 @@ module mvp_budget_alloc
 
   always_comb begin
     charge = demand;
-    if (phase_q[PhaseBudget]) begin
+    if (phase[PhaseBudget]) begin
       charge = spare_t'(floor_cost_q);
     end
-    if (phase_q[PhaseSum]) begin
+    if (phase[PhaseSum]) begin
       charge = spare_t'(granted);
     end
   end
@@ -295,18 +194,18 @@ module mvp_budget_alloc
       .start_i        (start_i),
       .alloc_cfg_i    (alloc_cfg_i),
       .held_i         (held_i),
-      .phase_i        (phase_q),
-      .context_i      (context_q),
-      .slot_i         (slot_q),
-      .slot_flags_i   (slot_flags_q),
-      .bit_i          (bit_q),
-      .conflict_i     (conflict_q),
+      .phase_i        (phase),
+      .context_i      (run_context),
+      .slot_i         (slot),
+      .slot_flags_i   (slot_flags),
+      .bit_i          (fit_bit),
+      .conflict_i     (conflict),
       .ratio_min_i    (vf_q.ratio_min),
-      .rmax_i         (rmax_q),
-      .rcap_i         (rcap_q),
-      .rho_i          (rho_q),
+      .rmax_i         (rmax),
+      .rcap_i         (rcap),
+      .rho_i          (rho),
       .code_load_i    (code_load),
-      .code_i         (code_q),
+      .code_i         (code),
       .power_scale_i  (scale_q),
       .pool_i         (pool_q),
       .recip_weights_i(recip_weights_q),
@@ -336,7 +235,7 @@ module mvp_budget_alloc
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .load_i         (leak_load),
-      .code_i         (code_q),
+      .code_i         (code),
       .held_code_i    (held_i.rail),
       .coef_v_i       (coef_q),
       .leak_sum_i     (leak_sum),
@@ -350,77 +249,22 @@ module mvp_budget_alloc
   // ==========================================================================
   // Table counts
   // ==========================================================================
-  // cnt(x) is the number of ratios legal at code x. The count of a code
-  // loaded in cycle t is valid from cycle t + 3 until two cycles after the
-  // next load. The active table is non-decreasing, so cnt(x) is the index of
-  // the first ratio whose need exceeds x. The first level finds its group
-  // from the last entry of every group, and the second finds the entry
-  // within that group through the shared group port.
-  logic                         table_load;
-  need_t                        table_code_d;
-  room_t                        table_room_q;
-  logic                         level1_q;
-  logic                         level2_q;
-  logic         [NumGroups-1:0] group_fits;
-  group_count_t                 group_q;
-  logic         [GroupSize-1:0] entry_fits;
-  entry_t                       entry;
-  table_count_t                 table_count_q;
-
-  // Shared group port
-  group_table_t                 groups;
-  vcode_t       [GroupSize-1:0] group_codes;
-  group_t                       group_select;
-  ratio_t                       lookup_ratio;
-  vcode_t                       lookup_code;
-  vcode_t                       lookup_rail;
-
-  assign groups       = vf_q.codes;
-  assign group_select = level2_q ? group_t'(group_q) : lookup_ratio[RatioW-1:EntryW];
-  assign group_codes  = groups[group_select];
-
-  // Level 1
-  always_comb begin
-    for (int g = 0; g < NumGroups; g++) begin
-      group_fits[g] = fits(groups[g][GroupSize-1], table_room_q);
-    end
-  end
-
-  // Level 2, where the last entry of the group never fits
-  always_comb begin
-    entry_fits = '0;
-    for (int e = 0; e < GroupSize - 1; e++) begin
-      entry_fits[e] = fits(group_codes[e], table_room_q);
-    end
-    entry = (group_q == group_count_t'(NumGroups)) ? '0 : entry_t'(first_miss(entry_fits));
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      level1_q <= 1'b0;
-      level2_q <= 1'b0;
-    end else begin
-      level1_q <= table_load;
-      level2_q <= level1_q;
-    end
-  end
-
-  always_ff @(posedge run_clk) begin
-    if (table_load) begin
-      table_room_q <= room_t'(table_code_d) - room_t'(vf_q.guard);
-    end
-    if (level1_q) begin
-      group_q <= first_miss(group_fits);
-    end
-    if (level2_q) begin
-      table_count_q <= {group_q, entry};
-    end
-  end
-
-  // Codes of the minimum ratio and the floors, one ratio per cycle
-  assign lookup_ratio = slot_flags_q.prep_end ? floor_max : vf_q.ratio_min;
-  assign lookup_code  = group_codes[lookup_ratio[EntryW-1:0]];
-  assign lookup_rail  = code_of(need_t'(lookup_code) + need_t'(vf_q.guard));
+  mvp_alloc_table u_table (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .run_active_i(run_active),
+      .vf_i        (vf_q),
+      .phase_i     (phase),
+      .context_i   (run_context),
+      .slot_flags_i(slot_flags),
+      .code_i      (code),
+      .floor_max_i (floor_max),
+      .rmax_o      (rmax),
+      .rho_o       (rho),
+      .rcap_o      (rcap),
+      .code_lo_o   (code_lo),
+      .code_floor_o(code_floor)
+  );
 
   // ==========================================================================
   // Weight normalization
@@ -431,7 +275,7 @@ module mvp_budget_alloc
   logic        [         3:0] norm_position;
   logic        [EvalArgW-1:0] norm_mantissa;
 
-  assign norm_sum      = phase_q[PhaseRecip] ? freed_weight : weight_sum;
+  assign norm_sum      = phase[PhaseRecip] ? freed_weight : weight_sum;
   assign norm_position = leading_one(norm_sum);
   assign norm_mantissa = EvalArgW'({norm_sum, {EvalArgW{1'b0}}} >> norm_position);
 
@@ -443,21 +287,47 @@ module mvp_budget_alloc
   logic             eval_valid_q;
   eval_req_t        eval_req_q;
   logic             eval_free;
-  logic             eval_post;
   eval_req_t        eval_post_req;
   logic             eval_mine;
   eval_tag_t        eval_rsp_tag;
+  logic             weights_return;
+  logic             freed_return;
   logic      [15:0] eval_less_one;
 
   assign eval_free = !eval_valid_q;
   assign eval_rsp_tag = eval_tag_t'(eval_rsp_i.tag);
   assign eval_mine = eval_rsp_valid_i && (eval_rsp_i.client == 1'(ClientAlloc))
-      && (eval_rsp_tag.generation == generation_q);
+      && (eval_rsp_tag.generation == generation);
   assign leak_exp_valid = eval_mine && (eval_rsp_tag.kind == EvalLeak);
+  assign weights_return = eval_mine && (eval_rsp_tag.kind == EvalWeights);
+  assign freed_return = eval_mine && (eval_rsp_tag.kind == EvalFreed);
 
   // 1/1 returns 0x10000, whose low half less one is still the reciprocal
   // less one ulp
   assign eval_less_one = eval_rsp_i.result[15:0] - 16'd1;
+
+  // Request of the phase that posts
+  always_comb begin
+    eval_post_req = '{
+        func: FuncExp2,
+        arg: leak_arg,
+        tag: eval_tag_t'{generation: generation, kind: EvalLeak}
+    };
+    if (phase[PhasePrep]) begin
+      eval_post_req = '{
+          func: FuncRecip,
+          arg: norm_mantissa,
+          tag: eval_tag_t'{generation: generation, kind: EvalWeights}
+      };
+    end
+    if (phase[PhaseRecip]) begin
+      eval_post_req = '{
+          func: FuncRecip,
+          arg: norm_mantissa,
+          tag: eval_tag_t'{generation: generation, kind: EvalFreed}
+      };
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -481,382 +351,87 @@ module mvp_budget_alloc
   // ==========================================================================
   // Sequence
   // ==========================================================================
-  vcode_t search_mid;
+  logic over_budget;
+  logic weights_zero;
+  logic freed_zero;
 
-  assign search_mid = lo_q + vcode_t'((9'(hi_q) - 9'(lo_q) + 9'd1) >> 1);
+  assign over_budget  = spare < 0;
+  assign weights_zero = weight_sum == '0;
+  assign freed_zero   = (freed_weight == '0) || (freed == '0);
 
-  always_comb begin
-    state_d = state_q;
-    context_d = context_q;
-    slot_op = SlotStep;
-    bit_d = bit_q;
-    code_d = code_q;
-    lo_d = lo_q;
-    hi_d = hi_q;
-    conflict_d = conflict_q;
-    weights_ready_d = weights_ready_q;
-    freed_ready_d = freed_ready_q;
-    table_load = 1'b0;
-    table_code_d = need_t'(code_q);
-    code_load = 1'b0;
-    leak_load = 1'b0;
-    eval_post = 1'b0;
-    eval_post_req = '{
-        func: FuncExp2,
-        arg: leak_arg,
-        tag: eval_tag_t'{generation: generation_q, kind: EvalLeak}
-    };
-    mf_publish = 1'b0;
-
-    unique case (state_q)
-      PhaseIdle: begin
-        slot_op = SlotClear;
-      end
-
-      PhasePrep: begin
-        if (slot_flags_q.zero) begin
-          table_load   = 1'b1;
-          table_code_d = need_t'(vf_q.vmax);
-        end
-        if (slot_flags_q.prep_end) begin
-          slot_op            = SlotHold;
-          eval_post_req.func = FuncRecip;
-          eval_post_req.arg  = norm_mantissa;
-          eval_post_req.tag  = eval_tag_t'{generation: generation_q, kind: EvalWeights};
-          if (weight_sum == '0) begin
-            weights_ready_d = 1'b1;
-          end else begin
-            eval_post = eval_free;
-          end
-          if (eval_free || (weight_sum == '0)) begin
-            state_d   = PhaseSetup;
-            context_d = CtxMin;
-            code_d    = code_lo_q;
-            slot_op   = SlotClear;
-          end
-        end
-      end
-
-      PhaseSetup: begin
-        if (slot_flags_q.zero) begin
-          code_load    = 1'b1;
-          leak_load    = 1'b1;
-          table_load   = 1'b1;
-          table_code_d = (context_q == CtxFinal) ? need_t'(code_q) : need_t'(code_q) - need_t'(1);
-        end
-        if (slot_flags_q.post) begin
-          eval_post = eval_free;
-          if (!eval_free) begin
-            slot_op = SlotHold;
-          end
-        end
-        if (slot_flags_q.count) begin
-          state_d = PhaseBase;
-          slot_op = SlotClear;
-        end
-      end
-
-      PhaseBase: begin
-        if (!slot_flags_q.core) begin
-          slot_op = SlotHold;
-          if (cost_idle && reserve_valid) begin
-            slot_op = SlotClear;
-            unique case (context_q)
-              CtxMin: begin
-                mf_publish = 1'b1;
-                state_d    = PhaseSetup;
-                context_d  = CtxFloor;
-                code_d     = code_floor_q;
-              end
-              CtxFloor: begin
-                state_d = PhaseBudget;
-              end
-              default: begin
-                if ((context_q == CtxTrial) && (spare < 0)) begin
-                  hi_d    = code_q - vcode_t'(1);
-                  state_d = PhaseSearch;
-                end else if (weights_ready_q) begin
-                  state_d = PhaseShare1;
-                end else begin
-                  slot_op = SlotHold;
-                end
-              end
-            endcase
-          end
-        end
-      end
-
-      PhaseBudget: begin
-        slot_op = SlotClear;
-        if (budget_seen_q) begin
-          conflict_d = spare < 0;
-          lo_d       = code_lo_q;
-          hi_d       = vf_q.vmax;
-          state_d    = PhaseSearch;
-        end
-      end
-
-      PhaseSearch: begin
-        slot_op = SlotClear;
-        state_d = PhaseSetup;
-        if (lo_q < hi_q) begin
-          context_d = CtxTrial;
-          code_d    = search_mid;
-        end else begin
-          context_d = CtxFinal;
-          code_d    = lo_q;
-        end
-      end
-
-      PhaseShare1: begin
-        if (!slot_flags_q.core) begin
-          slot_op = SlotHold;
-          if (share_idle) begin
-            state_d = PhaseCap;
-            slot_op = SlotClear;
-          end
-        end
-      end
-
-      PhaseCap: begin
-        if ((context_q == CtxTrial) ? !slot_flags_q.pair : !slot_flags_q.core) begin
-          slot_op = SlotHold;
-          if (cost_idle) begin
-            state_d       = PhaseRecip;
-            freed_ready_d = (freed_weight == '0) || (freed == '0);
-            slot_op       = SlotClear;
-          end
-        end
-      end
-
-      PhaseRecip: begin
-        slot_op            = SlotClear;
-        eval_post_req.func = FuncRecip;
-        eval_post_req.arg  = norm_mantissa;
-        eval_post_req.tag  = eval_tag_t'{generation: generation_q, kind: EvalFreed};
-        if (freed_ready_q) begin
-          state_d = PhaseShare2;
-        end else if (slot_flags_q.zero) begin
-          eval_post = eval_free;
-          if (!eval_free) begin
-            slot_op = SlotHold;
-          end else begin
-            slot_op = SlotFirst;
-          end
-        end else begin
-          slot_op = SlotHold;
-        end
-      end
-
-      PhaseShare2: begin
-        if (!slot_flags_q.core) begin
-          slot_op = SlotHold;
-          if (share_idle) begin
-            slot_op = SlotClear;
-            if (context_q == CtxTrial) begin
-              state_d = PhaseSearch;
-              if (trial_yes) begin
-                lo_d = code_q;
-              end else begin
-                hi_d = code_q - vcode_t'(1);
-              end
-            end else begin
-              state_d = PhaseFit;
-              bit_d   = TopBit;
-            end
-          end
-        end
-      end
-
-      PhaseFit: begin
-        if (slot_flags_q.round_end) begin
-          if (bit_q != '0) begin
-            slot_op = SlotClear;
-            bit_d   = bit_q - bit_t'(1);
-          end
-        end else if (slot_flags_q.round_past) begin
-          slot_op = SlotHold;
-          if (cost_idle) begin
-            state_d = PhaseSum;
-            slot_op = SlotClear;
-          end
-        end
-      end
-
-      PhaseSum: begin
-        if (!slot_flags_q.core) begin
-          slot_op = SlotClear;
-          state_d = (spare < 0) ? PhaseStep : PhasePublish;
-        end
-      end
-
-      PhaseStep: begin
-        slot_op = SlotClear;
-        if (step_fits) begin
-          state_d = PhaseStepFit;
-          bit_d   = TopBit;
-        end else if (step_last) begin
-          state_d = PhasePublish;
-        end
-      end
-
-      PhaseStepFit: begin
-        if (slot_flags_q.turn_end) begin
-          if (bit_q != '0) begin
-            slot_op = SlotClear;
-            bit_d   = bit_q - bit_t'(1);
-          end
-        end else if (slot_flags_q.turn_past) begin
-          slot_op = SlotHold;
-          if (cost_idle) begin
-            state_d = PhasePublish;
-          end
-        end
-      end
-
-      PhasePublish: begin
-        state_d = PhaseIdle;
-        slot_op = SlotClear;
-      end
-
-      default: begin
-        state_d = PhaseIdle;
-      end
-    endcase
-
-    if (eval_mine && (eval_rsp_tag.kind == EvalWeights)) begin
-      weights_ready_d = 1'b1;
-    end
-    if (eval_mine && (eval_rsp_tag.kind == EvalFreed)) begin
-      freed_ready_d = 1'b1;
-    end
-
-    // A new held set abandons the run in progress
-    if (start_i) begin
-      state_d         = PhasePrep;
-      slot_op         = SlotClear;
-      conflict_d      = 1'b0;
-      weights_ready_d = 1'b0;
-      freed_ready_d   = 1'b0;
-      mf_publish      = 1'b0;
-    end
-  end
-
-  // Slot and its compares for the next cycle. The compares of the stepped
-  // slot are formed from the present slot, so the late phase decisions only
-  // select among finished flags.
-  assign slot_step_flags = decode_slot(slot_q + slot_t'(1));
-
-  always_comb begin
-    unique case (slot_op)
-      SlotHold: begin
-        slot_d       = slot_q;
-        slot_flags_d = slot_flags_q;
-      end
-      SlotClear: begin
-        slot_d       = '0;
-        slot_flags_d = decode_slot('0);
-      end
-      SlotFirst: begin
-        slot_d       = slot_t'(1);
-        slot_flags_d = decode_slot(slot_t'(1));
-      end
-      default: begin
-        slot_d       = slot_q + slot_t'(1);
-        slot_flags_d = slot_step_flags;
-      end
-    endcase
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      state_q         <= PhaseIdle;
-      phase_q         <= phase_bit(PhaseIdle);
-      context_q       <= CtxMin;
-      slot_q          <= '0;
-      slot_flags_q    <= decode_slot('0);
-      bit_q           <= '0;
-      generation_q    <= 1'b0;
-      conflict_q      <= 1'b0;
-      weights_ready_q <= 1'b0;
-      freed_ready_q   <= 1'b0;
-      budget_wait_q   <= 1'b0;
-      budget_seen_q   <= 1'b0;
-      mf_valid_q      <= 1'b0;
-    end else begin
-      state_q         <= state_d;
-      phase_q         <= phase_bit(state_d);
-      context_q       <= context_d;
-      slot_q          <= slot_d;
-      slot_flags_q    <= slot_flags_d;
-      bit_q           <= bit_d;
-      conflict_q      <= conflict_d;
-      weights_ready_q <= weights_ready_d;
-      freed_ready_q   <= freed_ready_d;
-      mf_valid_q      <= mf_publish;
-      if (start_i) begin
-        generation_q  <= !generation_q;
-        budget_wait_q <= 1'b0;
-        budget_seen_q <= 1'b0;
-      end else if (mf_publish) begin
-        budget_wait_q <= 1'b1;
-      end else if (budget_valid_i && budget_wait_q) begin
-        budget_wait_q <= 1'b0;
-        budget_seen_q <= 1'b1;
-      end
-    end
-  end
+  mvp_alloc_seq #(
+      .NUM_CORES(NUM_CORES)
+  ) u_seq (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .start_i         (start_i),
+      .vmax_i          (vf_q.vmax),
+      .code_lo_i       (code_lo),
+      .code_floor_i    (code_floor),
+      .budget_valid_i  (budget_valid_i),
+      .over_budget_i   (over_budget),
+      .cost_idle_i     (cost_idle),
+      .share_idle_i    (share_idle),
+      .reserve_valid_i (reserve_valid),
+      .trial_yes_i     (trial_yes),
+      .step_fits_i     (step_fits),
+      .step_last_i     (step_last),
+      .weights_zero_i  (weights_zero),
+      .freed_zero_i    (freed_zero),
+      .eval_free_i     (eval_free),
+      .weights_return_i(weights_return),
+      .freed_return_i  (freed_return),
+      .run_active_o    (run_active),
+      .phase_o         (phase),
+      .context_o       (run_context),
+      .slot_o          (slot),
+      .slot_flags_o    (slot_flags),
+      .bit_o           (fit_bit),
+      .generation_o    (generation),
+      .conflict_o      (conflict),
+      .code_o          (code),
+      .code_load_o     (code_load),
+      .leak_load_o     (leak_load),
+      .eval_post_o     (eval_post),
+      .mf_publish_o    (mf_publish),
+      .budget_load_o   (budget_load)
+  );
 
   // ==========================================================================
   // Run data updates
   // ==========================================================================
   always_ff @(posedge run_clk) begin
-    code_q <= code_d;
-    lo_q   <= lo_d;
-    hi_q   <= hi_d;
-
-    if (budget_valid_i && budget_wait_q) begin
+    if (budget_load) begin
       budget_q <= budget_i;
     end
 
-    // Codes of the minimum ratio and the floors
-    if (phase_q[PhasePrep] && slot_flags_q.count) begin
-      rmax_q    <= ratio_t'(table_count_q - table_count_t'(1));
-      code_lo_q <= lookup_rail;
-    end
-    if (phase_q[PhasePrep] && slot_flags_q.prep_end) begin
-      code_floor_q  <= lookup_rail;
+    // Weight sum exponent
+    if (phase[PhasePrep] && slot_flags.prep_end) begin
       exp_weights_q <= norm_position;
-      if (weight_sum == '0) begin
+      if (weights_zero) begin
         recip_weights_q <= '0;
       end
     end
 
     // Reciprocals less one ulp
-    if (eval_mine && (eval_rsp_tag.kind == EvalWeights)) begin
+    if (weights_return) begin
       recip_weights_q <= eval_less_one;
     end
-    if (phase_q[PhaseCap] && slot_flags_q.zero) begin
+    if (phase[PhaseCap] && slot_flags.zero) begin
       exp_freed_q   <= '0;
       recip_freed_q <= '0;
-    end else if (phase_q[PhaseRecip] && slot_flags_q.zero) begin
+    end else if (phase[PhaseRecip] && slot_flags.zero) begin
       exp_freed_q <= norm_position;
-    end else if (eval_mine && (eval_rsp_tag.kind == EvalFreed)) begin
+    end else if (freed_return) begin
       recip_freed_q <= eval_less_one;
     end
 
-    // Table counts of the code under test
-    if (phase_q[PhaseSetup] && slot_flags_q.count) begin
-      rho_q  <= table_count_q;
-      rcap_q <= ratio_t'(table_count_q - table_count_t'(1));
-    end
-
     // Floor test and dynamic budget
-    if (phase_q[PhaseBase] && !slot_flags_q.core && cost_idle && reserve_valid) begin
-      if (context_q == CtxFloor) begin
+    if (phase[PhaseBase] && !slot_flags.core && cost_idle && reserve_valid) begin
+      if (run_context == CtxFloor) begin
         floor_cost_q <= cost_sum_t'(demand);
       end
-      pool_q <= (spare < 0) ? '0 : pool_t'(spare);
+      pool_q <= over_budget ? '0 : pool_t'(spare);
     end
   end
 
@@ -866,6 +441,7 @@ module mvp_budget_alloc
   power_t                 min_feasible_q;
   ratio_t [NUM_CORES-1:0] target_ratio_q;
   power_t                 granted_sum_q;
+  logic                   mf_valid_q;
   logic                   target_valid_q;
   logic                   floor_conflict_q;
   logic                   result_clk;
@@ -895,11 +471,13 @@ module mvp_budget_alloc
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      mf_valid_q       <= 1'b0;
       target_valid_q   <= 1'b0;
       floor_conflict_q <= 1'b0;
     end else begin
+      mf_valid_q       <= mf_publish;
       target_valid_q   <= publish;
-      floor_conflict_q <= publish && conflict_q;
+      floor_conflict_q <= publish && conflict;
     end
   end
 
@@ -938,48 +516,6 @@ module mvp_budget_alloc
     end
   end
 
-  // Table searches against their definitions
-  need_t table_key_q;
-  logic  table_count_used;
-  logic  lookup_min;
-  logic  lookup_floor;
-
-  function automatic need_t need_of(input ratio_t index);
-    return need_t'(vf_q.codes[index]) + need_t'(vf_q.guard);
-  endfunction
-
-  function automatic table_count_t count_of(input need_t key);
-    table_count_t count;
-    count = '0;
-    for (int r = 0; r < NumRatios; r++) begin
-      count += table_count_t'(need_of(ratio_t'(r)) <= key);
-    end
-    return count;
-  endfunction
-
-  always_ff @(posedge clk_i) begin
-    if (table_load) begin
-      table_key_q <= table_code_d;
-    end
-  end
-
-  assign table_count_used = (phase_q[PhasePrep] || phase_q[PhaseSetup]) && (slot_q == CountSlot);
-  assign lookup_min       = phase_q[PhasePrep] && (slot_q == CountSlot);
-  assign lookup_floor     = phase_q[PhasePrep] && (slot_q == PrepEnd);
-
-  // The decoded phase and slot compares match the phase and slot
-  `MVP_ASSERT(a_phase_decoded, phase_q == phase_bit(state_q), clk_i, rst_ni)
-  `MVP_ASSERT(a_slot_flags, slot_flags_q == decode_slot(slot_q), clk_i, rst_ni)
-
-  // The search relies on a non-decreasing table
-  `MVP_ASSERT(a_table_rising, !phase_q[PhaseIdle] |-> vf_rising(vf_q.codes), clk_i, rst_ni)
-  `MVP_ASSERT(a_table_count_exact, table_count_used |-> table_count_q == count_of(table_key_q),
-              clk_i, rst_ni)
-  `MVP_ASSERT(a_lookup_min_exact, lookup_min |-> lookup_rail == code_of(need_of(vf_q.ratio_min)),
-              clk_i, rst_ni)
-  `MVP_ASSERT(a_lookup_floor_exact, lookup_floor |-> lookup_rail == code_of(need_of(floor_max)),
-              clk_i, rst_ni)
-
   logic granted_over;
   logic reserve_over;
 
@@ -989,7 +525,6 @@ module mvp_budget_alloc
   `MVP_ASSERT(a_eval_hold, eval_req_valid_o && !eval_req_ready_i |=> eval_req_valid_o && $stable
                            (eval_req_o), clk_i, rst_ni)
   `MVP_ASSERT(a_eval_rsp_owned, eval_returned |-> eval_outstanding_q != '0, clk_i, rst_ni)
-  `MVP_ASSERT(a_budget_after_mf, budget_valid_i |-> budget_wait_q, clk_i, rst_ni)
   `MVP_ASSERT(a_granted_within_budget, publish && granted_over |-> reserve_over, clk_i, rst_ni)
 `endif
 
@@ -998,19 +533,6 @@ module mvp_budget_alloc
   // ==========================================================================
 `ifndef SYNTHESIS
   `MVP_COVER(c_floor_conflict, floor_conflict_o, clk_i, rst_ni)
-  `MVP_COVER(c_run_restarted, start_i && (state_q != PhaseIdle), clk_i, rst_ni)
-
-  // Rail code search
-  `MVP_COVER(c_search_steps_down, (state_q == PhaseSearch) && (hi_q < $past(hi_q)), clk_i, rst_ni)
-  `MVP_COVER(c_search_steps_up, (state_q == PhaseSearch) && (lo_q > $past(lo_q)), clk_i, rst_ni)
-  `MVP_COVER(c_search_ends_at_vmax,
-             (state_q == PhaseSetup) && (context_q == CtxFinal) && (code_q == vf_q.vmax), clk_i,
-             rst_ni)
-
-  // Freed budget shared again, and the final sum check lowering a grant
-  `MVP_COVER(c_redistribution, (state_q == PhaseRecip) && !freed_ready_q, clk_i, rst_ni)
-  `MVP_COVER(c_sum_check_lowers, (state_q == PhaseStep) && ($past(state_q) == PhaseSum), clk_i,
-             rst_ni)
 `endif
 
 endmodule

@@ -18,6 +18,8 @@ ${MVP_ROOT}/rtl/mvp_alloc_cost.sv
 ${MVP_ROOT}/rtl/mvp_alloc_share.sv
 ${MVP_ROOT}/rtl/mvp_alloc_leak.sv
 ${MVP_ROOT}/rtl/mvp_alloc_cores.sv
+${MVP_ROOT}/rtl/mvp_alloc_table.sv
+${MVP_ROOT}/rtl/mvp_alloc_seq.sv
 ${MVP_ROOT}/rtl/mvp_budget_alloc.sv
 ${MVP_ROOT}/rtl/mvp_power_est.sv
 ${MVP_ROOT}/rtl/mvp_cap_ctrl.sv

@@ -1,0 +1,249 @@
+// ============================================================================
+// mvp_alloc_table.sv : allocator table counts and code lookups
+// ============================================================================
+
+module mvp_alloc_table
+  import mvp_pkg::*;
+  import mvp_alloc_pkg::*;
+(
+    input  logic           clk_i,
+    /* verilator lint_off SYNCASYNCNET */
+    // The assertion disable clauses read rst_ni, which Verilator counts as a
+    // synchronous use beside the asynchronous flop resets
+    input  logic           rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+    input  logic           run_active_i,
+    input  vf_group_t      vf_i,
+    // Only the phases and slot compares that load or read the table are read
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  phase_set_t     phase_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  alloc_context_e context_i,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  slot_flags_t    slot_flags_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  vcode_t         code_i,
+    input  ratio_t         floor_max_i,
+    output ratio_t         rmax_o,
+    output table_count_t   rho_o,
+    output ratio_t         rcap_o,
+    output vcode_t         code_lo_o,
+    output vcode_t         code_floor_o
+);
+
+  `include "mvp_assert.svh"
+
+  // ==========================================================================
+  // Local types
+  // ==========================================================================
+  // verilog_format: off
+  localparam int unsigned GroupSize = 8;
+  localparam int unsigned NumGroups = NumRatios / GroupSize;
+  localparam int unsigned EntryW    = $clog2(GroupSize);
+  localparam int unsigned GroupW    = RatioW - EntryW;
+  // verilog_format: on
+
+  // Code less guard band, with the borrow in the top bit
+  typedef logic [NeedW:0] room_t;
+
+  // verilog_format: off
+  typedef logic [EntryW-1:0] entry_t;
+  typedef logic [GroupW-1:0] group_t;
+  typedef logic [GroupW:0]   group_count_t;
+  // verilog_format: on
+  typedef vcode_t [NumGroups-1:0][GroupSize-1:0] group_table_t;
+
+  function automatic vcode_t code_of(input need_t need);
+    return need[VcodeW] ? '1 : need[VcodeW-1:0];
+  endfunction
+
+  function automatic logic fits(input vcode_t code, input room_t room);
+    return !room[NeedW] && (need_t'(code) <= room[NeedW-1:0]);
+  endfunction
+
+  // Index of the first entry that does not fit
+  function automatic group_count_t first_miss(input logic [GroupSize-1:0] fit);
+    group_count_t index;
+    index = group_count_t'(GroupSize);
+    for (int i = GroupSize - 1; i >= 0; i--) begin
+      if (!fit[i]) begin
+        index = group_count_t'(i);
+      end
+    end
+    return index;
+  endfunction
+
+  logic run_clk;
+
+  mvp_clock_gate u_run_gate (
+      .clk_i    (clk_i),
+      .en_i     (run_active_i),
+      .test_en_i(1'b0),
+      .clk_o    (run_clk)
+  );
+
+  // ==========================================================================
+  // Table counts
+  // ==========================================================================
+  // cnt(x) is the number of ratios legal at code x. The count of a code
+  // loaded in cycle t is valid from cycle t + 3 until two cycles after the
+  // next load. The active table is non-decreasing, so cnt(x) is the index of
+  // the first ratio whose need exceeds x. The first level finds its group
+  // from the last entry of every group, and the second finds the entry
+  // within that group through the shared group port.
+  logic                         table_load;
+  need_t                        table_key;
+  room_t                        table_room_q;
+  logic                         level1_q;
+  logic                         level2_q;
+  logic         [NumGroups-1:0] group_fits;
+  group_count_t                 group_q;
+  logic         [GroupSize-1:0] entry_fits;
+  entry_t                       entry;
+  table_count_t                 table_count_q;
+
+  // Shared group port
+  group_table_t                 groups;
+  vcode_t       [GroupSize-1:0] group_codes;
+  group_t                       group_select;
+  ratio_t                       lookup_ratio;
+  vcode_t                       lookup_code;
+  vcode_t                       lookup_rail;
+
+  // VMAX in the prep phase, then the code under test less one, or the chosen
+  // code itself in the final pass
+  assign table_load = (phase_i[PhasePrep] || phase_i[PhaseSetup]) && slot_flags_i.zero;
+
+  always_comb begin
+    table_key = need_t'(code_i) - need_t'(1);
+    if (context_i == CtxFinal) begin
+      table_key = need_t'(code_i);
+    end
+    if (phase_i[PhasePrep]) begin
+      table_key = need_t'(vf_i.vmax);
+    end
+  end
+
+  assign groups       = vf_i.codes;
+  assign group_select = level2_q ? group_t'(group_q) : lookup_ratio[RatioW-1:EntryW];
+  assign group_codes  = groups[group_select];
+
+  // Level 1
+  always_comb begin
+    for (int g = 0; g < NumGroups; g++) begin
+      group_fits[g] = fits(groups[g][GroupSize-1], table_room_q);
+    end
+  end
+
+  // Level 2, where the last entry of the group never fits
+  always_comb begin
+    entry_fits = '0;
+    for (int e = 0; e < GroupSize - 1; e++) begin
+      entry_fits[e] = fits(group_codes[e], table_room_q);
+    end
+    entry = (group_q == group_count_t'(NumGroups)) ? '0 : entry_t'(first_miss(entry_fits));
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      level1_q <= 1'b0;
+      level2_q <= 1'b0;
+    end else begin
+      level1_q <= table_load;
+      level2_q <= level1_q;
+    end
+  end
+
+  always_ff @(posedge run_clk) begin
+    if (table_load) begin
+      table_room_q <= room_t'(table_key) - room_t'(vf_i.guard);
+    end
+    if (level1_q) begin
+      group_q <= first_miss(group_fits);
+    end
+    if (level2_q) begin
+      table_count_q <= {group_q, entry};
+    end
+  end
+
+  // Codes of the minimum ratio and the floors, one ratio per cycle
+  assign lookup_ratio = slot_flags_i.prep_end ? floor_max_i : vf_i.ratio_min;
+  assign lookup_code  = group_codes[lookup_ratio[EntryW-1:0]];
+  assign lookup_rail  = code_of(need_t'(lookup_code) + need_t'(vf_i.guard));
+
+  // ==========================================================================
+  // Counts and codes of the run
+  // ==========================================================================
+  ratio_t       rmax_q;
+  table_count_t rho_q;
+  ratio_t       rcap_q;
+  vcode_t       code_lo_q;
+  vcode_t       code_floor_q;
+
+  always_ff @(posedge run_clk) begin
+    // Codes of the minimum ratio and the floors
+    if (phase_i[PhasePrep] && slot_flags_i.count) begin
+      rmax_q    <= ratio_t'(table_count_q - table_count_t'(1));
+      code_lo_q <= lookup_rail;
+    end
+    if (phase_i[PhasePrep] && slot_flags_i.prep_end) begin
+      code_floor_q <= lookup_rail;
+    end
+
+    // Table counts of the code under test
+    if (phase_i[PhaseSetup] && slot_flags_i.count) begin
+      rho_q  <= table_count_q;
+      rcap_q <= ratio_t'(table_count_q - table_count_t'(1));
+    end
+  end
+
+  assign rmax_o       = rmax_q;
+  assign rho_o        = rho_q;
+  assign rcap_o       = rcap_q;
+  assign code_lo_o    = code_lo_q;
+  assign code_floor_o = code_floor_q;
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+`ifndef SYNTHESIS
+  // Table searches against their definitions
+  need_t table_key_q;
+  logic  table_count_used;
+  logic  lookup_min;
+  logic  lookup_floor;
+
+  function automatic need_t need_of(input ratio_t index);
+    return need_t'(vf_i.codes[index]) + need_t'(vf_i.guard);
+  endfunction
+
+  function automatic table_count_t count_of(input need_t key);
+    table_count_t count;
+    count = '0;
+    for (int r = 0; r < NumRatios; r++) begin
+      count += table_count_t'(need_of(ratio_t'(r)) <= key);
+    end
+    return count;
+  endfunction
+
+  always_ff @(posedge clk_i) begin
+    if (table_load) begin
+      table_key_q <= table_key;
+    end
+  end
+
+  assign table_count_used = (phase_i[PhasePrep] || phase_i[PhaseSetup]) && slot_flags_i.count;
+  assign lookup_min       = phase_i[PhasePrep] && slot_flags_i.count;
+  assign lookup_floor     = phase_i[PhasePrep] && slot_flags_i.prep_end;
+
+  // The search relies on a non-decreasing table
+  `MVP_ASSERT(a_table_rising, !phase_i[PhaseIdle] |-> vf_rising(vf_i.codes), clk_i, rst_ni)
+  `MVP_ASSERT(a_table_count_exact, table_count_used |-> table_count_q == count_of(table_key_q),
+              clk_i, rst_ni)
+  `MVP_ASSERT(a_lookup_min_exact, lookup_min |-> lookup_rail == code_of(need_of(vf_i.ratio_min)),
+              clk_i, rst_ni)
+  `MVP_ASSERT(a_lookup_floor_exact, lookup_floor |-> lookup_rail == code_of(need_of(floor_max_i)),
+              clk_i, rst_ni)
+`endif
+
+endmodule

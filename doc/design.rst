@@ -53,7 +53,9 @@ Function evaluator   ``mvp_func_eval``      on request     table package
 Leakage and current  ``mvp_leak_current``   interval
 Window monitor       ``mvp_window_mon``     interval       ``mvp_held_set``
 Capping controller   ``mvp_cap_ctrl``       control period
-Budget allocator     ``mvp_budget_alloc``   control period ``mvp_alloc_cores``,
+Budget allocator     ``mvp_budget_alloc``   control period ``mvp_alloc_seq``,
+                                                           ``mvp_alloc_table``,
+                                                           ``mvp_alloc_cores``,
                                                            ``mvp_alloc_cost``,
                                                            ``mvp_alloc_share``,
                                                            ``mvp_alloc_leak``
@@ -141,17 +143,22 @@ Control Path
 ============
 
 The allocator runs in the cycle after the held set is copied. It issues costs
-through ``mvp_alloc_cost``, a pipeline with one multiply per stage that
-forms the estimator's dynamic power for a given code and ratio, and shares
-through ``mvp_alloc_share``, which multiplies by the reciprocal of the weight
-sum. ``mvp_alloc_leak`` scales the held leakage to a trial code. Per-core
-state and the fits sit in ``mvp_alloc_cores``, and the cores are taken in
-turn. A trial of the rail-code search asks whether any core's uncapped ratio
-needs the trial code, which it decides from two costs per core (at the
-core's cap and at the lowest ratio that needs the code) rather than a full
-ratio search, because cost only rises with ratio. A run at 16 cores
-publishes within 1,268 cycles of the budget, which fits a control period of
-three intervals or more.
+through ``mvp_alloc_cost``, a pipeline with one multiply per stage that forms
+the estimator's dynamic power for a given code and ratio, and shares through
+``mvp_alloc_share``, which multiplies by the reciprocal of the weight sum.
+``mvp_alloc_leak`` scales the held leakage to a trial code. Per-core state and
+the fits sit in ``mvp_alloc_cores``, and the cores are taken in turn.
+``mvp_alloc_seq`` is the phase sequencer, and holds the phase, the slot with
+its registered compares and the bounds of the rail-code search.
+``mvp_alloc_table`` holds the two-level table count and the code lookups,
+together with the counts and codes of the run that they load.
+``mvp_budget_alloc`` keeps the budget arithmetic, the evaluator request
+register and the published results. A trial of the rail-code search asks
+whether any core's uncapped ratio needs the trial code, which it decides from
+two costs per core (at the core's cap and at the lowest ratio that needs the
+code) rather than a full ratio search, because cost only rises with ratio. A
+run at 16 cores publishes within 1,268 cycles of the budget, which fits a
+control period of three intervals or more.
 
 The allocator works only in the first part of each control period, so its
 operators are shared over time rather than copied. The count of ratios legal
@@ -179,6 +186,13 @@ on one multiplier.
 Every result stays exact against the model, and ``make test-alloc`` checks
 every run against the latest cycles of the interface datasheet's Allocation
 timing, at 2, 4 and 16 cores.
+
+The allocator holds one evaluator request at a time in one register. A run
+posts nothing before the weight reciprocal in cycle start + NUM_CORES + 5,
+and that request is posted without a check of the register. The leakage unit
+never requests the evaluator in two consecutive cycles, so a request left by
+an abandoned run is accepted by cycle start + 2, and the register is always
+empty when the weight reciprocal is posted.
 
 The capping controller evaluates its three loops on one shared multiplier in
 turn, takes the minimum, clamps it, and updates the trims four cycles later.

@@ -179,19 +179,20 @@ module mvp_alloc_seq
         slot_op = SlotClear;
       end
 
+      // Post the weight reciprocal without checking the request register. The
+      // leakage unit never requests the evaluator in two cycles running, so a
+      // request left by an abandoned run is taken within two cycles of the
+      // start, and nothing else is posted before this slot.
       PhasePrep: begin
         if (slot_flags_q.prep_end) begin
-          slot_op = SlotHold;
+          state_d   = PhaseSetup;
+          context_d = CtxMin;
+          code_d    = code_lo_i;
+          slot_op   = SlotClear;
           if (weights_zero_i) begin
             weights_ready_d = 1'b1;
           end else begin
-            eval_post = eval_free_i;
-          end
-          if (eval_free_i || weights_zero_i) begin
-            state_d   = PhaseSetup;
-            context_d = CtxMin;
-            code_d    = code_lo_i;
-            slot_op   = SlotClear;
+            eval_post = 1'b1;
           end
         end
       end
@@ -483,6 +484,10 @@ module mvp_alloc_seq
   `MVP_ASSERT(a_slot_flags, slot_flags_q == decode_slot(slot_q), clk_i, rst_ni)
 
   `MVP_ASSERT(a_budget_after_mf, budget_valid_i |-> budget_wait_q, clk_i, rst_ni)
+
+  // Request register empty for the weight reciprocal
+  `MVP_ASSERT(a_weights_post_free, phase_q[PhasePrep] && slot_flags_q.prep_end |-> eval_free_i,
+              clk_i, rst_ni)
 `endif
 
   // ==========================================================================

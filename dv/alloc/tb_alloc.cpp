@@ -117,6 +117,7 @@ struct RunPlan {
   uint64_t period       = 4 * kInterval;
   bool     perturb      = false;  // other values on the inputs after the start
   uint64_t abandon_at   = 0;      // next start this many cycles after the start
+  bool     abandon_at_post = false;  // or earlier, in the cycle after a request is posted
 };
 
 struct RunOutcome {
@@ -163,6 +164,7 @@ class Bench {
   int               failures() const { return failures_; }
   uint64_t          runs() const { return runs_; }
   uint64_t          cycle() const { return cycle_; }
+  uint64_t          carried() const { return carried_; }
 
   int uniform(int low, int high) { return std::uniform_int_distribution<int>(low, high)(rng_); }
   uint64_t uniform64(uint64_t low, uint64_t high) {
@@ -288,6 +290,7 @@ class Bench {
     edge();
     top_->start_i = 0;
     uint64_t first = cycle_;  // first cycle of the run
+    if (top_->alloc_req_valid_o) ++carried_;
 
     uint64_t end         = start_cycle + (plan.abandon_at != 0 ? plan.abandon_at : plan.period);
     bool     perturbed   = false;
@@ -316,7 +319,15 @@ class Bench {
         out.budget_cycle     = cycle_;
       }
 
+      bool request_before = top_->alloc_req_valid_o;
       edge();
+
+      // Next start in the cycle after a post, with the leakage client free to
+      // refuse the request in that cycle
+      if (plan.abandon_at_post && !request_before && top_->alloc_req_valid_o && leak_left_ > 0 && !leak_sent_) {
+        leak_force_ = true;
+        break;
+      }
 
       if (out.published && after_publish < 0) {
         after_publish = 0;
@@ -412,7 +423,8 @@ class Bench {
   }
 
   // --------------------------------------------------------------------------
-  // Leakage client: at most 17 requests in each interval
+  // Leakage client: at most 17 requests in each interval and never two in a
+  // row, as the leakage unit sends them
   // --------------------------------------------------------------------------
   void drive_leak() {
     if (sweeping_) {
@@ -424,8 +436,10 @@ class Bench {
                                                  (sweep_sent_ & 0xFu));
         sweep_args_[sweep_sent_ & 0xFu] = sweep_sent_;
         ++sweep_sent_;
+        leak_sent_ = true;
       } else {
         top_->leak_req_valid_i = 0;
+        leak_sent_             = false;
       }
       return;
     }
@@ -435,10 +449,13 @@ class Bench {
       leak_start_ = static_cast<uint64_t>(uniform(0, static_cast<int>(kInterval) - 60));
       leak_gaps_  = chance(0.5);
     }
-    bool send = leak_left_ > 0 && phase >= leak_start_ && (!leak_gaps_ || chance(0.5));
+    bool send = leak_left_ > 0 && !leak_sent_ &&
+                (leak_force_ || (phase >= leak_start_ && (!leak_gaps_ || chance(0.5))));
     top_->leak_req_valid_i = send ? 1 : 0;
     top_->leak_req_i       = static_cast<uint32_t>(uniform(0, (1 << 21) - 1));
     if (send) --leak_left_;
+    leak_sent_  = send;
+    leak_force_ = false;
   }
 
   // --------------------------------------------------------------------------
@@ -580,6 +597,9 @@ class Bench {
   int                       leak_left_  = 0;
   uint64_t                  leak_start_ = 0;
   bool                      leak_gaps_  = false;
+  bool                      leak_sent_  = false;
+  bool                      leak_force_ = false;
+  uint64_t                  carried_    = 0;  // runs begun with a request of the run before waiting
 };
 
 // ============================================================================
@@ -936,20 +956,33 @@ void case_capping_source(Bench& b) {
   b.end_case();
 }
 
-// A run cut off by the next start publishes nothing, and the next run is whole
+// A run cut off by the next start publishes nothing, and the next run is whole.
+// In the second half the next start comes in the cycle after a post and the
+// leakage client refuses the request then, so the new run begins with the old
+// request waiting.
 void case_abandon(Bench& b) {
   b.begin_case("abandon");
-  for (int k = 0; k < 12; ++k) {
+  constexpr int kAtPost = 16;
+  uint64_t      carried = 0;
+  for (int k = 0; k < 12 + kAtPost; ++k) {
+    bool    at_post = k >= 12;
     RunPlan first;
-    first.in         = random_inputs(b);
-    first.abandon_at = static_cast<uint64_t>(b.uniform(3, 120));
+    first.in              = random_inputs(b);
+    first.abandon_at      = at_post ? 4 * kInterval : static_cast<uint64_t>(b.uniform(3, 120));
+    first.abandon_at_post = at_post;
     b.run(first);
     RunPlan second;
     second.in     = random_inputs(b);
     AllocInputs copy = second.in;
     second.budget = [&b, copy](uint32_t mf) { return random_budget(b, copy, mf); };
+    // A random tail moves the next start off the interval phase of this one
+    if (at_post) second.period += static_cast<uint64_t>(b.uniform(0, kInterval - 1));
+    uint64_t before = b.carried();
     b.run(second);
+    if (at_post) carried += b.carried() - before;
   }
+  printf("INFO abandon: %" PRIu64 " of %d runs started at a post began with that request waiting\n", carried, kAtPost);
+  if (carried == 0) b.fail("no run began with a request of the abandoned run waiting");
   b.end_case();
 }
 

@@ -668,15 +668,18 @@ acknowledge is seen in that cycle. A write that raises REG_TIMEOUT extends the
 wait to the new value. Writing 0 stops the timeout of a waiting request, and
 a later nonzero write counts every cycle it has waited.
 
-A ratio request counts the ticks since its rise, and times out at the first
-tick at which that count has reached the number of whole ticks in
-``CLK_TIMEOUT - 1`` cycles, rounded up, with P and the tick count of the
-present CLK_TIMEOUT. A write that lowers CLK_TIMEOUT to or below the time a
+A ratio request numbers the ticks from its rise. The first tick at or after
+the rise is tick 0, and each later tick adds one. The request times out at
+the first tick whose number has reached K, the number of whole ticks in
+``CLK_TIMEOUT - 1`` cycles rounded up, with P and K taken from CLK_TIMEOUT as
+it is at that tick. A write that lowers CLK_TIMEOUT to or below the time a
 request has already waited therefore sets TIMED_OUT at the next tick, which
 for P = 1 is the cycle after the access cycle, and a write that raises
 CLK_TIMEOUT extends the wait. For a write that keeps P, the bound on L above
-holds for the new value. Ticks stop while CLK_TIMEOUT is 0, so a ratio
-request does not count the time it waits with the timeout disabled.
+holds for the new value. A write that changes P keeps the number reached,
+and the later ticks come every P cycles of the new value. Ticks stop while
+CLK_TIMEOUT is 0, and the number reached is kept, so a ratio request does not
+count the time it waits with the timeout disabled.
 
 A handshake is outstanding while its request or its acknowledge is high.
 

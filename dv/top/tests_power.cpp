@@ -58,12 +58,10 @@ int32_t signed16(uint32_t value) { return static_cast<int16_t>(static_cast<uint1
 // ============================================================================
 // Operating point of cycle 0
 // ============================================================================
+// RAIL_STATUS.ACK_CODE and every DVFS_STATUS.ACK_RATIO as they read in cycle 0
 struct OperatingPoint {
   unsigned              vcode = kBootVcode;
   std::vector<unsigned> ratio;
-  bool operator==(const OperatingPoint& other) const {
-    return vcode == other.vcode && ratio == other.ratio;
-  }
 };
 
 // ============================================================================
@@ -97,7 +95,7 @@ class PowerBench {
   uint64_t  phase() const { return now() % kInterval; }
   uint64_t  interval() const { return now() / kInterval; }
   RefInterval&           model() { return model_; }
-  uint64_t               indefinite() const { return indefinite_; }
+  uint64_t               throttle_unknown() const { return throttle_unknown_; }
 
   // Set by a test that needs a record of each interval's package results
   std::function<void(uint64_t interval, uint32_t pkg, uint32_t current)> on_close;
@@ -191,8 +189,7 @@ class PowerBench {
     h.info("%s: %" PRIu64 " intervals closed, %" PRIu64 " checked against the model, %" PRIu64
            " register values compared (%" PRIu64 " held-set values after %" PRIu64 " boundaries)",
            what, closed_count_, checked_, compared_, held_compared_, held_boundaries_);
-    h.info("%s: %" PRIu64 " intervals adopted unchecked, %" PRIu64 " closed on a second operating point",
-           what, unchecked_, variant_used_);
+    h.info("%s: %" PRIu64 " intervals left unchecked, their inputs not known", what, unchecked_);
     if (checked_ < min_intervals)
       h.fail("%s: %" PRIu64 " intervals checked, at least %" PRIu64 " needed", what, checked_, min_intervals);
   }
@@ -201,22 +198,15 @@ class PowerBench {
   // --------------------------------------------------------------------------
   // Per-interval records
   // --------------------------------------------------------------------------
-  struct Variant {
-    IntervalEstimate estimate;
-    IntervalConfig   config;
-    bool             second = false;  // not the primary operating point
-  };
   struct Pending {
-    std::vector<OperatingPoint>  points;
+    OperatingPoint               point;
     std::vector<unsigned>        temp;
     bool                         temp_known = true;
     std::optional<SnapInterval>  record;
     IntervalConfig               config_start;
-    std::vector<Variant>         variants;
+    IntervalEstimate             estimate;
     bool                         estimated  = false;
     bool                         checkable  = false;
-    bool                         throttle_definite = true;
-    bool                         throttle_on = false;
   };
 
   Options     options_;
@@ -238,23 +228,23 @@ class PowerBench {
   unsigned                       current_level_ = 0;
   std::set<uint64_t>             boundaries_;
 
-  // Acknowledged state from the handshake ports
+  // Acknowledged state from the handshake ports, as the registers read it
+  // in the cycle after the one the observer is given
   OperatingPoint        acked_;
-  OperatingPoint        acked_before_;
-  OperatingPoint        sample_primary_;
-  OperatingPoint        sample_slow_;
-  unsigned              rail_shown_ = kBootVcode;
+  unsigned              rail_shown_     = kBootVcode;
+  bool                  rail_req_shown_ = false;
+  bool                  rail_both_prev_ = false;
   std::vector<unsigned> ratio_shown_;
-  bool                  rail_ack_prev_ = false;
-  std::vector<bool>     ratio_ack_prev_;
+  std::vector<bool>     ratio_req_shown_;
+  std::vector<bool>     ratio_both_prev_;
   std::vector<bool>     sum_known_;
 
   // Intervals
   std::map<uint64_t, Pending> pending_intervals_;
   uint64_t                    next_close_   = 0;
   uint64_t                    held_checked_ = 0;  // next boundary interval to check
-  std::vector<Variant>        held_variants_;
-  bool                        held_valid_   = false;
+  std::optional<IntervalEstimate> held_estimate_;
+  bool                            held_valid_   = false;
   uint64_t                    held_applied_ = 0;  // boundary interval of the held set
   uint64_t                    observed_energy_ = 0;
 
@@ -268,7 +258,7 @@ class PowerBench {
   // Totals
   std::map<std::string, uint64_t> mismatches_;
   uint64_t compared_ = 0, held_compared_ = 0, held_boundaries_ = 0, checked_ = 0, unchecked_ = 0;
-  uint64_t closed_count_ = 0, variant_used_ = 0, indefinite_ = 0;
+  uint64_t closed_count_ = 0, throttle_unknown_ = 0;
 
   // --------------------------------------------------------------------------
   // Start-up
@@ -309,7 +299,7 @@ class PowerBench {
     pending_intervals_.clear();
     next_close_      = 0;
     held_checked_    = 0;
-    held_variants_.clear();
+    held_estimate_.reset();
     held_valid_      = false;
     held_applied_    = 0;
     observed_energy_ = 0;
@@ -317,16 +307,11 @@ class PowerBench {
     request_sure_    = true;
     applied_         = 0;
     held_cycles_     = 1;
-    rail_ack_prev_   = false;
     acked_.vcode = kBootVcode;
     acked_.ratio.assign(n_, kBootRatio);
-    acked_before_   = acked_;
-    sample_primary_ = acked_;
-    sample_slow_    = acked_;
-    rail_shown_     = h.rail_vcode();
-    ratio_shown_.resize(n_);
-    for (int c = 0; c < n_; ++c) ratio_shown_[c] = h.ratio(c);
-    ratio_ack_prev_.assign(n_, false);
+    rail_both_prev_ = false;
+    ratio_both_prev_.assign(n_, false);
+    show_ports(h);
     sum_known_.assign(n_, true);
   }
 
@@ -386,44 +371,50 @@ class PowerBench {
     if (ports.in_reset) {
       acked_.vcode = kBootVcode;
       acked_.ratio.assign(n_, kBootRatio);
-      acked_before_ = acked_;
-      rail_shown_   = hh.rail_vcode();
-      for (int c = 0; c < n_; ++c) ratio_shown_[c] = hh.ratio(c);
+      rail_both_prev_ = false;
+      ratio_both_prev_.assign(n_, false);
+      show_ports(hh);
       return;
     }
     const uint64_t t = ports.cycle;
     const uint64_t k = t % kInterval;
     const uint64_t n = t / kInterval;
 
-    // Acknowledged codes, updated at each acknowledge rise
-    acked_before_ = acked_;
-    bool rail_ack = hh.rail_ack();
-    if (rail_ack && !rail_ack_prev_) acked_.vcode = rail_shown_;
-    rail_ack_prev_ = rail_ack;
-    rail_shown_    = hh.rail_vcode();
-    for (int c = 0; c < n_; ++c) {
-      bool ack = hh.ratio_ack(c);
-      if (ack && !ratio_ack_prev_[c]) acked_.ratio[c] = ratio_shown_[c];
-      ratio_ack_prev_[c] = ack;
-      ratio_shown_[c]    = hh.ratio(c);
-    }
-
-    if (k == kInterval - 1) {
-      sample_primary_ = acked_;
-      sample_slow_    = acked_before_;
-    }
+    // Cycle 0 reads the acknowledged state left by cycle 574 and earlier
     if (k == 0) start_interval(n, t);
+
+    // Acknowledged codes: the code on the port in the first cycle with the
+    // acknowledge and its request both high, read from the next cycle
+    bool rail_both = rail_req_shown_ && hh.rail_ack();
+    if (rail_both && !rail_both_prev_) acked_.vcode = rail_shown_;
+    rail_both_prev_ = rail_both;
+    for (int c = 0; c < n_; ++c) {
+      bool both = ratio_req_shown_[c] && hh.ratio_ack(c);
+      if (both && !ratio_both_prev_[c]) acked_.ratio[c] = ratio_shown_[c];
+      ratio_both_prev_[c] = both;
+    }
+    show_ports(hh);
+
     if (k == kUpdateCycle + 1) predict(n);
     if (options_.check_throttle) throttle_cycle(hh, t);
+  }
+
+  // Requests and codes on the ports in the cycle after the edge
+  void show_ports(const Harness& hh) {
+    rail_shown_     = hh.rail_vcode();
+    rail_req_shown_ = hh.rail_req();
+    ratio_shown_.resize(n_);
+    ratio_req_shown_.resize(n_);
+    for (int c = 0; c < n_; ++c) {
+      ratio_shown_[c]     = hh.ratio(c);
+      ratio_req_shown_[c] = hh.ratio_req(c);
+    }
   }
 
   void start_interval(uint64_t n, uint64_t t) {
     // Period index, with PERIOD_M1 as it was in the last cycle of the ending interval
     if (n == 0) {
       period_index_ = 0;
-      sample_primary_.vcode = kBootVcode;
-      sample_primary_.ratio.assign(n_, kBootRatio);
-      sample_slow_ = sample_primary_;
     } else {
       unsigned m1   = period_write_ == t - 1 ? period_before_ : period_m1_;
       period_index_ = period_index_ >= m1 ? 0 : period_index_ + 1;
@@ -443,18 +434,7 @@ class PowerBench {
     // the next interval
     Pending& p     = pending_intervals_[n];
     p.config_start = plain_;
-    auto add_point = [&](const OperatingPoint& point) {
-      if (std::find(p.points.begin(), p.points.end(), point) == p.points.end()) p.points.push_back(point);
-    };
-    add_point(sample_primary_);
-    add_point(sample_slow_);
-    add_point(acked_);
-    if (!h.boot_done()) {
-      OperatingPoint boot;
-      boot.vcode = kBootVcode;
-      boot.ratio.assign(n_, kBootRatio);
-      add_point(boot);
-    }
+    p.point        = acked_;
 
     // Filtered temperatures as TEMP_STATUS shows them in cycle 0
     p.temp.resize(n_);
@@ -468,17 +448,11 @@ class PowerBench {
 
   void on_record(const SnapInterval& record) { pending_intervals_[record.interval].record = record; }
 
-  // Estimates of every operating point the interval may have used. The
-  // settings are those of cycle 0, which the datasheet fixes exactly. The
-  // points stay open by one cycle around an acknowledge, and during the
-  // resynchronization, because ACK_CODE and ACK_RATIO are not tied to a
-  // cycle of the acknowledge rise there.
-  void predict(uint64_t n) {
-    Pending& p = pending_intervals_[n];
-    const IntervalConfig& config = p.config_start;
-
+  IntervalSample sample_of(const Pending& p) const {
     IntervalSample sample;
-    sample.temp = p.temp;
+    sample.vcode = p.point.vcode;
+    sample.ratio = p.point.ratio;
+    sample.temp  = p.temp;
     if (p.record) {
       sample.complete = p.record->complete;
       sample.counts   = p.record->counts;
@@ -486,36 +460,26 @@ class PowerBench {
       sample.complete.assign(n_, false);
       sample.counts.assign(n_, {});
     }
+    return sample;
+  }
+
+  // Estimate of the interval at its one operating point, with the settings
+  // of cycle 0. An interval whose snapshots, stale sums or temperatures are
+  // not known is closed unchecked, and the throttle then follows the port.
+  void predict(uint64_t n) {
+    Pending& p = pending_intervals_[n];
+    IntervalSample sample = sample_of(p);
     p.checkable = p.record.has_value();
     for (int c = 0; c < n_; ++c) {
       if (!sample.complete[c] && !sum_known_[c]) p.checkable = false;
     }
-    if (config.coef_t != 0 && !p.temp_known) p.checkable = false;
-
-    p.variants.clear();
-    for (size_t i = 0; i < p.points.size(); ++i) {
-      sample.vcode = p.points[i].vcode;
-      sample.ratio = p.points[i].ratio;
-      Variant variant;
-      variant.estimate = model_.estimate(sample, config);
-      variant.config   = config;
-      variant.second   = i != 0;
-      p.variants.push_back(variant);
-    }
+    if (p.config_start.coef_t != 0 && !p.temp_known) p.checkable = false;
+    p.estimate  = model_.estimate(sample, p.config_start);
     p.estimated = true;
 
-    // Throttle state, open only when the operating points disagree
-    bool first = true;
-    p.throttle_definite = p.checkable;
-    for (const auto& variant : p.variants) {
-      bool on = model_.throttle_after(variant.estimate.current, variant.config);
-      if (first) p.throttle_on = on;
-      if (on != p.throttle_on) p.throttle_definite = false;
-      first = false;
-    }
-    request_on_   = p.throttle_on;
-    request_sure_ = p.throttle_definite;
-    if (!p.throttle_definite) ++indefinite_;
+    request_on_   = model_.throttle_after(p.estimate.current, p.config_start);
+    request_sure_ = p.checkable;
+    if (!p.checkable) ++throttle_unknown_;
   }
 
   // --------------------------------------------------------------------------
@@ -535,8 +499,8 @@ class PowerBench {
     held_cycles_ = next == applied_ ? held_cycles_ + 1 : 1;
     applied_     = next;
     if (!request_sure_) {
-      // Prediction open in this interval: follow the port so later
-      // intervals are still checked
+      // Interval not checkable: follow the port so later intervals are
+      // still checked
       applied_     = hh.throttle(0);
       held_cycles_ = 1;
       return;
@@ -600,44 +564,25 @@ class PowerBench {
 
     Pending& p = pending_intervals_[n];
     if (!p.estimated) predict(n);
-    // The first operating point and setting that explain the package
-    // results, preferring one whose window update also matches
-    const Variant* chosen = nullptr;
-    for (const auto& variant : p.variants) {
-      const IntervalEstimate& e = variant.estimate;
-      if (pkg != e.pkg_power || current != e.current) continue;
-      RefInterval trial = model_;
-      trial.commit(e, pkg, current, variant.config);
-      bool window_ok = trial.short_avg() == short_avg && trial.long_avg() == long_avg;
-      if (!chosen || window_ok) chosen = &variant;
-      if (window_ok) break;
-    }
-
+    const IntervalEstimate& e = p.estimate;
     if (p.checkable) {
       ++checked_;
       compared_ += 2;
-      if (!chosen) {
-        const Variant&          v = p.variants.front();
-        const IntervalEstimate& e = v.estimate;
+      if (pkg != e.pkg_power || current != e.current)
         mismatch("package", "interval %" PRIu64 ": PKG_POWER 0x%05x PKG_CURRENT 0x%05x, model 0x%05x and "
-                 "0x%05x (rail code %u, dynamic sum 0x%" PRIx64 ", leakage sum 0x%" PRIx64
-                 ", %zu operating points and settings tried)",
-                 n, pkg, current, e.pkg_power, e.current, e.vcode, e.dyn_sum, e.leak_sum, p.variants.size());
-      } else {
-        if (chosen->second) ++variant_used_;
-      }
+                 "0x%05x (rail code %u, dynamic sum 0x%" PRIx64 ", leakage sum 0x%" PRIx64 ")",
+                 n, pkg, current, e.pkg_power, e.current, e.vcode, e.dyn_sum, e.leak_sum);
     } else {
       ++unchecked_;
     }
 
     // Close on the observed results so a disagreement does not repeat
-    const Variant& used = chosen ? *chosen : p.variants.front();
     for (int c = 0; c < n_; ++c) {
-      if (used.estimate.cores[c].stale) continue;
+      if (e.cores[c].stale) continue;
       sum_known_[c] = p.checkable;
     }
     uint32_t pkg_used = std::min(pkg & MVP_POWER_MASK, kPowerMax);
-    model_.commit(used.estimate, pkg_used, current & MVP_POWER_MASK, used.config);
+    model_.commit(e, pkg_used, current & MVP_POWER_MASK, p.config_start);
     next_close_ = n + 1;
 
     expect("SHORT_AVG", n, short_avg, model_.short_avg());
@@ -650,12 +595,8 @@ class PowerBench {
     if (!current_en_) expect("PKG_CURRENT removed", n, current, 0);
 
     // Held set of the next boundary
-    held_variants_.clear();
-    if (p.checkable) {
-      for (const auto& variant : p.variants) {
-        if (variant.estimate.pkg_power == pkg) held_variants_.push_back(variant);
-      }
-    }
+    held_estimate_.reset();
+    if (p.checkable) held_estimate_ = e;
     if (boundaries_.count(n + 1)) apply_boundary(n + 1);
     if (on_close) on_close(n, pkg, current);
     pending_intervals_.erase(pending_intervals_.begin(), pending_intervals_.lower_bound(n));
@@ -666,7 +607,7 @@ class PowerBench {
     if (held_applied_ == m) return;
     held_applied_ = m;
     model_.boundary();
-    held_valid_ = !held_variants_.empty();
+    held_valid_ = held_estimate_.has_value();
   }
 
   // ACT_SUM, DYN_POWER and LEAK_POWER of every core against the held set
@@ -681,22 +622,14 @@ class PowerBench {
     }
     uint64_t observed_sum = 0;
     for (int c = 0; c < n_; ++c) {
-      bool matched = false;
-      for (const auto& variant : held_variants_) {
-        const CoreEstimate& core = variant.estimate.cores[c];
-        bool ok = got[c][0] == static_cast<uint32_t>(core.act_sum) &&
-                  got[c][1] == static_cast<uint32_t>(core.act_sum >> 32) && got[c][2] == core.dyn &&
-                  got[c][3] == core.leak;
-        if (ok) {
-          matched = true;
-          break;
-        }
-      }
+      const CoreEstimate& core = held_estimate_->cores[c];
+      bool matched = got[c][0] == static_cast<uint32_t>(core.act_sum) &&
+                     got[c][1] == static_cast<uint32_t>(core.act_sum >> 32) && got[c][2] == core.dyn &&
+                     got[c][3] == core.leak;
       compared_ += 4;
       held_compared_ += 4;
       observed_sum += static_cast<uint64_t>(got[c][2]) + got[c][3];
       if (!matched) {
-        const CoreEstimate& core = held_variants_.front().estimate.cores[c];
         mismatch("held set", "boundary of interval %" PRIu64 ", core %d: ACT_SUM 0x%x_%08x DYN_POWER 0x%05x "
                  "LEAK_POWER 0x%05x, model 0x%x_%08x 0x%05x 0x%05x (%s, ratio %u, exponent %" PRId64 ")",
                  n, c, got[c][1], got[c][0], got[c][2], got[c][3], static_cast<unsigned>(core.act_sum >> 32),
@@ -1094,7 +1027,8 @@ MVP_TEST(power_current_throttle) {
     }
   }
   if (!status_seen) h.fail("STATUS.CURRENT never set");
-  if (b.indefinite() != 0) h.fail("%" PRIu64 " intervals with the throttle state left open", b.indefinite());
+  if (b.throttle_unknown() != 0)
+    h.fail("%" PRIu64 " intervals with the throttle state not predicted", b.throttle_unknown());
   b.finish("current throttle", 20);
 }
 

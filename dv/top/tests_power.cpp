@@ -37,6 +37,8 @@ constexpr unsigned kBootRatio     = 8;
 constexpr unsigned kBootVcode     = 120;
 constexpr uint64_t kBootTimeout   = 20000;
 constexpr uint32_t kPowerMax      = RefInterval::kPowerMax;
+constexpr unsigned kDwellReset    = MVP_FIELD_GET(MVP_THROTTLE_CFG_RESET, MVP_THROTTLE_CFG_DWELL);
+constexpr unsigned kLevelReset    = MVP_FIELD_GET(MVP_THROTTLE_CFG_RESET, MVP_THROTTLE_CFG_CURRENT_LEVEL);
 
 constexpr int kGroupWeights = 1;
 constexpr int kGroupLimits  = 2;
@@ -224,7 +226,7 @@ class PowerBench {
   unsigned                       period_before_ = 7;
   uint64_t                       period_write_  = UINT64_MAX;
   unsigned                       period_index_  = 0;
-  unsigned                       dwell_         = 0x10;
+  unsigned                       dwell_         = kDwellReset;
   unsigned                       current_level_ = 0;
   std::set<uint64_t>             boundaries_;
 
@@ -293,8 +295,8 @@ class PowerBench {
     period_before_   = 7;
     period_write_    = UINT64_MAX;
     period_index_    = 0;
-    dwell_           = 0x10;
-    current_level_   = 0;
+    dwell_           = kDwellReset;
+    current_level_   = current_en_ ? kLevelReset : 0;
     boundaries_.clear();
     pending_intervals_.clear();
     next_close_      = 0;
@@ -344,7 +346,7 @@ class PowerBench {
       case MVP_THROTTLE_CFG:
         dwell_ = MVP_FIELD_GET(t.data, MVP_THROTTLE_CFG_DWELL);
 #ifdef MVP_THROTTLE_CFG_CURRENT_LEVEL_MASK
-        current_level_ = MVP_FIELD_GET(t.data, MVP_THROTTLE_CFG_CURRENT_LEVEL);
+        if (current_en_) current_level_ = MVP_FIELD_GET(t.data, MVP_THROTTLE_CFG_CURRENT_LEVEL);
 #endif
         break;
       case MVP_COMMIT:
@@ -1171,6 +1173,104 @@ MVP_TEST(power_current_rail_zero) {
     h.fail("CAP_STATUS.CURRENT_THROTTLE %d after the rail left code 0, model %d", cap_bit, b.model().throttle_on());
   if (watch->throttled) h.fail("throttle_o raised without the current limit");
   b.finish("rail code zero", 10);
+}
+
+// ============================================================================
+// Current throttle level at reset
+// ============================================================================
+// THROTTLE_CFG is never written, so the current throttle requests its reset
+// CURRENT_LEVEL of 4. Leakage alone sets the current, with L0 stepped above
+// the limit and below the release point. The minimal build has no current
+// throttle, and CURRENT_LEVEL reads zero there.
+MVP_TEST(power_current_level_reset) {
+  PowerBench::Options options;
+  options.check_throttle = h.build().current_limit_en;
+  PowerBench b(h, options);
+  if (!b.ready()) return;
+  const int  n        = b.cores();
+  const bool limit_en = h.build().current_limit_en;
+  h.set_watchdog(2'000'000);
+  force_temps(h, 40.0, 60.0);
+  if (!wait_boot(b)) return;
+
+  // The test relies on THROTTLE_CFG keeping its reset value
+  auto config_writes = std::make_shared<int>(0);
+  h.add_apb_observer([config_writes](Harness&, const ApbTransfer& t) {
+    if (t.write && (t.addr & 0xFFFu) == MVP_THROTTLE_CFG) ++*config_writes;
+  });
+  auto throttled = std::make_shared<uint64_t>(0);
+  h.add_cycle_observer([throttled, n](Harness& hh, const PortCycle& ports) {
+    if (ports.in_reset) return;
+    for (int c = 0; c < n; ++c) {
+      if (hh.throttle(c) != 0) ++*throttled;
+    }
+  });
+
+  RefInterval& m = b.model();
+  auto current_of = [&](uint32_t l0) {
+    return m.current(RefInterval::sat20(static_cast<uint64_t>(l0) * n), kBootVcode);
+  };
+  const uint32_t l0_peak  = 0x3000 / static_cast<uint32_t>(n);
+  const uint32_t l0_above = l0_peak + l0_peak / 4;
+  const uint32_t l0_below = l0_peak - l0_peak / 4;
+  const uint32_t peak     = limit_en ? current_of(l0_peak) : 0x19000;
+  std::array<uint32_t, MVP_LIMIT_WORDS> limits = open_limits();
+  limits[MVP_LIM_PEAK_CURRENT] = peak;
+  limits[MVP_LIM_CURRENT_HYST] = peak / 8;
+  if (limit_en && !(current_of(l0_above) > peak && current_of(l0_below) < peak - peak / 8))
+    return h.fail("L0 steps do not bracket the limit 0x%05x and its release point", peak);
+
+  b.to_quiet();
+  std::array<uint32_t, kEvents> zero{};
+  b.commit_weights(zero);
+  b.commit_limits(limits);
+  b.write(MVP_LEAK_COEF, 0);
+  b.write(MVP_LEAK_L0, l0_below);
+  b.settle_commits();
+  b.run(2);
+
+  const uint32_t want_config = limit_en ? MVP_THROTTLE_CFG_RESET : MVP_THROTTLE_CFG_RESET & MVP_THROTTLE_CFG_DWELL_MASK;
+  const uint32_t config      = h.read(MVP_THROTTLE_CFG).data;
+  if (config != want_config) h.fail("THROTTLE_CFG reads 0x%08x at reset, expected 0x%08x", config, want_config);
+
+  int on_steps = 0;
+  for (int step = 0; step < 4; ++step) {
+    const bool above = step % 2 == 0;
+    const bool on    = limit_en && above;
+    b.to_quiet();
+    b.write(MVP_LEAK_L0, above ? l0_above : l0_below);
+    b.run(3);
+    if (m.throttle_on() != on) h.fail("step %d: model throttle %d, intended %d", step, m.throttle_on(), on);
+    on_steps += on ? 1 : 0;
+
+    // Quiet phase after the third update of the step
+    const unsigned want_level = on ? kLevelReset : 0;
+    const unsigned want_cause = on ? 2 : 0;
+    const uint32_t cap        = h.read(MVP_CAP_STATUS).data;
+    const uint32_t status     = h.read(MVP_STATUS).data;
+    if (((cap & MVP_CAP_STATUS_CURRENT_THROTTLE_MASK) != 0) != on)
+      h.fail("step %d: CAP_STATUS 0x%08x, CURRENT_THROTTLE expected %d", step, cap, on);
+    if (((status & MVP_ST_CURRENT) != 0) != on)
+      h.fail("step %d: STATUS 0x%03x, CURRENT expected %d", step, status, on);
+    if (status & MVP_ST_CURRENT) h.write(MVP_STATUS, MVP_ST_CURRENT);
+    for (int c = 0; c < n; ++c) {
+      const uint32_t value = h.read(MVP_CORE_REG(c, MVP_THROTTLE_STATUS)).data;
+      const unsigned level = MVP_FIELD_GET(value, MVP_THROTTLE_STATUS_LEVEL);
+      const unsigned cause = MVP_FIELD_GET(value, MVP_THROTTLE_STATUS_CAUSE);
+      if (level != want_level || cause != want_cause)
+        h.fail("step %d, core %d: THROTTLE_STATUS LEVEL %u CAUSE %u, expected %u and %u", step, c, level, cause,
+               want_level, want_cause);
+    }
+  }
+
+  if (*config_writes != 0) h.fail("THROTTLE_CFG written %d times in a test of its reset value", *config_writes);
+  if (limit_en && on_steps != 2) h.fail("current throttle on in %d steps, 2 intended", on_steps);
+  if (!limit_en && *throttled != 0) h.fail("throttle_o nonzero in %" PRIu64 " core-cycles without the current limit", *throttled);
+  if (b.throttle_unknown() != 0)
+    h.fail("%" PRIu64 " intervals with the throttle state not predicted", b.throttle_unknown());
+  h.info("THROTTLE_CFG 0x%08x never written, %" PRIu64 " core-cycles throttled, level %u while on", config,
+         *throttled, limit_en ? kLevelReset : 0);
+  b.finish("current level at reset", 12);
 }
 
 // ============================================================================

@@ -126,6 +126,29 @@ class PowerBench {
   uint64_t checked() const { return checked_; }
   uint64_t held_boundaries() const { return held_boundaries_; }
 
+  // Operating point and estimate of an interval that has been predicted and
+  // not yet dropped (dropped when the interval after it closes)
+  struct IntervalView {
+    OperatingPoint   point;
+    IntervalEstimate estimate;
+    bool             checkable = false;
+  };
+  std::optional<IntervalView> view(uint64_t n) const {
+    auto it = pending_intervals_.find(n);
+    if (it == pending_intervals_.end() || !it->second.estimated) return std::nullopt;
+    return IntervalView{it->second.point, it->second.estimate, it->second.checkable};
+  }
+  // The same interval's results at another operating point, for tests that
+  // must show that the point they aim at makes a difference
+  std::optional<IntervalEstimate> estimate_at(uint64_t n, const OperatingPoint& point) const {
+    auto it = pending_intervals_.find(n);
+    if (it == pending_intervals_.end() || !it->second.estimated) return std::nullopt;
+    IntervalSample sample = sample_of(it->second);
+    sample.vcode          = point.vcode;
+    sample.ratio          = point.ratio;
+    return model_.estimate(sample, it->second.config_start);
+  }
+
   // Until the given number of intervals have begun, then on to the quiet
   // phase after the update of the last one
   void run(int intervals) {
@@ -1174,6 +1197,194 @@ MVP_TEST(power_current_rail_zero) {
   if (watch->throttled) h.fail("throttle_o raised without the current limit");
   b.finish("rail code zero", 10);
 }
+
+// ============================================================================
+// Acknowledges next to cycle 0
+// ============================================================================
+uint32_t core_request(unsigned ratio) {
+  return MVP_FIELD_PUT(MVP_CORE_REQ_RATIO, ratio) | MVP_FIELD_PUT(MVP_CORE_REQ_FLOOR, kBootRatio) |
+         MVP_FIELD_PUT(MVP_CORE_REQ_WEIGHT, 1);
+}
+
+enum class AckPort { kRail, kRatio };
+
+// Rising edges of the rail acknowledge and of core 0's ratio acknowledge,
+// each with the request as it was in the same cycle
+struct AckEdges {
+  bool     rail_req       = false;
+  bool     rail_prev      = false;
+  bool     ratio_req      = false;
+  bool     ratio_prev     = false;
+  uint64_t rail_rise      = UINT64_MAX;
+  bool     rail_with_req  = false;
+  uint64_t ratio_rise     = UINT64_MAX;
+  bool     ratio_with_req = false;
+};
+
+std::shared_ptr<AckEdges> watch_acks(Harness& h) {
+  auto edges = std::make_shared<AckEdges>();
+  h.add_cycle_observer([edges](Harness& hh, const PortCycle& ports) {
+    bool rail_ack  = !ports.in_reset && hh.rail_ack();
+    bool ratio_ack = !ports.in_reset && hh.ratio_ack(0);
+    if (rail_ack && !edges->rail_prev) {
+      edges->rail_rise     = ports.cycle;
+      edges->rail_with_req = edges->rail_req;
+    }
+    if (ratio_ack && !edges->ratio_prev) {
+      edges->ratio_rise     = ports.cycle;
+      edges->ratio_with_req = edges->ratio_req;
+    }
+    edges->rail_prev  = rail_ack;
+    edges->ratio_prev = ratio_ack;
+    edges->rail_req   = hh.rail_req();
+    edges->ratio_req  = hh.ratio_req(0);
+  });
+  return edges;
+}
+
+// Core 0 moves between two ratios with its rail or ratio acknowledge held
+// off, and the acknowledge comes in cycle 574, 0 or 1 next to the start of
+// interval m. Interval m uses the new code only when the acknowledge came in
+// cycle 574, and interval m + 1 always. The test fails when the other point
+// would give the same package power, because the check would then show
+// nothing. ACK_CODE or ACK_RATIO is read in the cycle of the acknowledge
+// (old value) or in the cycle after (new value).
+void ack_at_interval_start(Harness& h, AckPort port) {
+  PowerBench b(h, {});
+  if (!b.ready()) return;
+  Plants&    p    = h.plants();
+  const bool rail = port == AckPort::kRail;
+  h.set_watchdog(2'000'000);
+  force_temps(h, 40.0, 70.0);
+  if (!wait_boot(b)) return;
+  auto edges = watch_acks(h);
+
+  // Fast regulator slew so a held request is settled long before cycle 574
+  p.regulator.slew_codes  = 4;
+  p.regulator.slew_cycles = 1;
+
+  b.to_quiet();
+  b.write(MVP_PERIOD, 0);
+  b.write(MVP_LEAK_COEF, leak_coef(0x0400, 0x0C00));
+  b.write(MVP_LEAK_L0, 0x00600);
+  b.commit_limits(open_limits());
+  b.commit_weights(random_weights(h, 0x100, 0xFFF));
+  p.set_activity_all(0.6);
+
+  // Rail test: core 0 alone moves the rail. Ratio test: core 1 holds the
+  // rail at the need of ratio 40, so core 0 moves without a rail change.
+  const unsigned low  = 12;
+  const unsigned high = rail ? 40 : 30;
+  if (!rail) b.write(MVP_CORE_REG(1, MVP_CORE_REQ), core_request(40));
+  b.write(MVP_CORE_REG(0, MVP_CORE_REQ), core_request(high));
+  b.run(3);
+
+  struct Case {
+    int      offset;
+    unsigned target;
+  };
+  const std::vector<Case> cases = {{-1, low}, {-1, high}, {0, low}, {0, high}, {1, low}, {1, high}};
+  const char* field = rail ? "ACK_CODE" : "ACK_RATIO";
+  int         round = 0;
+  for (const Case& one : cases) {
+    const bool read_after = round++ % 2 == 1;
+
+    // Request in mid-interval, after the bench's reads, with the acknowledge held off
+    b.to_quiet();
+    while (b.phase() < 260 || b.phase() > 500) b.step();
+    const uint32_t status_addr = rail ? MVP_RAIL_STATUS : MVP_CORE_REG(0, MVP_DVFS_STATUS);
+    const unsigned old_value   = rail ? MVP_FIELD_GET(h.read(status_addr).data, MVP_RAIL_STATUS_ACK_CODE)
+                                      : MVP_FIELD_GET(h.read(status_addr).data, MVP_DVFS_STATUS_ACK_RATIO);
+    if (rail) p.regulator.mode = AckMode::kNever;
+    else p.clocks[0].mode = AckMode::kNever;
+    b.write(MVP_CORE_REG(0, MVP_CORE_REQ), core_request(one.target));
+    auto held = [&]() {
+      if (rail) return h.rail_req() && p.regulator.busy && p.regulator.present == p.regulator.target;
+      return h.ratio_req(0) && p.clocks[0].busy;
+    };
+    while (!held() && b.phase() < 540) b.step();
+    if (!held()) {
+      h.fail("offset %d: %s request for ratio %u not up and held by cycle 540", one.offset, rail ? "rail" : "ratio",
+             one.target);
+      p.regulator.mode = AckMode::kNormal;
+      p.clocks[0].mode = AckMode::kNormal;
+      continue;
+    }
+    const unsigned new_value = rail ? h.rail_vcode() : h.ratio(0);
+    if (new_value == old_value) h.fail("offset %d: %s request at %u, already acknowledged", one.offset, field, new_value);
+
+    // Acknowledge in cycle 574, 0 or 1 next to the start of interval m
+    const uint64_t m         = b.interval() + 1;
+    const uint64_t ack_cycle = m * kInterval + static_cast<uint64_t>(static_cast<int64_t>(one.offset));
+    while (b.now() + 1 < ack_cycle) h.step();
+    if (!read_after) h.apb_begin(false, status_addr, 0, 0);
+    h.step();
+    if (rail) {
+      p.regulator.ack_delay_min = 0;
+      p.regulator.ack_delay_max = 0;
+      p.regulator.mode          = AckMode::kNormal;
+    } else {
+      p.clocks[0].latency_min = 0;
+      p.clocks[0].latency_max = 0;
+      p.clocks[0].mode        = AckMode::kNormal;
+    }
+    if (read_after) h.apb_begin(false, status_addr, 0, 0);
+    while (h.apb_busy()) h.step();
+    p.regulator.ack_delay_min = 1;
+    p.regulator.ack_delay_max = 3;
+    p.clocks[0].latency_min   = 2;
+    p.clocks[0].latency_max   = 8;
+
+    const uint64_t rise     = rail ? edges->rail_rise : edges->ratio_rise;
+    const bool     with_req = rail ? edges->rail_with_req : edges->ratio_with_req;
+    if (rise != ack_cycle || !with_req)
+      h.fail("offset %d: acknowledge first high in cycle %" PRIu64 " (request %s), aimed at %" PRIu64, one.offset,
+             rise, with_req ? "high" : "low", ack_cycle);
+    const uint32_t read_data  = h.apb_last().data;
+    const unsigned read_value = rail ? MVP_FIELD_GET(read_data, MVP_RAIL_STATUS_ACK_CODE)
+                                     : MVP_FIELD_GET(read_data, MVP_DVFS_STATUS_ACK_RATIO);
+    const unsigned want_read  = read_after ? new_value : old_value;
+    if (read_value != want_read)
+      h.fail("offset %d: %s reads %u in cycle %" PRIu64 ", the acknowledge first high in cycle %" PRIu64
+             ", expected %u", one.offset, field, read_value, ack_cycle + (read_after ? 1 : 0), ack_cycle, want_read);
+
+    // Intervals m and m + 1 closed and checked by the bench
+    b.run(1);
+    auto at_m    = b.view(m);
+    auto after_m = b.view(m + 1);
+    if (!at_m || !after_m || !at_m->checkable || !after_m->checkable) {
+      h.fail("offset %d: intervals %" PRIu64 " and %" PRIu64 " not both predicted and checkable", one.offset, m, m + 1);
+      continue;
+    }
+    auto value_of = [&](const OperatingPoint& point) { return rail ? point.vcode : point.ratio[0]; };
+    const unsigned want_m = one.offset < 0 ? new_value : old_value;
+    if (value_of(at_m->point) != want_m || value_of(after_m->point) != new_value)
+      h.fail("offset %d: model takes %s %u for interval %" PRIu64 " and %u for the next, the datasheet %u and %u",
+             one.offset, field, value_of(at_m->point), m, value_of(after_m->point), want_m, new_value);
+
+    // The other point must change the results the bench compared
+    OperatingPoint other = at_m->point;
+    if (rail) other.vcode = one.offset < 0 ? old_value : new_value;
+    else other.ratio[0] = one.offset < 0 ? old_value : new_value;
+    auto alternative = b.estimate_at(m, other);
+    bool differs = alternative && alternative->pkg_power != at_m->estimate.pkg_power &&
+                   alternative->cores[0].dyn != at_m->estimate.cores[0].dyn &&
+                   (!rail || alternative->cores[0].leak != at_m->estimate.cores[0].leak);
+    if (!differs)
+      h.fail("offset %d: interval %" PRIu64 " gives the same results at %s %u and %u, so the check shows nothing",
+             one.offset, m, field, old_value, new_value);
+    h.info("acknowledge in cycle %" PRIu64 " of interval %" PRIu64 ": %s %u to %u, interval %" PRIu64
+           " at %u with PKG_POWER 0x%05x (0x%05x at %u)",
+           ack_cycle % kInterval, ack_cycle / kInterval, field, old_value, new_value, m, value_of(at_m->point),
+           at_m->estimate.pkg_power, alternative ? alternative->pkg_power : 0, value_of(other));
+  }
+  b.run(1);
+  b.finish(rail ? "rail acknowledge at cycle 0" : "ratio acknowledge at cycle 0", 20);
+}
+
+MVP_TEST(power_rail_ack_cycle_zero) { ack_at_interval_start(h, AckPort::kRail); }
+
+MVP_TEST(power_ratio_ack_cycle_zero) { ack_at_interval_start(h, AckPort::kRatio); }
 
 // ============================================================================
 // Current throttle level at reset

@@ -729,6 +729,80 @@ bool RefModel::vf_commit_ok(const std::array<uint8_t, kRatios>& codes, unsigned 
 }
 
 // ============================================================================
+// Handshake timeouts
+// ============================================================================
+namespace {
+
+unsigned field_in(uint64_t cycle, unsigned initial, const std::vector<RefModel::TimeoutWrite>& writes) {
+  unsigned value = initial;
+  for (const auto& write : writes) {
+    if (write.cycle < cycle) value = write.value;
+  }
+  return value;
+}
+
+}  // namespace
+
+unsigned RefModel::clk_tick(unsigned clk_timeout) {
+  unsigned tick = 1;
+  if (clk_timeout < 128) return tick;
+  while (64u * tick * 2 <= clk_timeout) tick *= 2;
+  return tick;
+}
+
+// The wait counts every cycle since the rise, also those with the field at
+// zero, and a wait that has reached the field times out in that cycle
+std::optional<RefModel::TimeoutWindow> RefModel::reg_timeout(uint64_t rise, unsigned initial,
+                                                             const std::vector<TimeoutWrite>& writes,
+                                                             uint64_t horizon) {
+  for (uint64_t cycle = rise; cycle <= horizon; ++cycle) {
+    unsigned limit = field_in(cycle, initial, writes);
+    if (limit != 0 && cycle - rise + 1 >= limit) return TimeoutWindow{cycle, cycle};
+  }
+  return std::nullopt;
+}
+
+// The first tick at or after the rise starts the count at zero and every
+// later tick adds one, while the field is not zero. The request times out at
+// the first tick whose count has reached ceil((CLK_TIMEOUT - 1) / P). This
+// reading keeps CLK_TIMEOUT <= L <= CLK_TIMEOUT + 2P - 2 for every phase,
+// which counting each tick after the rise cycle would not.
+std::optional<RefModel::TimeoutWindow> RefModel::clk_timeout(uint64_t rise, unsigned initial,
+                                                             const std::vector<TimeoutWrite>& writes,
+                                                             uint64_t horizon) {
+  unsigned tick     = initial != 0 ? clk_tick(initial) : 0;
+  bool     has_zero = initial == 0;
+  for (const auto& write : writes) {
+    if (write.value == 0) {
+      has_zero = true;
+      continue;
+    }
+    if (tick != 0 && clk_tick(write.value) != tick) return std::nullopt;
+    tick = clk_tick(write.value);
+  }
+  if (tick == 0 || (tick > 1 && has_zero)) return std::nullopt;
+
+  std::optional<TimeoutWindow> window;
+  for (unsigned phase = 0; phase < tick; ++phase) {
+    int64_t count = -1;
+    bool    found = false;
+    for (uint64_t cycle = rise; cycle <= horizon && !found; ++cycle) {
+      unsigned limit = field_in(cycle, initial, writes);
+      if (limit == 0 || cycle % tick != phase) continue;
+      ++count;
+      if (count >= static_cast<int64_t>((limit - 1 + tick - 1) / tick)) {
+        found = true;
+        if (!window) window = TimeoutWindow{cycle, cycle};
+        window->earliest = std::min(window->earliest, cycle);
+        window->latest   = std::max(window->latest, cycle);
+      }
+    }
+    if (!found) return std::nullopt;
+  }
+  return window;
+}
+
+// ============================================================================
 // Status and interrupt
 // ============================================================================
 void RefModel::status_set(unsigned bit) { state_->status |= (1u << bit) & kStatusMask; }

@@ -167,6 +167,36 @@ class RefModel {
                     unsigned ratio_min) const;
 
   // ---------------------------------------------------------------------------
+  // Handshake timeouts
+  // ---------------------------------------------------------------------------
+  // A DVFS_TIMEOUT field written in an access cycle; it applies from the cycle after
+  struct TimeoutWrite {
+    uint64_t cycle;
+    unsigned value;
+  };
+  // Cycles in which a request times out, earliest and latest. The request
+  // rose in cycle rise with the field at initial, the writes are in cycle
+  // order, and no acknowledge comes. An acknowledge first seen in the timeout
+  // cycle is in time, and the fault bits read set from the cycle after.
+  struct TimeoutWindow {
+    uint64_t earliest;
+    uint64_t latest;
+  };
+  // Rail request under REG_TIMEOUT: exact, empty when no timeout by horizon
+  static std::optional<TimeoutWindow> reg_timeout(uint64_t rise, unsigned initial,
+                                                  const std::vector<TimeoutWrite>& writes,
+                                                  uint64_t horizon);
+  // Ratio request under CLK_TIMEOUT, over every phase of the shared tick.
+  // Exact for P = 1. Empty when it does not time out by horizon, and also
+  // when the values differ in P or a zero meets P above 1, which the
+  // datasheet leaves open.
+  static std::optional<TimeoutWindow> clk_timeout(uint64_t rise, unsigned initial,
+                                                  const std::vector<TimeoutWrite>& writes,
+                                                  uint64_t horizon);
+  // Tick length P of a CLK_TIMEOUT value
+  static unsigned clk_tick(unsigned clk_timeout);
+
+  // ---------------------------------------------------------------------------
   // Droop path, per sample
   // ---------------------------------------------------------------------------
   struct DroopOut {

@@ -4,8 +4,10 @@
 #include <algorithm>
 #include <array>
 #include <cmath>
-#include <memory>
 #include <cstdio>
+#include <functional>
+#include <memory>
+#include <optional>
 #include <string>
 #include <vector>
 
@@ -825,6 +827,330 @@ MVP_TEST(dvfs_vf_pair_refused) {
   VfGroup back = reset_group();
   adopt(back);
   settle(h);
+}
+
+// ============================================================================
+// Timeouts written during a wait
+// ============================================================================
+uint64_t now(Harness& h) { return h.cycles_since_reset(); }
+
+uint32_t timeouts(unsigned reg, unsigned clk) {
+  return MVP_FIELD_PUT(MVP_DVFS_TIMEOUT_REG, reg) | MVP_FIELD_PUT(MVP_DVFS_TIMEOUT_CLK, clk);
+}
+
+// APB accesses and one acknowledge placed on exact cycles
+struct TimedAccess {
+  uint64_t first;  // access cycle of a write, first access cycle of a read
+  bool     write;
+  uint32_t addr;
+  uint32_t data;   // write data, or the read data once run
+};
+
+// Fails when a planned cycle has already passed or two accesses overlap
+bool run_timed(Harness& h, std::vector<TimedAccess>& accesses, uint64_t ack_cycle,
+               const std::function<void()>& acknowledge) {
+  size_t next      = 0;
+  size_t in_flight = accesses.size();
+  bool   ack_due   = ack_cycle != UINT64_MAX;
+  for (;;) {
+    const uint64_t t = now(h);
+    if (ack_due && t >= ack_cycle) {
+      if (t > ack_cycle) {
+        h.fail("acknowledge planned for cycle %llu, now %llu", static_cast<unsigned long long>(ack_cycle),
+               static_cast<unsigned long long>(t));
+        return false;
+      }
+      acknowledge();
+      ack_due = false;
+    }
+    if (next < accesses.size() && t + 1 >= accesses[next].first) {
+      if (t + 1 > accesses[next].first || h.apb_busy()) {
+        h.fail("access to 0x%03x planned for cycle %llu cannot start (now %llu)", accesses[next].addr,
+               static_cast<unsigned long long>(accesses[next].first), static_cast<unsigned long long>(t));
+        return false;
+      }
+      h.apb_begin(accesses[next].write, accesses[next].addr, accesses[next].data);
+      in_flight = next++;
+    }
+    if (!ack_due && next == accesses.size() && !h.apb_busy()) return true;
+    h.step();
+    if (in_flight < accesses.size() && !h.apb_busy()) {
+      ApbResult result = h.apb_last();
+      if (result.slverr) h.fail("access to 0x%03x refused with PSLVERR", accesses[in_flight].addr);
+      if (!accesses[in_flight].write) accesses[in_flight].data = result.data;
+      in_flight = accesses.size();
+    }
+  }
+}
+
+enum class TimeoutPort { kRail, kRatio };
+
+// What a round aims at the timeout cycle X
+enum class Probe {
+  kReadAt,     // fault bit read in cycle X, clear
+  kReadAfter,  // fault bit read once it must be set
+  kAckAt,      // acknowledge first high in cycle X, in time
+  kAckAfter,   // acknowledge first high in cycle X + 1, late
+};
+
+// TIMED_OUT reads set from the cycle after the timeout (it is set after L
+// cycles without an acknowledge). The datasheet gives no cycle for
+// STATUS.REG_FAULT and STATUS.CLK_FAULT, so they are checked clear in the
+// timeout cycle and set from the second cycle after it, leaving the cycle
+// between unjudged.
+uint64_t set_from(uint32_t addr, uint64_t timeout) { return timeout + (addr == kRegStatus ? 2 : 1); }
+
+struct TimeoutCase {
+  const char* what;
+  unsigned    initial;
+  std::vector<std::pair<uint64_t, unsigned>> writes;  // access cycle after the rise, value
+};
+
+struct TimeoutTotals {
+  int rounds  = 0;
+  int skipped = 0;  // probes that do not fit the case's cycles
+  int reads   = 0;
+};
+
+constexpr uint32_t kTimeoutsReset = MVP_DVFS_TIMEOUT_RESET;
+constexpr unsigned kRegReset      = MVP_FIELD_GET(kTimeoutsReset, MVP_DVFS_TIMEOUT_REG);
+constexpr unsigned kClkReset      = MVP_FIELD_GET(kTimeoutsReset, MVP_DVFS_TIMEOUT_CLK);
+
+std::string describe_writes(const TimeoutCase& one, uint64_t rise) {
+  std::string text = std::to_string(one.initial) + " at the rise";
+  for (const auto& [offset, value] : one.writes)
+    text += ", " + std::to_string(value) + " in cycle " + std::to_string(rise + offset);
+  return text;
+}
+
+// Accesses and the acknowledge of one round for a request that rose in
+// cycle rise, with the timeout the model gives. Guard reads of STATUS come
+// three cycles before each write. Empty when the probe does not fit the
+// case's cycles (a read cannot start before the last write has completed).
+struct TimeoutPlan {
+  RefModel::TimeoutWindow  window;
+  std::vector<TimedAccess> accesses;
+  uint64_t                 ack_cycle = UINT64_MAX;
+};
+
+std::optional<TimeoutPlan> plan_round(TimeoutPort port, const TimeoutCase& one, Probe probe, uint32_t probe_addr,
+                                      uint64_t rise) {
+  const bool rail = port == TimeoutPort::kRail;
+  std::vector<RefModel::TimeoutWrite> writes;
+  for (const auto& [offset, value] : one.writes) writes.push_back({rise + offset, value});
+  const uint64_t horizon = rise + 200000;
+  auto window = rail ? RefModel::reg_timeout(rise, one.initial, writes, horizon)
+                     : RefModel::clk_timeout(rise, one.initial, writes, horizon);
+  if (!window) return std::nullopt;
+
+  TimeoutPlan plan;
+  plan.window        = *window;
+  uint64_t free_from = rise + 2;
+  for (const auto& write : writes) {
+    uint32_t data = rail ? timeouts(write.value, kClkReset) : timeouts(kRegReset, write.value);
+    if (write.cycle >= free_from + 3) plan.accesses.push_back({write.cycle - 3, false, kRegStatus, 0});
+    plan.accesses.push_back({write.cycle, true, kRegDvfsTimeout, data});
+    free_from = write.cycle + 2;
+  }
+  const bool exact = window->earliest == window->latest;
+  switch (probe) {
+    case Probe::kReadAt:
+      if (window->earliest < free_from) return std::nullopt;
+      plan.accesses.push_back({window->earliest, false, probe_addr, 0});
+      break;
+    case Probe::kReadAfter:
+      if (set_from(probe_addr, window->latest) < free_from) return std::nullopt;
+      plan.accesses.push_back({set_from(probe_addr, window->latest), false, probe_addr, 0});
+      break;
+    case Probe::kAckAt:
+      if (!exact) return std::nullopt;
+      plan.ack_cycle = window->latest;
+      break;
+    case Probe::kAckAfter:
+      if (!exact) return std::nullopt;
+      plan.ack_cycle = window->latest + 1;
+      break;
+  }
+  return plan;
+}
+
+// One held request with the case's timeout writes, the probe at the timeout,
+// then the acknowledge, the fault cleared and the targets settled. Core 0
+// moves the rail, core 1 a ratio under core 2's rail.
+void timeout_round(Harness& h, TimeoutPort port, const TimeoutCase& one, Probe probe, uint32_t probe_addr,
+                   unsigned target, TimeoutTotals& totals) {
+  Plants&        p          = h.plants();
+  const bool     rail       = port == TimeoutPort::kRail;
+  const int      core       = rail ? 0 : 1;
+  const uint32_t fault      = rail ? kStRegFault : kStClkFault;
+  const char*    fault_name = rail ? "REG_FAULT" : "CLK_FAULT";
+
+  // Request held without an acknowledge
+  h.write(kRegDvfsTimeout, rail ? timeouts(one.initial, kClkReset) : timeouts(kRegReset, one.initial));
+  if (rail) p.regulator.mode = AckMode::kNever;
+  else p.clocks[core].mode = AckMode::kNever;
+  request(h, core, target);
+  auto up = [rail, core](Harness& hh) { return rail ? hh.rail_req() : hh.ratio_req(core); };
+  const bool     held = h.wait_until(up, 300, "the held request");
+  const uint64_t rise = now(h);
+  auto acknowledge = [&]() {
+    if (rail) {
+      p.regulator.ack_delay_min = 0;
+      p.regulator.ack_delay_max = 0;
+      p.regulator.mode          = AckMode::kNormal;
+    } else {
+      p.clocks[core].latency_min = 0;
+      p.clocks[core].latency_max = 0;
+      p.clocks[core].mode        = AckMode::kNormal;
+    }
+  };
+
+  auto plan = plan_round(port, one, probe, probe_addr, rise);
+  if (!plan) h.fail("%s: no plan for a round that fitted before the request", one.what);
+  const bool ran = held && plan && run_timed(h, plan->accesses, plan->ack_cycle, acknowledge);
+  if (ran) {
+    ++totals.rounds;
+    const RefModel::TimeoutWindow& window = plan->window;
+
+    // Every read: clear up to the timeout, set once set_from() has passed.
+    // The findings of a round go into one failure, so the other rounds still run.
+    std::string findings;
+    char        text[160];
+    for (const TimedAccess& access : plan->accesses) {
+      const uint64_t from = set_from(access.addr, window.latest);
+      if (access.write || (access.first > window.earliest && access.first < from)) continue;
+      const bool     want = access.first >= from;
+      const uint32_t bit  = access.addr == kRegStatus ? fault : kTimedOutBit;
+      const bool     got  = (access.data & bit) != 0;
+      ++totals.reads;
+      if (got == want) continue;
+      snprintf(text, sizeof(text), ", %s %d in cycle %llu (expected %d)",
+               access.addr == kRegStatus ? fault_name : "TIMED_OUT", got,
+               static_cast<unsigned long long>(access.first), want);
+      findings += text;
+    }
+
+    // The fault after the timeout, or none after an acknowledge in time
+    if (probe == Probe::kAckAt || probe == Probe::kAckAfter) {
+      h.step(16);
+      const bool want   = probe == Probe::kAckAfter;
+      const bool status = (h.read(kRegStatus).data & fault) != 0;
+      if (status != want) {
+        snprintf(text, sizeof(text), ", acknowledge first high in cycle %llu, then STATUS.%s %d (expected %d)",
+                 static_cast<unsigned long long>(plan->ack_cycle), fault_name, status, want);
+        findings += text;
+      }
+      if (!rail && (h.read(core_reg(core, kDvfsStatus)).data & kTimedOutBit))
+        findings += ", TIMED_OUT still set after the acknowledge";
+    } else {
+      while (now(h) + 1 < set_from(kRegStatus, window.latest)) h.step();
+      const uint64_t at = now(h) + 1;
+      if (!(h.read(kRegStatus).data & fault)) {
+        snprintf(text, sizeof(text), ", STATUS.%s still clear in cycle %llu", fault_name,
+                 static_cast<unsigned long long>(at));
+        findings += text;
+      }
+      if (!rail) {
+        const uint32_t dvfs = h.read(core_reg(core, kDvfsStatus)).data;
+        if (!(dvfs & kTimedOutBit) || !(dvfs & kPendingBit)) {
+          snprintf(text, sizeof(text), ", DVFS_STATUS 0x%08x in cycle %llu without TIMED_OUT and PENDING", dvfs,
+                   static_cast<unsigned long long>(at + 3));
+          findings += text;
+        }
+      }
+    }
+    if (!findings.empty())
+      h.fail("%s: rise in cycle %llu, writes %s, model timeout in cycle %llu%s", one.what,
+             static_cast<unsigned long long>(rise), describe_writes(one, rise).c_str(),
+             static_cast<unsigned long long>(window.latest), findings.c_str());
+  }
+
+  // Acknowledge, fault cleared, back to rest
+  acknowledge();
+  h.wait_until([](Harness& hh) { return handshakes_idle(hh); }, 2000, "the held handshake to end");
+  p.regulator.ack_delay_min  = 1;
+  p.regulator.ack_delay_max  = 3;
+  p.clocks[core].latency_min = 2;
+  p.clocks[core].latency_max = 8;
+  h.write(kRegStatus, kStRegFault | kStClkFault);
+  h.write(kRegDvfsTimeout, kTimeoutsReset);
+  settle(h);
+}
+
+void timeouts_written(Harness& h, TimeoutPort port, const std::vector<TimeoutCase>& cases) {
+  Plants&    p    = h.plants();
+  const bool rail = port == TimeoutPort::kRail;
+  if (h.build().num_cores < 3) return h.fail("needs three cores");
+  wait_boot(h);
+
+  // Fast slew, so a held rail request is at its code long before the timeout
+  p.regulator.slew_codes  = 4;
+  p.regulator.slew_cycles = 1;
+  if (!rail) request(h, 2, 30);
+  request(h, rail ? 0 : 1, rail ? kBootRatio : 20);
+  settle(h);
+
+  // Rail: core 0 between the boot ratio and 30. Ratio: core 1 between 10 and 20.
+  const unsigned low   = rail ? kBootRatio : 10;
+  const unsigned high  = rail ? 30 : 20;
+  unsigned       at    = rail ? low : high;
+  TimeoutTotals  totals;
+  const std::vector<std::pair<Probe, bool>> probes = {
+      {Probe::kReadAt, true},    {Probe::kReadAfter, true}, {Probe::kReadAt, false},
+      {Probe::kReadAfter, false}, {Probe::kAckAt, true},     {Probe::kAckAfter, true}};
+  for (const TimeoutCase& one : cases) {
+    for (const auto& [probe, read_status] : probes) {
+      if (rail && !read_status) continue;
+      const uint32_t probe_addr = read_status ? kRegStatus : core_reg(1, kDvfsStatus);
+      if (!plan_round(port, one, probe, probe_addr, 10000)) {
+        ++totals.skipped;
+        continue;
+      }
+      at = at == low ? high : low;
+      timeout_round(h, port, one, probe, probe_addr, at, totals);
+    }
+  }
+  h.info("%s timeout: %zu cases, %d rounds, %d probes not possible for their cycles, %d fault reads compared",
+         rail ? "regulator" : "clock", cases.size(), totals.rounds, totals.skipped, totals.reads);
+  if (totals.rounds < static_cast<int>(cases.size()) * 2) h.fail("too few rounds ran");
+}
+
+// REG_TIMEOUT written while a rail request waits: lowered to, below and just
+// above the time waited, raised before and in the old timeout cycle, and 0
+// for a while with the waited time still counted
+MVP_TEST(dvfs_reg_timeout_written) {
+  const std::vector<TimeoutCase> cases = {
+      {"REG_TIMEOUT lowered below the wait", 4000, {{300, 150}}},
+      {"REG_TIMEOUT lowered to the wait", 4000, {{300, 301}}},
+      {"REG_TIMEOUT lowered to one above the wait", 4000, {{300, 302}}},
+      {"REG_TIMEOUT lowered to two above the wait", 4000, {{300, 303}}},
+      {"REG_TIMEOUT raised during the wait", 300, {{150, 700}}},
+      {"REG_TIMEOUT raised in the cycle before the old timeout", 300, {{298, 700}}},
+      {"REG_TIMEOUT raised in the old timeout cycle", 300, {{299, 700}}},
+      {"REG_TIMEOUT at 0, then above the wait", 300, {{100, 0}, {1000, 2000}}},
+      {"REG_TIMEOUT at 0, then below the wait", 300, {{100, 0}, {1000, 500}}},
+  };
+  timeouts_written(h, TimeoutPort::kRail, cases);
+}
+
+// CLK_TIMEOUT written while a ratio request waits, as for the regulator, with
+// P = 1 throughout but for the last two cases, which keep P = 2. Ticks stop
+// while CLK_TIMEOUT is 0, so that time is not counted.
+MVP_TEST(dvfs_clk_timeout_written) {
+  const std::vector<TimeoutCase> cases = {
+      {"CLK_TIMEOUT lowered below the wait", 120, {{60, 30}}},
+      {"CLK_TIMEOUT lowered to the wait", 120, {{60, 61}}},
+      {"CLK_TIMEOUT lowered to one above the wait", 120, {{60, 62}}},
+      {"CLK_TIMEOUT lowered to two above the wait", 120, {{60, 63}}},
+      {"CLK_TIMEOUT raised during the wait", 60, {{30, 120}}},
+      {"CLK_TIMEOUT raised in the cycle before the old timeout", 60, {{58, 120}}},
+      {"CLK_TIMEOUT raised in the old timeout cycle", 60, {{59, 120}}},
+      {"CLK_TIMEOUT at 0, then above the count", 100, {{30, 0}, {530, 100}}},
+      {"CLK_TIMEOUT at 0, then below the count", 100, {{30, 0}, {530, 20}}},
+      {"CLK_TIMEOUT raised with P = 2", 130, {{100, 250}}},
+      {"CLK_TIMEOUT lowered below the wait with P = 2", 250, {{200, 130}}},
+  };
+  timeouts_written(h, TimeoutPort::kRatio, cases);
 }
 
 // Plant models on their own, without the block: handshakes, slew, the rail

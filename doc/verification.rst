@@ -92,7 +92,13 @@ Register offsets, masks and reset values come from the C header
 * The interval model computes the activity sums, dynamic power, leakage,
   package power and current, averages, energy and held set from the drained
   counts and the cycle-0 operating point, and checks the result registers
-  it is asked to.
+  it is asked to. The operating point is the one RAIL_STATUS.ACK_CODE and
+  DVFS_STATUS.ACK_RATIO show in cycle 0, taken from the handshake ports:
+  each acknowledged code is the code on the port in the first cycle with
+  the acknowledge and its request high, and reads from the next cycle, also
+  during the resynchronization. Each interval is checked against that one
+  point. An interval whose snapshots, stale sums or temperatures are not
+  known is left unchecked, and the current throttle then follows the port.
 * The control model computes the minimum feasible budget, the three loops,
   the budget and the allocation from the held set, and checks GRANTED_SUM
   at or below BUDGET in every control period of every control test.
@@ -135,6 +141,15 @@ dvfs_vf_pair_refused           Groups with no ratio fitting both tables refused,
 dvfs_reg_timer_saturates       REG_TIMEOUT at 0 with a rail request left unacknowledged for 70,000
                                cycles, no fault and no interrupt, a rise legal at the acknowledged
                                code taken, then the late acknowledge and the held rise
+dvfs_reg_timeout_written       REG_TIMEOUT written while a rail request waits: lowered below, to and
+                               just above the time waited, raised before and in the old timeout
+                               cycle, and 0 for a while before a value above or below the wait. The
+                               timeout falls in the cycle that *Timeouts and faults* gives, shown
+                               by an acknowledge in that cycle (in time) and in the next (fault),
+                               with STATUS.REG_FAULT clear in it
+dvfs_clk_timeout_written       The same writes to CLK_TIMEOUT with P = 1, where the time at 0 is not
+                               counted, and two writes that keep P = 2. DVFS_STATUS.TIMED_OUT is
+                               clear in the timeout cycle and set from the next
 telem_silent_core              A core that never answers is stale every interval, and no other core
                                is
 telem_first_beat_edge          A first beat at cycle 1 + FIRST_BEAT_TIMEOUT is taken, one cycle later
@@ -197,6 +212,16 @@ power_reset_first_intervals    Reset values in interval 0 and the results of int
 power_current_rail_zero        Rail acknowledged at code 0 under a group with GUARD 0 and CODE 0 up
                                to RATIO_MIN, PKG_CURRENT at 2^20 - 1 and the current throttle on,
                                zero current and no throttle in the minimal build
+power_rail_ack_cycle_zero      Rail acknowledge first high in cycle 574, 0 or 1 next to an interval
+                               start, the rail rising and falling. Only the one in cycle 574
+                               counts for the interval (*Interval Path*), ACK_CODE changes in the
+                               cycle after the acknowledge (*Handshakes*), and the package, average
+                               and held-set results match that one operating point
+power_ratio_ack_cycle_zero     The same for a ratio acknowledge and ACK_RATIO, with the rail held
+power_current_level_reset      THROTTLE_CFG never written, so the current throttle requests the reset
+                               CURRENT_LEVEL of 4 on ``throttle_o`` in every cycle, with
+                               THROTTLE_STATUS and CAP_STATUS in step. The minimal build reads
+                               THROTTLE_CFG as 0x10 and never throttles
 control_cap_target             The capping-loop target: 30% to 100% step under the short limit, peak,
                                settling and steady mean printed
 control_alloc_exact            Random requests, floors, weights, limits, gains and leakage, every
@@ -550,7 +575,9 @@ Event counts saturating at full activity ``c_count_saturated``, ``c_act_sum_wide
 ======================================== =================================================
 
 The rows of the test plan are covered by the points below. ``plants_models``
-exercises the plant models alone and has none.
+exercises the plant models alone and has none. The five tests of timeouts
+written during a wait, acknowledges next to cycle 0 and the reset current
+level have not been run with coverage, and no points are listed for them.
 
 ============================== ======================================================================
 Test                           Cover points
@@ -672,6 +699,12 @@ The top-level test of the evaluator's two clients shows both sharing it with
 exact results, but cannot show from the ports that two requests met in one
 cycle, and ``test-func-eval`` covers that collision at the unit. Reads of
 STATUS.HOT and STATUS.CRITICAL within two cycles of a trip are not checked.
+The interface datasheet gives no cycle in which STATUS.REG_FAULT and
+STATUS.CLK_FAULT read set after a timeout, so the timeout tests check them
+clear in the timeout cycle and set from the second cycle after it, and leave
+the cycle between unjudged. With P above 1 the phase of the shared clock
+tick is not seen at the ports, so the clock timeout is checked against the
+earliest and latest cycle over every phase.
 The saturation of DROOP_COUNT1, DROOP_COUNT2 and the RES_* counters at
 2^32 - 1 and the wrap of ENERGY at 2^64 take too long to reach in
 simulation and are not tested at the top level.

@@ -37,6 +37,8 @@ constexpr unsigned kBootRatio     = 8;
 constexpr unsigned kBootVcode     = 120;
 constexpr uint64_t kBootTimeout   = 20000;
 constexpr uint32_t kPowerMax      = RefInterval::kPowerMax;
+constexpr unsigned kDwellReset    = MVP_FIELD_GET(MVP_THROTTLE_CFG_RESET, MVP_THROTTLE_CFG_DWELL);
+constexpr unsigned kLevelReset    = MVP_FIELD_GET(MVP_THROTTLE_CFG_RESET, MVP_THROTTLE_CFG_CURRENT_LEVEL);
 
 constexpr int kGroupWeights = 1;
 constexpr int kGroupLimits  = 2;
@@ -58,12 +60,10 @@ int32_t signed16(uint32_t value) { return static_cast<int16_t>(static_cast<uint1
 // ============================================================================
 // Operating point of cycle 0
 // ============================================================================
+// RAIL_STATUS.ACK_CODE and every DVFS_STATUS.ACK_RATIO as they read in cycle 0
 struct OperatingPoint {
   unsigned              vcode = kBootVcode;
   std::vector<unsigned> ratio;
-  bool operator==(const OperatingPoint& other) const {
-    return vcode == other.vcode && ratio == other.ratio;
-  }
 };
 
 // ============================================================================
@@ -97,7 +97,7 @@ class PowerBench {
   uint64_t  phase() const { return now() % kInterval; }
   uint64_t  interval() const { return now() / kInterval; }
   RefInterval&           model() { return model_; }
-  uint64_t               indefinite() const { return indefinite_; }
+  uint64_t               throttle_unknown() const { return throttle_unknown_; }
 
   // Set by a test that needs a record of each interval's package results
   std::function<void(uint64_t interval, uint32_t pkg, uint32_t current)> on_close;
@@ -125,6 +125,29 @@ class PowerBench {
 
   uint64_t checked() const { return checked_; }
   uint64_t held_boundaries() const { return held_boundaries_; }
+
+  // Operating point and estimate of an interval that has been predicted and
+  // not yet dropped (dropped when the interval after it closes)
+  struct IntervalView {
+    OperatingPoint   point;
+    IntervalEstimate estimate;
+    bool             checkable = false;
+  };
+  std::optional<IntervalView> view(uint64_t n) const {
+    auto it = pending_intervals_.find(n);
+    if (it == pending_intervals_.end() || !it->second.estimated) return std::nullopt;
+    return IntervalView{it->second.point, it->second.estimate, it->second.checkable};
+  }
+  // The same interval's results at another operating point, for tests that
+  // must show that the point they aim at makes a difference
+  std::optional<IntervalEstimate> estimate_at(uint64_t n, const OperatingPoint& point) const {
+    auto it = pending_intervals_.find(n);
+    if (it == pending_intervals_.end() || !it->second.estimated) return std::nullopt;
+    IntervalSample sample = sample_of(it->second);
+    sample.vcode          = point.vcode;
+    sample.ratio          = point.ratio;
+    return model_.estimate(sample, it->second.config_start);
+  }
 
   // Until the given number of intervals have begun, then on to the quiet
   // phase after the update of the last one
@@ -191,8 +214,7 @@ class PowerBench {
     h.info("%s: %" PRIu64 " intervals closed, %" PRIu64 " checked against the model, %" PRIu64
            " register values compared (%" PRIu64 " held-set values after %" PRIu64 " boundaries)",
            what, closed_count_, checked_, compared_, held_compared_, held_boundaries_);
-    h.info("%s: %" PRIu64 " intervals adopted unchecked, %" PRIu64 " closed on a second operating point",
-           what, unchecked_, variant_used_);
+    h.info("%s: %" PRIu64 " intervals left unchecked, their inputs not known", what, unchecked_);
     if (checked_ < min_intervals)
       h.fail("%s: %" PRIu64 " intervals checked, at least %" PRIu64 " needed", what, checked_, min_intervals);
   }
@@ -201,22 +223,15 @@ class PowerBench {
   // --------------------------------------------------------------------------
   // Per-interval records
   // --------------------------------------------------------------------------
-  struct Variant {
-    IntervalEstimate estimate;
-    IntervalConfig   config;
-    bool             second = false;  // not the primary operating point
-  };
   struct Pending {
-    std::vector<OperatingPoint>  points;
+    OperatingPoint               point;
     std::vector<unsigned>        temp;
     bool                         temp_known = true;
     std::optional<SnapInterval>  record;
     IntervalConfig               config_start;
-    std::vector<Variant>         variants;
+    IntervalEstimate             estimate;
     bool                         estimated  = false;
     bool                         checkable  = false;
-    bool                         throttle_definite = true;
-    bool                         throttle_on = false;
   };
 
   Options     options_;
@@ -234,27 +249,27 @@ class PowerBench {
   unsigned                       period_before_ = 7;
   uint64_t                       period_write_  = UINT64_MAX;
   unsigned                       period_index_  = 0;
-  unsigned                       dwell_         = 0x10;
+  unsigned                       dwell_         = kDwellReset;
   unsigned                       current_level_ = 0;
   std::set<uint64_t>             boundaries_;
 
-  // Acknowledged state from the handshake ports
+  // Acknowledged state from the handshake ports, as the registers read it
+  // in the cycle after the one the observer is given
   OperatingPoint        acked_;
-  OperatingPoint        acked_before_;
-  OperatingPoint        sample_primary_;
-  OperatingPoint        sample_slow_;
-  unsigned              rail_shown_ = kBootVcode;
+  unsigned              rail_shown_     = kBootVcode;
+  bool                  rail_req_shown_ = false;
+  bool                  rail_both_prev_ = false;
   std::vector<unsigned> ratio_shown_;
-  bool                  rail_ack_prev_ = false;
-  std::vector<bool>     ratio_ack_prev_;
+  std::vector<bool>     ratio_req_shown_;
+  std::vector<bool>     ratio_both_prev_;
   std::vector<bool>     sum_known_;
 
   // Intervals
   std::map<uint64_t, Pending> pending_intervals_;
   uint64_t                    next_close_   = 0;
   uint64_t                    held_checked_ = 0;  // next boundary interval to check
-  std::vector<Variant>        held_variants_;
-  bool                        held_valid_   = false;
+  std::optional<IntervalEstimate> held_estimate_;
+  bool                            held_valid_   = false;
   uint64_t                    held_applied_ = 0;  // boundary interval of the held set
   uint64_t                    observed_energy_ = 0;
 
@@ -268,7 +283,7 @@ class PowerBench {
   // Totals
   std::map<std::string, uint64_t> mismatches_;
   uint64_t compared_ = 0, held_compared_ = 0, held_boundaries_ = 0, checked_ = 0, unchecked_ = 0;
-  uint64_t closed_count_ = 0, variant_used_ = 0, indefinite_ = 0;
+  uint64_t closed_count_ = 0, throttle_unknown_ = 0;
 
   // --------------------------------------------------------------------------
   // Start-up
@@ -303,13 +318,13 @@ class PowerBench {
     period_before_   = 7;
     period_write_    = UINT64_MAX;
     period_index_    = 0;
-    dwell_           = 0x10;
-    current_level_   = 0;
+    dwell_           = kDwellReset;
+    current_level_   = current_en_ ? kLevelReset : 0;
     boundaries_.clear();
     pending_intervals_.clear();
     next_close_      = 0;
     held_checked_    = 0;
-    held_variants_.clear();
+    held_estimate_.reset();
     held_valid_      = false;
     held_applied_    = 0;
     observed_energy_ = 0;
@@ -317,16 +332,11 @@ class PowerBench {
     request_sure_    = true;
     applied_         = 0;
     held_cycles_     = 1;
-    rail_ack_prev_   = false;
     acked_.vcode = kBootVcode;
     acked_.ratio.assign(n_, kBootRatio);
-    acked_before_   = acked_;
-    sample_primary_ = acked_;
-    sample_slow_    = acked_;
-    rail_shown_     = h.rail_vcode();
-    ratio_shown_.resize(n_);
-    for (int c = 0; c < n_; ++c) ratio_shown_[c] = h.ratio(c);
-    ratio_ack_prev_.assign(n_, false);
+    rail_both_prev_ = false;
+    ratio_both_prev_.assign(n_, false);
+    show_ports(h);
     sum_known_.assign(n_, true);
   }
 
@@ -359,7 +369,7 @@ class PowerBench {
       case MVP_THROTTLE_CFG:
         dwell_ = MVP_FIELD_GET(t.data, MVP_THROTTLE_CFG_DWELL);
 #ifdef MVP_THROTTLE_CFG_CURRENT_LEVEL_MASK
-        current_level_ = MVP_FIELD_GET(t.data, MVP_THROTTLE_CFG_CURRENT_LEVEL);
+        if (current_en_) current_level_ = MVP_FIELD_GET(t.data, MVP_THROTTLE_CFG_CURRENT_LEVEL);
 #endif
         break;
       case MVP_COMMIT:
@@ -386,44 +396,50 @@ class PowerBench {
     if (ports.in_reset) {
       acked_.vcode = kBootVcode;
       acked_.ratio.assign(n_, kBootRatio);
-      acked_before_ = acked_;
-      rail_shown_   = hh.rail_vcode();
-      for (int c = 0; c < n_; ++c) ratio_shown_[c] = hh.ratio(c);
+      rail_both_prev_ = false;
+      ratio_both_prev_.assign(n_, false);
+      show_ports(hh);
       return;
     }
     const uint64_t t = ports.cycle;
     const uint64_t k = t % kInterval;
     const uint64_t n = t / kInterval;
 
-    // Acknowledged codes, updated at each acknowledge rise
-    acked_before_ = acked_;
-    bool rail_ack = hh.rail_ack();
-    if (rail_ack && !rail_ack_prev_) acked_.vcode = rail_shown_;
-    rail_ack_prev_ = rail_ack;
-    rail_shown_    = hh.rail_vcode();
-    for (int c = 0; c < n_; ++c) {
-      bool ack = hh.ratio_ack(c);
-      if (ack && !ratio_ack_prev_[c]) acked_.ratio[c] = ratio_shown_[c];
-      ratio_ack_prev_[c] = ack;
-      ratio_shown_[c]    = hh.ratio(c);
-    }
-
-    if (k == kInterval - 1) {
-      sample_primary_ = acked_;
-      sample_slow_    = acked_before_;
-    }
+    // Cycle 0 reads the acknowledged state left by cycle 574 and earlier
     if (k == 0) start_interval(n, t);
+
+    // Acknowledged codes: the code on the port in the first cycle with the
+    // acknowledge and its request both high, read from the next cycle
+    bool rail_both = rail_req_shown_ && hh.rail_ack();
+    if (rail_both && !rail_both_prev_) acked_.vcode = rail_shown_;
+    rail_both_prev_ = rail_both;
+    for (int c = 0; c < n_; ++c) {
+      bool both = ratio_req_shown_[c] && hh.ratio_ack(c);
+      if (both && !ratio_both_prev_[c]) acked_.ratio[c] = ratio_shown_[c];
+      ratio_both_prev_[c] = both;
+    }
+    show_ports(hh);
+
     if (k == kUpdateCycle + 1) predict(n);
     if (options_.check_throttle) throttle_cycle(hh, t);
+  }
+
+  // Requests and codes on the ports in the cycle after the edge
+  void show_ports(const Harness& hh) {
+    rail_shown_     = hh.rail_vcode();
+    rail_req_shown_ = hh.rail_req();
+    ratio_shown_.resize(n_);
+    ratio_req_shown_.resize(n_);
+    for (int c = 0; c < n_; ++c) {
+      ratio_shown_[c]     = hh.ratio(c);
+      ratio_req_shown_[c] = hh.ratio_req(c);
+    }
   }
 
   void start_interval(uint64_t n, uint64_t t) {
     // Period index, with PERIOD_M1 as it was in the last cycle of the ending interval
     if (n == 0) {
       period_index_ = 0;
-      sample_primary_.vcode = kBootVcode;
-      sample_primary_.ratio.assign(n_, kBootRatio);
-      sample_slow_ = sample_primary_;
     } else {
       unsigned m1   = period_write_ == t - 1 ? period_before_ : period_m1_;
       period_index_ = period_index_ >= m1 ? 0 : period_index_ + 1;
@@ -443,18 +459,7 @@ class PowerBench {
     // the next interval
     Pending& p     = pending_intervals_[n];
     p.config_start = plain_;
-    auto add_point = [&](const OperatingPoint& point) {
-      if (std::find(p.points.begin(), p.points.end(), point) == p.points.end()) p.points.push_back(point);
-    };
-    add_point(sample_primary_);
-    add_point(sample_slow_);
-    add_point(acked_);
-    if (!h.boot_done()) {
-      OperatingPoint boot;
-      boot.vcode = kBootVcode;
-      boot.ratio.assign(n_, kBootRatio);
-      add_point(boot);
-    }
+    p.point        = acked_;
 
     // Filtered temperatures as TEMP_STATUS shows them in cycle 0
     p.temp.resize(n_);
@@ -468,17 +473,11 @@ class PowerBench {
 
   void on_record(const SnapInterval& record) { pending_intervals_[record.interval].record = record; }
 
-  // Estimates of every operating point the interval may have used. The
-  // settings are those of cycle 0, which the datasheet fixes exactly. The
-  // points stay open by one cycle around an acknowledge, and during the
-  // resynchronization, because ACK_CODE and ACK_RATIO are not tied to a
-  // cycle of the acknowledge rise there.
-  void predict(uint64_t n) {
-    Pending& p = pending_intervals_[n];
-    const IntervalConfig& config = p.config_start;
-
+  IntervalSample sample_of(const Pending& p) const {
     IntervalSample sample;
-    sample.temp = p.temp;
+    sample.vcode = p.point.vcode;
+    sample.ratio = p.point.ratio;
+    sample.temp  = p.temp;
     if (p.record) {
       sample.complete = p.record->complete;
       sample.counts   = p.record->counts;
@@ -486,36 +485,26 @@ class PowerBench {
       sample.complete.assign(n_, false);
       sample.counts.assign(n_, {});
     }
+    return sample;
+  }
+
+  // Estimate of the interval at its one operating point, with the settings
+  // of cycle 0. An interval whose snapshots, stale sums or temperatures are
+  // not known is closed unchecked, and the throttle then follows the port.
+  void predict(uint64_t n) {
+    Pending& p = pending_intervals_[n];
+    IntervalSample sample = sample_of(p);
     p.checkable = p.record.has_value();
     for (int c = 0; c < n_; ++c) {
       if (!sample.complete[c] && !sum_known_[c]) p.checkable = false;
     }
-    if (config.coef_t != 0 && !p.temp_known) p.checkable = false;
-
-    p.variants.clear();
-    for (size_t i = 0; i < p.points.size(); ++i) {
-      sample.vcode = p.points[i].vcode;
-      sample.ratio = p.points[i].ratio;
-      Variant variant;
-      variant.estimate = model_.estimate(sample, config);
-      variant.config   = config;
-      variant.second   = i != 0;
-      p.variants.push_back(variant);
-    }
+    if (p.config_start.coef_t != 0 && !p.temp_known) p.checkable = false;
+    p.estimate  = model_.estimate(sample, p.config_start);
     p.estimated = true;
 
-    // Throttle state, open only when the operating points disagree
-    bool first = true;
-    p.throttle_definite = p.checkable;
-    for (const auto& variant : p.variants) {
-      bool on = model_.throttle_after(variant.estimate.current, variant.config);
-      if (first) p.throttle_on = on;
-      if (on != p.throttle_on) p.throttle_definite = false;
-      first = false;
-    }
-    request_on_   = p.throttle_on;
-    request_sure_ = p.throttle_definite;
-    if (!p.throttle_definite) ++indefinite_;
+    request_on_   = model_.throttle_after(p.estimate.current, p.config_start);
+    request_sure_ = p.checkable;
+    if (!p.checkable) ++throttle_unknown_;
   }
 
   // --------------------------------------------------------------------------
@@ -535,8 +524,8 @@ class PowerBench {
     held_cycles_ = next == applied_ ? held_cycles_ + 1 : 1;
     applied_     = next;
     if (!request_sure_) {
-      // Prediction open in this interval: follow the port so later
-      // intervals are still checked
+      // Interval not checkable: follow the port so later intervals are
+      // still checked
       applied_     = hh.throttle(0);
       held_cycles_ = 1;
       return;
@@ -600,44 +589,25 @@ class PowerBench {
 
     Pending& p = pending_intervals_[n];
     if (!p.estimated) predict(n);
-    // The first operating point and setting that explain the package
-    // results, preferring one whose window update also matches
-    const Variant* chosen = nullptr;
-    for (const auto& variant : p.variants) {
-      const IntervalEstimate& e = variant.estimate;
-      if (pkg != e.pkg_power || current != e.current) continue;
-      RefInterval trial = model_;
-      trial.commit(e, pkg, current, variant.config);
-      bool window_ok = trial.short_avg() == short_avg && trial.long_avg() == long_avg;
-      if (!chosen || window_ok) chosen = &variant;
-      if (window_ok) break;
-    }
-
+    const IntervalEstimate& e = p.estimate;
     if (p.checkable) {
       ++checked_;
       compared_ += 2;
-      if (!chosen) {
-        const Variant&          v = p.variants.front();
-        const IntervalEstimate& e = v.estimate;
+      if (pkg != e.pkg_power || current != e.current)
         mismatch("package", "interval %" PRIu64 ": PKG_POWER 0x%05x PKG_CURRENT 0x%05x, model 0x%05x and "
-                 "0x%05x (rail code %u, dynamic sum 0x%" PRIx64 ", leakage sum 0x%" PRIx64
-                 ", %zu operating points and settings tried)",
-                 n, pkg, current, e.pkg_power, e.current, e.vcode, e.dyn_sum, e.leak_sum, p.variants.size());
-      } else {
-        if (chosen->second) ++variant_used_;
-      }
+                 "0x%05x (rail code %u, dynamic sum 0x%" PRIx64 ", leakage sum 0x%" PRIx64 ")",
+                 n, pkg, current, e.pkg_power, e.current, e.vcode, e.dyn_sum, e.leak_sum);
     } else {
       ++unchecked_;
     }
 
     // Close on the observed results so a disagreement does not repeat
-    const Variant& used = chosen ? *chosen : p.variants.front();
     for (int c = 0; c < n_; ++c) {
-      if (used.estimate.cores[c].stale) continue;
+      if (e.cores[c].stale) continue;
       sum_known_[c] = p.checkable;
     }
     uint32_t pkg_used = std::min(pkg & MVP_POWER_MASK, kPowerMax);
-    model_.commit(used.estimate, pkg_used, current & MVP_POWER_MASK, used.config);
+    model_.commit(e, pkg_used, current & MVP_POWER_MASK, p.config_start);
     next_close_ = n + 1;
 
     expect("SHORT_AVG", n, short_avg, model_.short_avg());
@@ -650,12 +620,8 @@ class PowerBench {
     if (!current_en_) expect("PKG_CURRENT removed", n, current, 0);
 
     // Held set of the next boundary
-    held_variants_.clear();
-    if (p.checkable) {
-      for (const auto& variant : p.variants) {
-        if (variant.estimate.pkg_power == pkg) held_variants_.push_back(variant);
-      }
-    }
+    held_estimate_.reset();
+    if (p.checkable) held_estimate_ = e;
     if (boundaries_.count(n + 1)) apply_boundary(n + 1);
     if (on_close) on_close(n, pkg, current);
     pending_intervals_.erase(pending_intervals_.begin(), pending_intervals_.lower_bound(n));
@@ -666,7 +632,7 @@ class PowerBench {
     if (held_applied_ == m) return;
     held_applied_ = m;
     model_.boundary();
-    held_valid_ = !held_variants_.empty();
+    held_valid_ = held_estimate_.has_value();
   }
 
   // ACT_SUM, DYN_POWER and LEAK_POWER of every core against the held set
@@ -681,22 +647,14 @@ class PowerBench {
     }
     uint64_t observed_sum = 0;
     for (int c = 0; c < n_; ++c) {
-      bool matched = false;
-      for (const auto& variant : held_variants_) {
-        const CoreEstimate& core = variant.estimate.cores[c];
-        bool ok = got[c][0] == static_cast<uint32_t>(core.act_sum) &&
-                  got[c][1] == static_cast<uint32_t>(core.act_sum >> 32) && got[c][2] == core.dyn &&
-                  got[c][3] == core.leak;
-        if (ok) {
-          matched = true;
-          break;
-        }
-      }
+      const CoreEstimate& core = held_estimate_->cores[c];
+      bool matched = got[c][0] == static_cast<uint32_t>(core.act_sum) &&
+                     got[c][1] == static_cast<uint32_t>(core.act_sum >> 32) && got[c][2] == core.dyn &&
+                     got[c][3] == core.leak;
       compared_ += 4;
       held_compared_ += 4;
       observed_sum += static_cast<uint64_t>(got[c][2]) + got[c][3];
       if (!matched) {
-        const CoreEstimate& core = held_variants_.front().estimate.cores[c];
         mismatch("held set", "boundary of interval %" PRIu64 ", core %d: ACT_SUM 0x%x_%08x DYN_POWER 0x%05x "
                  "LEAK_POWER 0x%05x, model 0x%x_%08x 0x%05x 0x%05x (%s, ratio %u, exponent %" PRId64 ")",
                  n, c, got[c][1], got[c][0], got[c][2], got[c][3], static_cast<unsigned>(core.act_sum >> 32),
@@ -1094,7 +1052,8 @@ MVP_TEST(power_current_throttle) {
     }
   }
   if (!status_seen) h.fail("STATUS.CURRENT never set");
-  if (b.indefinite() != 0) h.fail("%" PRIu64 " intervals with the throttle state left open", b.indefinite());
+  if (b.throttle_unknown() != 0)
+    h.fail("%" PRIu64 " intervals with the throttle state not predicted", b.throttle_unknown());
   b.finish("current throttle", 20);
 }
 
@@ -1237,6 +1196,292 @@ MVP_TEST(power_current_rail_zero) {
     h.fail("CAP_STATUS.CURRENT_THROTTLE %d after the rail left code 0, model %d", cap_bit, b.model().throttle_on());
   if (watch->throttled) h.fail("throttle_o raised without the current limit");
   b.finish("rail code zero", 10);
+}
+
+// ============================================================================
+// Acknowledges next to cycle 0
+// ============================================================================
+uint32_t core_request(unsigned ratio) {
+  return MVP_FIELD_PUT(MVP_CORE_REQ_RATIO, ratio) | MVP_FIELD_PUT(MVP_CORE_REQ_FLOOR, kBootRatio) |
+         MVP_FIELD_PUT(MVP_CORE_REQ_WEIGHT, 1);
+}
+
+enum class AckPort { kRail, kRatio };
+
+// Rising edges of the rail acknowledge and of core 0's ratio acknowledge,
+// each with the request as it was in the same cycle
+struct AckEdges {
+  bool     rail_req       = false;
+  bool     rail_prev      = false;
+  bool     ratio_req      = false;
+  bool     ratio_prev     = false;
+  uint64_t rail_rise      = UINT64_MAX;
+  bool     rail_with_req  = false;
+  uint64_t ratio_rise     = UINT64_MAX;
+  bool     ratio_with_req = false;
+};
+
+std::shared_ptr<AckEdges> watch_acks(Harness& h) {
+  auto edges = std::make_shared<AckEdges>();
+  h.add_cycle_observer([edges](Harness& hh, const PortCycle& ports) {
+    bool rail_ack  = !ports.in_reset && hh.rail_ack();
+    bool ratio_ack = !ports.in_reset && hh.ratio_ack(0);
+    if (rail_ack && !edges->rail_prev) {
+      edges->rail_rise     = ports.cycle;
+      edges->rail_with_req = edges->rail_req;
+    }
+    if (ratio_ack && !edges->ratio_prev) {
+      edges->ratio_rise     = ports.cycle;
+      edges->ratio_with_req = edges->ratio_req;
+    }
+    edges->rail_prev  = rail_ack;
+    edges->ratio_prev = ratio_ack;
+    edges->rail_req   = hh.rail_req();
+    edges->ratio_req  = hh.ratio_req(0);
+  });
+  return edges;
+}
+
+// Core 0 moves between two ratios with its rail or ratio acknowledge held
+// off, and the acknowledge comes in cycle 574, 0 or 1 next to the start of
+// interval m. Interval m uses the new code only when the acknowledge came in
+// cycle 574, and interval m + 1 always. The test fails when the other point
+// would give the same package power, because the check would then show
+// nothing. ACK_CODE or ACK_RATIO is read in the cycle of the acknowledge
+// (old value) or in the cycle after (new value).
+void ack_at_interval_start(Harness& h, AckPort port) {
+  PowerBench b(h, {});
+  if (!b.ready()) return;
+  Plants&    p    = h.plants();
+  const bool rail = port == AckPort::kRail;
+  h.set_watchdog(2'000'000);
+  force_temps(h, 40.0, 70.0);
+  if (!wait_boot(b)) return;
+  auto edges = watch_acks(h);
+
+  // Fast regulator slew so a held request is settled long before cycle 574
+  p.regulator.slew_codes  = 4;
+  p.regulator.slew_cycles = 1;
+
+  b.to_quiet();
+  b.write(MVP_PERIOD, 0);
+  b.write(MVP_LEAK_COEF, leak_coef(0x0400, 0x0C00));
+  b.write(MVP_LEAK_L0, 0x00600);
+  b.commit_limits(open_limits());
+  b.commit_weights(random_weights(h, 0x100, 0xFFF));
+  p.set_activity_all(0.6);
+
+  // Rail test: core 0 alone moves the rail. Ratio test: core 1 holds the
+  // rail at the need of ratio 40, so core 0 moves without a rail change.
+  const unsigned low  = 12;
+  const unsigned high = rail ? 40 : 30;
+  if (!rail) b.write(MVP_CORE_REG(1, MVP_CORE_REQ), core_request(40));
+  b.write(MVP_CORE_REG(0, MVP_CORE_REQ), core_request(high));
+  b.run(3);
+
+  struct Case {
+    int      offset;
+    unsigned target;
+  };
+  const std::vector<Case> cases = {{-1, low}, {-1, high}, {0, low}, {0, high}, {1, low}, {1, high}};
+  const char* field = rail ? "ACK_CODE" : "ACK_RATIO";
+  int         round = 0;
+  for (const Case& one : cases) {
+    const bool read_after = round++ % 2 == 1;
+
+    // Request in mid-interval, after the bench's reads, with the acknowledge held off
+    b.to_quiet();
+    while (b.phase() < 260 || b.phase() > 500) b.step();
+    const uint32_t status_addr = rail ? MVP_RAIL_STATUS : MVP_CORE_REG(0, MVP_DVFS_STATUS);
+    const unsigned old_value   = rail ? MVP_FIELD_GET(h.read(status_addr).data, MVP_RAIL_STATUS_ACK_CODE)
+                                      : MVP_FIELD_GET(h.read(status_addr).data, MVP_DVFS_STATUS_ACK_RATIO);
+    if (rail) p.regulator.mode = AckMode::kNever;
+    else p.clocks[0].mode = AckMode::kNever;
+    b.write(MVP_CORE_REG(0, MVP_CORE_REQ), core_request(one.target));
+    auto held = [&]() {
+      if (rail) return h.rail_req() && p.regulator.busy && p.regulator.present == p.regulator.target;
+      return h.ratio_req(0) && p.clocks[0].busy;
+    };
+    while (!held() && b.phase() < 540) b.step();
+    if (!held()) {
+      h.fail("offset %d: %s request for ratio %u not up and held by cycle 540", one.offset, rail ? "rail" : "ratio",
+             one.target);
+      p.regulator.mode = AckMode::kNormal;
+      p.clocks[0].mode = AckMode::kNormal;
+      continue;
+    }
+    const unsigned new_value = rail ? h.rail_vcode() : h.ratio(0);
+    if (new_value == old_value) h.fail("offset %d: %s request at %u, already acknowledged", one.offset, field, new_value);
+
+    // Acknowledge in cycle 574, 0 or 1 next to the start of interval m
+    const uint64_t m         = b.interval() + 1;
+    const uint64_t ack_cycle = m * kInterval + static_cast<uint64_t>(static_cast<int64_t>(one.offset));
+    while (b.now() + 1 < ack_cycle) h.step();
+    if (!read_after) h.apb_begin(false, status_addr, 0, 0);
+    h.step();
+    if (rail) {
+      p.regulator.ack_delay_min = 0;
+      p.regulator.ack_delay_max = 0;
+      p.regulator.mode          = AckMode::kNormal;
+    } else {
+      p.clocks[0].latency_min = 0;
+      p.clocks[0].latency_max = 0;
+      p.clocks[0].mode        = AckMode::kNormal;
+    }
+    if (read_after) h.apb_begin(false, status_addr, 0, 0);
+    while (h.apb_busy()) h.step();
+    p.regulator.ack_delay_min = 1;
+    p.regulator.ack_delay_max = 3;
+    p.clocks[0].latency_min   = 2;
+    p.clocks[0].latency_max   = 8;
+
+    const uint64_t rise     = rail ? edges->rail_rise : edges->ratio_rise;
+    const bool     with_req = rail ? edges->rail_with_req : edges->ratio_with_req;
+    if (rise != ack_cycle || !with_req)
+      h.fail("offset %d: acknowledge first high in cycle %" PRIu64 " (request %s), aimed at %" PRIu64, one.offset,
+             rise, with_req ? "high" : "low", ack_cycle);
+    const uint32_t read_data  = h.apb_last().data;
+    const unsigned read_value = rail ? MVP_FIELD_GET(read_data, MVP_RAIL_STATUS_ACK_CODE)
+                                     : MVP_FIELD_GET(read_data, MVP_DVFS_STATUS_ACK_RATIO);
+    const unsigned want_read  = read_after ? new_value : old_value;
+    if (read_value != want_read)
+      h.fail("offset %d: %s reads %u in cycle %" PRIu64 ", the acknowledge first high in cycle %" PRIu64
+             ", expected %u", one.offset, field, read_value, ack_cycle + (read_after ? 1 : 0), ack_cycle, want_read);
+
+    // Intervals m and m + 1 closed and checked by the bench
+    b.run(1);
+    auto at_m    = b.view(m);
+    auto after_m = b.view(m + 1);
+    if (!at_m || !after_m || !at_m->checkable || !after_m->checkable) {
+      h.fail("offset %d: intervals %" PRIu64 " and %" PRIu64 " not both predicted and checkable", one.offset, m, m + 1);
+      continue;
+    }
+    auto value_of = [&](const OperatingPoint& point) { return rail ? point.vcode : point.ratio[0]; };
+    const unsigned want_m = one.offset < 0 ? new_value : old_value;
+    if (value_of(at_m->point) != want_m || value_of(after_m->point) != new_value)
+      h.fail("offset %d: model takes %s %u for interval %" PRIu64 " and %u for the next, the datasheet %u and %u",
+             one.offset, field, value_of(at_m->point), m, value_of(after_m->point), want_m, new_value);
+
+    // The other point must change the results the bench compared
+    OperatingPoint other = at_m->point;
+    if (rail) other.vcode = one.offset < 0 ? old_value : new_value;
+    else other.ratio[0] = one.offset < 0 ? old_value : new_value;
+    auto alternative = b.estimate_at(m, other);
+    bool differs = alternative && alternative->pkg_power != at_m->estimate.pkg_power &&
+                   alternative->cores[0].dyn != at_m->estimate.cores[0].dyn &&
+                   (!rail || alternative->cores[0].leak != at_m->estimate.cores[0].leak);
+    if (!differs)
+      h.fail("offset %d: interval %" PRIu64 " gives the same results at %s %u and %u, so the check shows nothing",
+             one.offset, m, field, old_value, new_value);
+    h.info("acknowledge in cycle %" PRIu64 " of interval %" PRIu64 ": %s %u to %u, interval %" PRIu64
+           " at %u with PKG_POWER 0x%05x (0x%05x at %u)",
+           ack_cycle % kInterval, ack_cycle / kInterval, field, old_value, new_value, m, value_of(at_m->point),
+           at_m->estimate.pkg_power, alternative ? alternative->pkg_power : 0, value_of(other));
+  }
+  b.run(1);
+  b.finish(rail ? "rail acknowledge at cycle 0" : "ratio acknowledge at cycle 0", 20);
+}
+
+MVP_TEST(power_rail_ack_cycle_zero) { ack_at_interval_start(h, AckPort::kRail); }
+
+MVP_TEST(power_ratio_ack_cycle_zero) { ack_at_interval_start(h, AckPort::kRatio); }
+
+// ============================================================================
+// Current throttle level at reset
+// ============================================================================
+// THROTTLE_CFG is never written, so the current throttle requests its reset
+// CURRENT_LEVEL of 4. Leakage alone sets the current, with L0 stepped above
+// the limit and below the release point. The minimal build has no current
+// throttle, and CURRENT_LEVEL reads zero there.
+MVP_TEST(power_current_level_reset) {
+  PowerBench::Options options;
+  options.check_throttle = h.build().current_limit_en;
+  PowerBench b(h, options);
+  if (!b.ready()) return;
+  const int  n        = b.cores();
+  const bool limit_en = h.build().current_limit_en;
+  h.set_watchdog(2'000'000);
+  force_temps(h, 40.0, 60.0);
+  if (!wait_boot(b)) return;
+
+  // The test relies on THROTTLE_CFG keeping its reset value
+  auto config_writes = std::make_shared<int>(0);
+  h.add_apb_observer([config_writes](Harness&, const ApbTransfer& t) {
+    if (t.write && (t.addr & 0xFFFu) == MVP_THROTTLE_CFG) ++*config_writes;
+  });
+  auto throttled = std::make_shared<uint64_t>(0);
+  h.add_cycle_observer([throttled, n](Harness& hh, const PortCycle& ports) {
+    if (ports.in_reset) return;
+    for (int c = 0; c < n; ++c) {
+      if (hh.throttle(c) != 0) ++*throttled;
+    }
+  });
+
+  RefInterval& m = b.model();
+  auto current_of = [&](uint32_t l0) {
+    return m.current(RefInterval::sat20(static_cast<uint64_t>(l0) * n), kBootVcode);
+  };
+  const uint32_t l0_peak  = 0x3000 / static_cast<uint32_t>(n);
+  const uint32_t l0_above = l0_peak + l0_peak / 4;
+  const uint32_t l0_below = l0_peak - l0_peak / 4;
+  const uint32_t peak     = limit_en ? current_of(l0_peak) : 0x19000;
+  std::array<uint32_t, MVP_LIMIT_WORDS> limits = open_limits();
+  limits[MVP_LIM_PEAK_CURRENT] = peak;
+  limits[MVP_LIM_CURRENT_HYST] = peak / 8;
+  if (limit_en && !(current_of(l0_above) > peak && current_of(l0_below) < peak - peak / 8))
+    return h.fail("L0 steps do not bracket the limit 0x%05x and its release point", peak);
+
+  b.to_quiet();
+  std::array<uint32_t, kEvents> zero{};
+  b.commit_weights(zero);
+  b.commit_limits(limits);
+  b.write(MVP_LEAK_COEF, 0);
+  b.write(MVP_LEAK_L0, l0_below);
+  b.settle_commits();
+  b.run(2);
+
+  const uint32_t want_config = limit_en ? MVP_THROTTLE_CFG_RESET : MVP_THROTTLE_CFG_RESET & MVP_THROTTLE_CFG_DWELL_MASK;
+  const uint32_t config      = h.read(MVP_THROTTLE_CFG).data;
+  if (config != want_config) h.fail("THROTTLE_CFG reads 0x%08x at reset, expected 0x%08x", config, want_config);
+
+  int on_steps = 0;
+  for (int step = 0; step < 4; ++step) {
+    const bool above = step % 2 == 0;
+    const bool on    = limit_en && above;
+    b.to_quiet();
+    b.write(MVP_LEAK_L0, above ? l0_above : l0_below);
+    b.run(3);
+    if (m.throttle_on() != on) h.fail("step %d: model throttle %d, intended %d", step, m.throttle_on(), on);
+    on_steps += on ? 1 : 0;
+
+    // Quiet phase after the third update of the step
+    const unsigned want_level = on ? kLevelReset : 0;
+    const unsigned want_cause = on ? 2 : 0;
+    const uint32_t cap        = h.read(MVP_CAP_STATUS).data;
+    const uint32_t status     = h.read(MVP_STATUS).data;
+    if (((cap & MVP_CAP_STATUS_CURRENT_THROTTLE_MASK) != 0) != on)
+      h.fail("step %d: CAP_STATUS 0x%08x, CURRENT_THROTTLE expected %d", step, cap, on);
+    if (((status & MVP_ST_CURRENT) != 0) != on)
+      h.fail("step %d: STATUS 0x%03x, CURRENT expected %d", step, status, on);
+    if (status & MVP_ST_CURRENT) h.write(MVP_STATUS, MVP_ST_CURRENT);
+    for (int c = 0; c < n; ++c) {
+      const uint32_t value = h.read(MVP_CORE_REG(c, MVP_THROTTLE_STATUS)).data;
+      const unsigned level = MVP_FIELD_GET(value, MVP_THROTTLE_STATUS_LEVEL);
+      const unsigned cause = MVP_FIELD_GET(value, MVP_THROTTLE_STATUS_CAUSE);
+      if (level != want_level || cause != want_cause)
+        h.fail("step %d, core %d: THROTTLE_STATUS LEVEL %u CAUSE %u, expected %u and %u", step, c, level, cause,
+               want_level, want_cause);
+    }
+  }
+
+  if (*config_writes != 0) h.fail("THROTTLE_CFG written %d times in a test of its reset value", *config_writes);
+  if (limit_en && on_steps != 2) h.fail("current throttle on in %d steps, 2 intended", on_steps);
+  if (!limit_en && *throttled != 0) h.fail("throttle_o nonzero in %" PRIu64 " core-cycles without the current limit", *throttled);
+  if (b.throttle_unknown() != 0)
+    h.fail("%" PRIu64 " intervals with the throttle state not predicted", b.throttle_unknown());
+  h.info("THROTTLE_CFG 0x%08x never written, %" PRIu64 " core-cycles throttled, level %u while on", config,
+         *throttled, limit_en ? kLevelReset : 0);
+  b.finish("current level at reset", 12);
 }
 
 // ============================================================================

@@ -798,6 +798,31 @@ void RefModel::status_read(uint64_t cycle, uint32_t value) {
   state_->status_reads.emplace_back(static_cast<int64_t>(cycle), value & kStatusMask);
 }
 
+// Fault timing
+std::optional<uint64_t> RefModel::reg_timeout_reached(uint64_t rise) const {
+  const unsigned timeout = MVP_FIELD_GET(plain_reg(MVP_DVFS_TIMEOUT), MVP_DVFS_TIMEOUT_REG);
+  if (timeout == 0) return std::nullopt;
+  return rise + timeout - 1;
+}
+
+std::optional<uint64_t> RefModel::reg_fault_from(uint64_t rise) const {
+  auto reached = reg_timeout_reached(rise);
+  if (!reached) return std::nullopt;
+  return *reached + 2;
+}
+
+std::optional<uint64_t> RefModel::timed_out_from(uint64_t rise) const {
+  const unsigned timeout = MVP_FIELD_GET(plain_reg(MVP_DVFS_TIMEOUT), MVP_DVFS_TIMEOUT_CLK);
+  if (timeout == 0 || timeout >= 128) return std::nullopt;
+  return rise + timeout;
+}
+
+std::optional<uint64_t> RefModel::clk_fault_from(uint64_t rise) const {
+  auto timed_out = timed_out_from(rise);
+  if (!timed_out) return std::nullopt;
+  return *timed_out + 1;
+}
+
 namespace {
 
 // A thermal source has requested a level since reset, which the droop-only

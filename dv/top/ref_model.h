@@ -112,6 +112,16 @@ class RefModel {
   void learn_status(uint32_t bits);
   void status_read(uint64_t cycle, uint32_t value);
 
+  // Fault cycles of a request that rose in a cycle and is never acknowledged,
+  // under DVFS_TIMEOUT as the model holds it, which must not be written
+  // during the wait. Empty when the timeout is disabled, and for the clock
+  // also when CLK_TIMEOUT is 128 or more, because TIMED_OUT is then only
+  // bounded.
+  std::optional<uint64_t> reg_timeout_reached(uint64_t rise) const;
+  std::optional<uint64_t> reg_fault_from(uint64_t rise) const;  // first cycle STATUS shows it
+  std::optional<uint64_t> timed_out_from(uint64_t rise) const;  // first cycle DVFS_STATUS shows it
+  std::optional<uint64_t> clk_fault_from(uint64_t rise) const;  // first cycle STATUS shows it
+
   uint32_t status() const;        // STATUS bits as modelled
   uint32_t status_known() const;  // STATUS bits predicted now
   uint32_t irq_en() const;

@@ -2109,8 +2109,7 @@ MVP_TEST(regs_irq_sources) {
     thermal.invalid_rate   = 0.0;
   }
 
-  // Request rises of the hung regulator and clock. STATUS reads the fault
-  // from the cycle after the last cycle of its timeout.
+  // Request rises of the hung regulator and clock
   bool     reg_armed = false, clk_armed = false, rail_prev = false, ratio_prev = false;
   uint64_t reg_rise = 0, clk_rise = 0;
   h.add_checker([&](Harness& hh) {
@@ -2119,12 +2118,12 @@ MVP_TEST(regs_irq_sources) {
     if (reg_armed && rail && !rail_prev) {
       reg_armed = false;
       reg_rise  = hh.cycles_since_reset();
-      b.m.status_set(RefModel::kStRegFault, reg_rise + kRegTimeout);
+      if (auto from = b.m.reg_fault_from(reg_rise)) b.m.status_set(RefModel::kStRegFault, *from);
     }
     if (clk_armed && ratio && !ratio_prev) {
       clk_armed = false;
       clk_rise  = hh.cycles_since_reset();
-      b.m.status_set(RefModel::kStClkFault, clk_rise + kClkTimeout);
+      if (auto from = b.m.clk_fault_from(clk_rise)) b.m.status_set(RefModel::kStClkFault, *from);
     }
     rail_prev  = rail;
     ratio_prev = ratio;
@@ -2257,11 +2256,20 @@ MVP_TEST(regs_irq_sources) {
                        b.wr(core_addr(0, kCoreReq), core_req(reg_ratio));
                        reg_ratio += 10;
                        if (!poll_for([&]() { return !reg_armed; }, 2000, "the rail request")) return;
+
                        // One cycle before and two after the first set cycle, then on it
-                       const uint64_t first_read = reg_rise + kRegTimeout - (reg_raises++ == 0 ? 1 : 0);
-                       poll_to(first_read - 8);
-                       b.read_at(first_read, kStatus);
-                       b.read_at(first_read + 3, kStatus);
+                       const uint64_t reached   = *b.m.reg_timeout_reached(reg_rise);
+                       const uint64_t first_set = *b.m.reg_fault_from(reg_rise);
+                       const bool     before    = reg_raises++ == 0;
+                       const uint64_t at        = first_set - (before ? 1 : 0);
+                       poll_to(at - 8);
+                       const bool set = b.read_at(at, kStatus).data & MVP_ST_REG_FAULT;
+                       if (set == before)
+                         h.fail("STATUS.REG_FAULT %d in cycle %llu, rail request rose in cycle %llu, timeout "
+                                "reached in cycle %llu",
+                                set, static_cast<unsigned long long>(at), static_cast<unsigned long long>(reg_rise),
+                                static_cast<unsigned long long>(reached));
+                       b.read_at(at + 3, kStatus);
                        if (!(last_status & MVP_ST_REG_FAULT)) h.fail("STATUS.REG_FAULT clear after REG_TIMEOUT");
                      },
                      [&]() { p.regulator.mode = AckMode::kNormal; },
@@ -2276,11 +2284,12 @@ MVP_TEST(regs_irq_sources) {
                        b.wr(core_addr(clk_core, kCoreReq), core_req(clk_ratio));
                        clk_ratio -= 2;
                        if (!poll_for([&]() { return !clk_armed; }, 2000, "the ratio request")) return;
-                       // TIMED_OUT is set by the same timeout as CLK_FAULT, exactly
-                       // CLK_TIMEOUT cycles after the rise. It is read one cycle
-                       // before that, then on it.
+
+                       // TIMED_OUT one cycle before its first set cycle, then on it.
+                       // No STATUS read fits in the cycle after, so the CLK_FAULT
+                       // edge is checked through irq_o in the second round.
                        const bool     before = clk_raises++ == 0;
-                       const uint64_t at     = clk_rise + kClkTimeout - (before ? 1 : 0);
+                       const uint64_t at     = *b.m.timed_out_from(clk_rise) - (before ? 1 : 0);
                        poll_to(at - 8);
                        uint32_t dvfs = b.read_at(at, core_addr(clk_core, kDvfsStatus)).data;
                        if (((dvfs & MVP_DVFS_STATUS_TIMED_OUT_MASK) != 0) == before)

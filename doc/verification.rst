@@ -176,8 +176,9 @@ telem_cfg_timing               TELEM_CFG written in cycle 0, the first-beat wind
                                filter shift from the next code with a code every cycle
 telem_counters_saturate        STALE_COUNT and INVALID_COUNT held at 255
 telem_wrapper_reset_request    A wrapper reset on its own for 1 to 480 cycles over the snap_req_o
-                               cycle, idle or in a frame still being taken, stale intervals of its
-                               core against the snapshot rules, every other core fresh
+                               cycle, idle or in a frame still being taken, and one in a drained
+                               frame that ends before it, stale intervals of its core against the
+                               snapshot rules, every other core fresh
 telem_beat_after_wrapper_reset A first beat in the first cycle after a wrapper's reset, from an idle
                                wrapper and from one cut in a late frame
 telem_thermal_cycle0           Valid, hot, critical and invalid thermal codes in cycle 0 after
@@ -233,7 +234,8 @@ regs_residency_sources         Every residency counter of every core against a c
 regs_irq_sources               Every STATUS source raised with its enable clear and then alone,
                                ``irq_o`` against the model in every cycle, one cycle behind STATUS
                                and IRQ_EN, falling one cycle after the W1C, CURRENT removed in the
-                               minimal build
+                               minimal build, REG_FAULT and TIMED_OUT read in the cycle before and
+                               the first cycle they read set
 regs_winmin_edges              WINMIN read from the last cycle of a window to cycle 5 of the next,
                                windows of one and four intervals, WINDOW lowered in mid-window and
                                the first window after reset

@@ -2258,6 +2258,11 @@ MVP_TEST(regs_irq_sources) {
                        if (!poll_for([&]() { return !reg_armed; }, 2000, "the rail request")) return;
 
                        // One cycle before and two after the first set cycle, then on it
+                       if (!b.m.reg_fault_from(reg_rise)) {
+                         h.fail("REG_FAULT cycle not predicted with DVFS_TIMEOUT 0x%08x",
+                                b.m.plain_reg(kDvfsTimeout));
+                         return;
+                       }
                        const uint64_t reached   = *b.m.reg_timeout_reached(reg_rise);
                        const uint64_t first_set = *b.m.reg_fault_from(reg_rise);
                        const bool     before    = reg_raises++ == 0;
@@ -2288,6 +2293,11 @@ MVP_TEST(regs_irq_sources) {
                        // TIMED_OUT one cycle before its first set cycle, then on it.
                        // No STATUS read fits in the cycle after, so the CLK_FAULT
                        // edge is checked through irq_o in the second round.
+                       if (!b.m.timed_out_from(clk_rise)) {
+                         h.fail("TIMED_OUT cycle not predicted with DVFS_TIMEOUT 0x%08x",
+                                b.m.plain_reg(kDvfsTimeout));
+                         return;
+                       }
                        const bool     before = clk_raises++ == 0;
                        const uint64_t at     = *b.m.timed_out_from(clk_rise) - (before ? 1 : 0);
                        poll_to(at - 8);

@@ -1537,7 +1537,9 @@ void run_wrapper_resets(TelemetryBench& b, const std::vector<WrapperReset>& plan
 // interval k alone. Two more resets start in a frame the block is still
 // taking, a late one and one in the drain. The cut frame closes with the
 // answer to the request of interval k + 1, so their cores are stale in
-// intervals k - 1 to k + 1.
+// intervals k - 1 to k + 1. A reset in the drain that ends before cycle 1
+// lets the answer of interval k close the cut frame, so only k - 1 and k
+// are stale.
 MVP_TEST(telem_wrapper_reset_request) {
   TelemetryBench b(h);
   if (!b.built()) return;
@@ -1547,6 +1549,7 @@ MVP_TEST(telem_wrapper_reset_request) {
       {"from cycle 375 before", -200, 210, 0, SnapMode::kPrompt, 40, -1, {0}},
       {"late frame cut", -3, 10, 1, SnapMode::kSlow, 555, -1, {-1, 0, 1}},
       {"drained frame cut", -475, 480, 3, SnapMode::kPrompt, 40, -1, {-1, 0, 1}},
+      {"drained frame cut, ends before the request", -475, 50, 3, SnapMode::kPrompt, 40, -1, {-1, 0}},
   };
   run_wrapper_resets(b, plans);
   b.report("wrapper reset over a request");

@@ -651,8 +651,9 @@ A ratio request not acknowledged within CLK_TIMEOUT cycles sets
 STATUS.CLK_FAULT and the core's DVFS_STATUS.TIMED_OUT. The clock timeouts of
 all cores are counted on one shared tick of P cycles. P is 1 for CLK_TIMEOUT
 below 128, and otherwise the power of two for which
-``64 x P <= CLK_TIMEOUT < 128 x P``. TIMED_OUT is set after the request has
-been up without an acknowledge for L consecutive cycles, where
+``64 x P <= CLK_TIMEOUT < 128 x P``. TIMED_OUT reads set from cycle r + L
+for a request that rises in cycle r and has been up without an acknowledge
+for L consecutive cycles, where
 ``CLK_TIMEOUT <= L <= CLK_TIMEOUT + 2P - 2``, so it is exact below 128. The
 bound holds for a request during which CLK_TIMEOUT is not written.
 STATUS.CLK_FAULT reads set from the cycle after TIMED_OUT. TIMED_OUT
@@ -835,8 +836,8 @@ latched its counts but not yet sent its first beat answers interval 0 with
 those counts, so the snapshot of interval 0 can cover time before the reset.
 
 A wrapper reset on its own in mid-snapshot therefore makes its core stale for
-at most two intervals, or three when its reset also covers cycle 1 of the
-next interval. A first beat that is late in every interval makes the
+at most two intervals, counted from the interval whose snapshot the reset
+cuts, or three when its reset also covers cycle 1 of the next interval. A first beat that is late in every interval makes the
 core stale in every interval, and its answer is never used for a later
 interval, so each snapshot that is used covers exactly one interval.
 

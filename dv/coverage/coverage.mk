@@ -27,7 +27,7 @@ define COV_TOP_RULES
 coverage-top-$(1):
 	mkdir -p $(COV_WORK)/top-$(1)/obj
 	$(VERILATOR) $(TOP_VFLAGS) $(COV_VFLAGS) $(TOP_PARAMS_$(1)) -CFLAGS "$(TOP_DEFS_$(1))" \
-	  --Mdir $(COV_WORK)/top-$(1)/obj -o Vmvp_pcu $(TOP_COVER) $(TOP_SRCS)
+	  --Mdir $(COV_WORK)/top-$(1)/obj -o Vmvp_pcu $(TOP_CONFIG) $(TOP_COVER) $(TOP_SRCS)
 	rm -rf $(COV_WORK)/top-$(1)/data
 	mkdir -p $(COV_WORK)/top-$(1)/data
 	cd $(COV_WORK)/top-$(1)/data && ../obj/Vmvp_pcu $(SIM_PLUSARGS) \

@@ -2,13 +2,14 @@
 # unit.mk : top-level C++ harness tests, default and minimal builds
 # ============================================================================
 
-TOP_DIR   := $(MVP_ROOT)/dv/top
-TOP_SRCS  := $(addprefix $(TOP_DIR)/,tb_main.cpp harness.cpp plants.cpp ref_model.cpp snap_model.cpp \
-               tests_regs.cpp tests_droop.cpp tests_dvfs.cpp tests_telemetry.cpp func_eval_model.cpp ref_interval.cpp tests_power.cpp ref_control.cpp tests_control.cpp)
-TOP_HDRS  := $(addprefix $(TOP_DIR)/,harness.h plants.h ref_model.h snap_model.h func_eval_model.h ref_interval.h ref_control.h)
-TOP_COVER := $(TOP_DIR)/mvp_pcu_cover.sv
-TOP_SEED  ?= 1
-TOP_TESTS ?= all
+TOP_DIR    := $(MVP_ROOT)/dv/top
+TOP_SRCS   := $(addprefix $(TOP_DIR)/,tb_main.cpp harness.cpp plants.cpp ref_model.cpp snap_model.cpp \
+                tests_regs.cpp tests_droop.cpp tests_dvfs.cpp tests_telemetry.cpp func_eval_model.cpp ref_interval.cpp tests_power.cpp ref_control.cpp tests_control.cpp)
+TOP_HDRS   := $(addprefix $(TOP_DIR)/,harness.h plants.h ref_model.h snap_model.h func_eval_model.h ref_interval.h ref_control.h)
+TOP_COVER  := $(TOP_DIR)/mvp_pcu_cover.sv
+TOP_CONFIG := $(TOP_DIR)/deposit.vlt
+TOP_SEED   ?= 1
+TOP_TESTS  ?= all
 
 # Verilator in C++ mode: the harness owns main() and the clock
 TOP_VFLAGS := --cc --exe --build --assert --x-assign unique --x-initial unique \
@@ -31,7 +32,7 @@ define TOP_BUILD_RULES
 test-top-$(1):
 	mkdir -p $(BUILD)/top-$(1)
 	$(VERILATOR) $(TOP_VFLAGS) $(TOP_PARAMS_$(1)) -CFLAGS "$(TOP_DEFS_$(1))" \
-	  --Mdir $(BUILD)/top-$(1) -o Vmvp_pcu $(TOP_COVER) $(TOP_SRCS)
+	  --Mdir $(BUILD)/top-$(1) -o Vmvp_pcu $(TOP_CONFIG) $(TOP_COVER) $(TOP_SRCS)
 	$(BUILD)/top-$(1)/Vmvp_pcu $(SIM_PLUSARGS) +verilator+seed+$(TOP_SEED) +test=$(TOP_TESTS)
 endef
 $(foreach build,default minimal,$(eval $(call TOP_BUILD_RULES,$(build))))

@@ -219,6 +219,18 @@ control_zero_leak_search       LEAK_L0 at 0 and LEAK_COEF.V at 0x7FFF, searches 
 regs_residency_sources         Every residency counter of every core against a cycle model of the
                                cause, each source alone and overlapping, clear while counting,
                                counters absent in the minimal build
+counters_droop_saturate        DROOP_COUNT1 and DROOP_COUNT2 of two cores deposited 13 to 29 below
+                               2^32 - 1, random trips on both levels, every read exact through the
+                               end and held there, a clear in mid-burst, a third core counted from
+                               zero, ``stretch_o`` every cycle against the same trips
+counters_residency_saturate    Each RES_* counter of two cores deposited 300 and 417 below 2^32 - 1,
+                               its source alone and steady, every read exact through the end and
+                               held after the source stops, a clear at 2^32 - 1 while the cap source
+                               counts, counters absent and reading zero in the minimal build
+counters_energy_wrap           ENERGY deposited and read back at once, ENERGY_HI captured across a
+                               deposit, carries into the high half and into its top value, the wrap
+                               to zero and past zero with PKG_POWER at 2^20 - 1, pairs whose
+                               ENERGY_LO is read in cycle 559, 560 or 561
 plants_models                  Plant models on their own
 regs_*                         Reset values, access types, PSLVERR cases, lock, commit timing,
                                pending refusal, V/F refusal, setup and access on an adopting
@@ -226,6 +238,30 @@ regs_*                         Reset values, access types, PSLVERR cases, lock, 
                                automatic mode, TIME, random traffic against the model, reset in mid-
                                access and mid-traffic, access in the first cycle after reset
 ============================== ======================================================================
+
+Counter deposits
+----------------
+
+The ends of the 32-bit counters and of the 64-bit energy counter would take
+2^32 cycles or more to reach, so counters_droop_saturate,
+counters_residency_saturate and counters_energy_wrap place each counter near
+its end by deposit. Both top-level builds read the testbench's own Verilator
+configuration file ``dv/top/deposit.vlt``, which marks ``droop_count_q`` and
+``residency_q`` of ``mvp_throttle_arb`` and ``energy_q`` of ``mvp_window_mon``
+``public_flat_rw``. A test finds each register in Verilator's scope table and
+overwrites it between two clock edges, so the register holds the new value
+from the next cycle and the RTL has no port, mode or parameter for it. Every
+deposit is read back through APB before the counter moves on. Expected values
+follow the counting, saturation, clear and capture rules of the interface
+datasheet (*Counters and flags*, *Collisions* and *Window monitor*), with the
+trips taken from the driven sensor codes and the cause cycles from the first
+cycle the source shows at ``stretch_o`` or ``throttle_o``.
+
+The window monitor asserts that the energy counter holds between updates,
+which a deposit breaks, so assertions are switched off for the one edge after
+each energy deposit. The build without the residency counters has no
+``residency_q`` to deposit, and there counters_residency_saturate checks that
+every RES_* register reads zero while each source is active.
 
 Assertions
 ==========
@@ -511,7 +547,7 @@ Unit                       Points Excluded
 ========================== ====== ========
 ``mvp_sensor_fe``               5        0
 ``mvp_droop_det``               6        0
-``mvp_throttle_arb``           10        4
+``mvp_throttle_arb``           10        0
 ``mvp_dvfs_seq``               22        0
 ``mvp_regfile``                11        0
 ``mvp_snap_engine``            11        0
@@ -523,15 +559,15 @@ Unit                       Points Excluded
 ``mvp_cap_ctrl``               13        0
 ``mvp_budget_alloc``            7        0
 ``mvp_pcu_cover`` (bound)      11        0
-Total                         113        4
+Total                         113        0
 ========================== ====== ========
 
 Eight points exist only in the default build, because they watch the current
 limit or the residency counters, and they are counted in that build alone.
-The four residency counters are 32 bits wide and have no load path. Each
-saturates after 2^32 - 1 cycles of its cause without a clear (7.5 s at
-575 MHz), which no simulation of the top level reaches, so their saturation
-points are excluded.
+The four residency saturation points are reached by deposit (see *Counter
+deposits*). No cover point watches DROOP_COUNT1 or DROOP_COUNT2 at 2^32 - 1 or
+the wrap of ENERGY, and those ends are checked by the reads of
+counters_droop_saturate and counters_energy_wrap.
 
 The corner cases of the requirements are covered by the points below.
 
@@ -617,9 +653,13 @@ control_mode_changes           ``c_mode_switch_in_transition``, ``c_fault_in_aut
                                ``c_run_restarted``
 control_table_shapes           ``c_search_ends_at_vmax``, ``c_sum_check_lowers``
 regs_residency_sources         ``c_droop_wins``, ``c_current_wins``, ``c_thermal_wins``,
-                               ``c_cap_wins``, ``c_residency_clear_counting``,
-                               ``c_droop_residency_saturated``, ``c_current_residency_saturated``,
-                               ``c_thermal_residency_saturated``, ``c_cap_residency_saturated``
+                               ``c_cap_wins``, ``c_residency_clear_counting``
+counters_droop_saturate        ``c_level1_trip``, ``c_level1_release``, ``c_level2_trip``,
+                               ``c_level2_release``
+counters_residency_saturate    ``c_droop_residency_saturated``, ``c_current_residency_saturated``,
+                               ``c_thermal_residency_saturated``, ``c_cap_residency_saturated``,
+                               ``c_residency_clear_counting``
+counters_energy_wrap           ``c_energy_carry``, ``c_energy_read_race``
 regs_*                         ``c_lock_refuses``, ``c_vf_pending_refuses``,
                                ``c_weights_pending_refuses``, ``c_limits_pending_refuses``,
                                ``c_commit_at_boundary``, ``c_access_at_adoption``,
@@ -672,6 +712,5 @@ The top-level test of the evaluator's two clients shows both sharing it with
 exact results, but cannot show from the ports that two requests met in one
 cycle, and ``test-func-eval`` covers that collision at the unit. Reads of
 STATUS.HOT and STATUS.CRITICAL within two cycles of a trip are not checked.
-The saturation of DROOP_COUNT1, DROOP_COUNT2 and the RES_* counters at
-2^32 - 1 and the wrap of ENERGY at 2^64 take too long to reach in
-simulation and are not tested at the top level.
+DROOP_COUNT1, DROOP_COUNT2, the RES_* counters and ENERGY reach their ends by
+deposit only and are never counted up from zero to them.

@@ -55,13 +55,7 @@ module mvp_leak_current
   localparam int unsigned ExpIntW   = 10;
   localparam int unsigned ScaledW   = PowerW + EvalResW;
   localparam int unsigned SumW      = ScaledW;
-  localparam int unsigned TotalW    = PowerW + CoreIdxW;
-  localparam int unsigned AmpsW     = ScaledW + 8;
-  localparam int unsigned WholeW    = AmpsW - EvalArgW;
-  localparam int unsigned ExpoW     = 3;
   localparam int unsigned ShiftW    = 6;
-  localparam int unsigned FifoDepth = 4;
-  localparam int unsigned FifoPtrW  = 2;
   // verilog_format: on
 
   typedef logic signed [OperandAW-1:0] operand_a_t;
@@ -70,13 +64,8 @@ module mvp_leak_current
   typedef logic signed [ExpIntW-1:0] exp_int_t;
   // verilog_format: off
   typedef logic [ScaledW-1:0]  scaled_t;
-  typedef logic [TotalW-1:0]   total_t;
-  typedef logic [AmpsW-1:0]    amps_t;
-  typedef logic [WholeW-1:0]   whole_t;
-  typedef logic [EvalArgW:0]   low_t;
   typedef logic [EvalTagW-1:0] tag_t;
   typedef logic [EvalResW-1:0] result_t;
-  typedef logic [ExpoW-1:0]    expo_t;
   // verilog_format: on
 
   typedef enum logic [1:0] {
@@ -93,17 +82,7 @@ module mvp_leak_current
     exp_int_t exponent;
   } slot_t;
 
-  // Evaluator request awaiting its response
-  typedef struct packed {
-    func_e    func;
-    tag_t     tag;
-    exp_int_t exponent;
-  } pending_t;
-
-  // verilog_format: off
-  localparam power_t PowerMax     = '1;
-  localparam current_t CurrentMax = '1;
-  // verilog_format: on
+  localparam power_t PowerMax = '1;
 
   // A nonzero L0 x E is at least 2^16, so exponents from LeakSatExp up
   // saturate, and those down to LeakZeroExp shift every bit of it out
@@ -127,23 +106,6 @@ module mvp_leak_current
     end
     shifted = {value, LeakWiden'(0)} >> shift_t'(exp_int_t'(LeakBias) - exponent);
     return (shifted[WideW-1:PowerW] != '0) ? PowerMax : shifted[PowerW-1:0];
-  endfunction
-
-  function automatic current_t current_scale(whole_t value, expo_t exponent);
-    whole_t shifted;
-    shifted = value >> exponent;
-    return (shifted[WholeW-1:CurrentW] != '0) ? CurrentMax : shifted[CurrentW-1:0];
-  endfunction
-
-  function automatic expo_t msb_index(vcode_t code);
-    expo_t index;
-    index = '0;
-    for (int bit_pos = 0; bit_pos < VcodeW; bit_pos++) begin
-      if (code[bit_pos]) begin
-        index = expo_t'(bit_pos);
-      end
-    end
-    return index;
   endfunction
 
   // ==========================================================================
@@ -188,8 +150,12 @@ module mvp_leak_current
   // term, because it reads the rail term's sum in the carry-save stage.
   logic                        rail_term_wait_q;
   logic        [   CoreIdxW:0] next_core_q;
-  logic                        result_wait_q;
-  logic                        current_wait_q;
+  logic                        result_wait;
+  logic        [ EvalArgW-1:0] result;
+  tag_t                        result_core;
+  exp_int_t                    result_exponent;
+  logic                        current_wait;
+  result_t                     recip;
   logic                        issue_rail_term;
   logic                        issue_temp_term;
   logic                        issue_leak;
@@ -206,11 +172,6 @@ module mvp_leak_current
   logic        [ CoreIdxW-1:0] next_index;
   logic signed [TempDiffW-1:0] temp_diff;
   logic signed [RailDiffW-1:0] rail_diff;
-  logic        [ EvalArgW-1:0] result_q;
-  tag_t                        result_core_q;
-  exp_int_t                    result_exponent_q;
-  power_t                      pkg_power_q;
-  result_t                     recip;
   logic                        clk_operand;
 
   assign next_index = next_core_q[CoreIdxW-1:0];
@@ -218,18 +179,18 @@ module mvp_leak_current
   assign temp_diff = $signed({1'b0, temp_q[next_index]}) - $signed({1'b0, cfg_q.t0, TempFracW'(0)});
   assign rail_diff = $signed({1'b0, rail_q}) - $signed({1'b0, cfg_q.v0});
 
-  assign issue_leak = result_wait_q;
+  assign issue_leak = result_wait;
   assign issue_rail_term = !issue_leak && rail_term_wait_q;
   assign issue_temp_term = !issue_leak && !rail_term_wait_q && cores_left
       && !(operand_valid_q && (operand_slot_q.op inside {OpRailTerm, OpTempTerm}));
   assign issue_current   = CURRENT_LIMIT_EN && !issue_leak && !rail_term_wait_q
-      && !issue_temp_term && current_wait_q;
+      && !issue_temp_term && current_wait;
   assign issue = issue_leak || issue_rail_term || issue_temp_term || issue_current;
 
   always_comb begin
-    operand_slot_d = '{op: OpLeak, core: result_core_q, exponent: result_exponent_q};
+    operand_slot_d = '{op: OpLeak, core: result_core, exponent: result_exponent};
     operand_a_d    = operand_a_t'({1'b0, cfg_q.l0});
-    operand_b_d    = operand_b_t'({1'b0, result_q});
+    operand_b_d    = operand_b_t'({1'b0, result});
     if (issue_rail_term) begin
       operand_slot_d = '{op: OpRailTerm, core: '0, exponent: '0};
       operand_a_d    = operand_a_t'($signed(cfg_q.coef_v));
@@ -240,7 +201,7 @@ module mvp_leak_current
       operand_b_d    = operand_b_t'(temp_diff);
     end else if (issue_current) begin
       operand_slot_d = '{op: OpCurrent, core: '0, exponent: '0};
-      operand_a_d    = operand_a_t'({1'b0, pkg_power_q});
+      operand_a_d    = operand_a_t'({1'b0, pkg_power_o});
       operand_b_d    = operand_b_t'({1'b0, recip[EvalArgW-1:0]});
     end
   end
@@ -338,7 +299,7 @@ module mvp_leak_current
     unique case (part_slot_q.op)
       OpTempTerm: addend = sum_t'(rail_term_q) <<< TempFracW;
       OpLeak:     addend = sum_t'({1'b0, cfg_q.l0}) <<< EvalArgW;
-      OpCurrent:  addend = recip[EvalArgW] ? sum_t'({1'b0, pkg_power_q}) <<< EvalArgW : '0;
+      OpCurrent:  addend = recip[EvalArgW] ? sum_t'({1'b0, pkg_power_o}) <<< EvalArgW : '0;
       default:    addend = '0;
     endcase
   end
@@ -417,124 +378,38 @@ module mvp_leak_current
   end
 
   // ==========================================================================
-  // Evaluator requests
+  // Evaluator requests and responses
   // ==========================================================================
-  logic                     request_valid_q;
-  eval_req_t                request_q;
-  logic                     exp_load;
-  logic                     recip_load;
-  logic                     request_load;
-  logic      [EvalArgW-1:0] recip_arg;
-  eval_req_t                request_d;
-  pending_t                 pending_d;
-  logic                     clk_request;
+  logic                exp_load;
+  logic                recip_load;
+  logic [EvalArgW-1:0] recip_arg;
+  logic                recip_valid;
 
-  assign exp_load     = pair_valid_q && (pair_slot_q.op == OpTempTerm);
-  assign request_load = exp_load || recip_load;
+  assign exp_load = pair_valid_q && (pair_slot_q.op == OpTempTerm);
 
-  always_comb begin
-    request_d = '{func: FuncExp2, arg: sum[ExpIntLsb-1:ExpLsb], tag: pair_slot_q.core};
-    pending_d = '{func: FuncExp2, tag: pair_slot_q.core, exponent: sum[ExpIntLsb+:ExpIntW]};
-    if (!exp_load) begin
-      request_d = '{func: FuncRecip, arg: recip_arg, tag: '0};
-      pending_d = '{func: FuncRecip, tag: '0, exponent: '0};
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      request_valid_q <= 1'b0;
-    end else if (request_load) begin
-      request_valid_q <= 1'b1;
-    end else if (eval_req_ready_i) begin
-      request_valid_q <= 1'b0;
-    end
-  end
-
-  mvp_clock_gate u_gate_request (
-      .clk_i    (clk_i),
-      .en_i     (request_load),
-      .test_en_i(1'b0),
-      .clk_o    (clk_request)
+  mvp_leak_eval #(
+      .ExponentW(ExpIntW)
+  ) u_eval (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .interval_start_i (interval_start_i),
+      .exp_load_i       (exp_load),
+      .exp_arg_i        (sum[ExpIntLsb-1:ExpLsb]),
+      .exp_tag_i        (pair_slot_q.core),
+      .exp_exponent_i   (sum[ExpIntLsb+:ExpIntW]),
+      .recip_load_i     (recip_load),
+      .recip_arg_i      (recip_arg),
+      .eval_req_valid_o (eval_req_valid_o),
+      .eval_req_ready_i (eval_req_ready_i),
+      .eval_req_o       (eval_req_o),
+      .eval_rsp_valid_i (eval_rsp_valid_i),
+      .eval_rsp_i       (eval_rsp_i),
+      .result_wait_o    (result_wait),
+      .result_o         (result),
+      .result_tag_o     (result_core),
+      .result_exponent_o(result_exponent),
+      .recip_valid_o    (recip_valid)
   );
-
-  always_ff @(posedge clk_request) begin
-    request_q <= request_d;
-  end
-
-  assign eval_req_valid_o = request_valid_q;
-  assign eval_req_o       = request_q;
-
-  // ==========================================================================
-  // Requests awaiting a response
-  // ==========================================================================
-  pending_t [FifoDepth-1:0] pending_q;
-  logic     [ FifoPtrW-1:0] write_ptr_q;
-  logic     [ FifoPtrW-1:0] read_ptr_q;
-  logic     [   FifoPtrW:0] pending_count_q;
-  pending_t                 pending_head;
-  logic                     response;
-  logic                     clk_pending;
-
-  assign response     = eval_rsp_valid_i && (eval_rsp_i.client == 1'(ClientLeak));
-  assign pending_head = pending_q[read_ptr_q];
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      write_ptr_q     <= '0;
-      read_ptr_q      <= '0;
-      pending_count_q <= '0;
-    end else if (request_load || response) begin
-      if (request_load) begin
-        write_ptr_q <= write_ptr_q + FifoPtrW'(1);
-      end
-      if (response) begin
-        read_ptr_q <= read_ptr_q + FifoPtrW'(1);
-      end
-      pending_count_q <= pending_count_q + (FifoPtrW + 1)'(request_load)
-          - (FifoPtrW + 1)'(response);
-    end
-  end
-
-  mvp_clock_gate u_gate_pending (
-      .clk_i    (clk_i),
-      .en_i     (request_load),
-      .test_en_i(1'b0),
-      .clk_o    (clk_pending)
-  );
-
-  always_ff @(posedge clk_pending) begin
-    pending_q[write_ptr_q] <= pending_d;
-  end
-
-  // ==========================================================================
-  // 2^f results
-  // ==========================================================================
-  logic exp_response;
-  logic clk_result;
-
-  assign exp_response = response && (pending_head.func == FuncExp2);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      result_wait_q <= 1'b0;
-    end else begin
-      result_wait_q <= exp_response;
-    end
-  end
-
-  mvp_clock_gate u_gate_result (
-      .clk_i    (clk_i),
-      .en_i     (exp_response),
-      .test_en_i(1'b0),
-      .clk_o    (clk_result)
-  );
-
-  always_ff @(posedge clk_result) begin
-    result_q          <= eval_rsp_i.result[EvalArgW-1:0];
-    result_core_q     <= pending_head.tag;
-    result_exponent_q <= pending_head.exponent;
-  end
 
   // ==========================================================================
   // Leakage scale and saturation
@@ -596,307 +471,70 @@ module mvp_leak_current
   end
 
   // ==========================================================================
-  // Package power
+  // Package power and current
   // ==========================================================================
-  total_t            dyn_sum_q;
-  total_t            leak_sum_q;
-  logic   [TotalW:0] pkg_total;
-  logic              pkg_start_q;
-  logic              sums_enable;
-  logic              clk_sums;
-  logic              clk_pkg;
+  logic current_load;
 
-  assign sums_enable = interval_start_i || dyn_valid_i || leak_valid_q;
+  assign current_load = sum_valid_q && (sum_slot_q.op == OpCurrent);
 
-  mvp_clock_gate u_gate_sums (
-      .clk_i    (clk_i),
-      .en_i     (sums_enable),
-      .test_en_i(1'b0),
-      .clk_o    (clk_sums)
+  mvp_leak_package #(
+      .NUM_CORES       (NUM_CORES),
+      .CURRENT_LIMIT_EN(CURRENT_LIMIT_EN),
+      .ProductW        (ScaledW)
+  ) u_package (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .interval_start_i(interval_start_i),
+      .cycle_i         (cycle_i),
+      .dyn_valid_i     (dyn_valid_i),
+      .dyn_i           (dyn_i),
+      .leak_valid_i    (leak_valid_q),
+      .leak_i          (leak_q),
+      .est_done_i      (est_done_i),
+      .rail_i          (rail_q),
+      .recip_valid_i   (recip_valid),
+      .recip_result_i  (eval_rsp_i.result),
+      .current_issue_i (issue_current),
+      .product_valid_i (current_load),
+      .product_i       (sum_q),
+      .recip_load_o    (recip_load),
+      .recip_arg_o     (recip_arg),
+      .recip_o         (recip),
+      .current_wait_o  (current_wait),
+      .pkg_valid_o     (pkg_valid_o),
+      .pkg_power_o     (pkg_power_o),
+      .pkg_current_o   (pkg_current_o),
+      .busy_end_o      (busy_end_o)
   );
-
-  always_ff @(posedge clk_sums) begin
-    if (interval_start_i) begin
-      dyn_sum_q  <= '0;
-      leak_sum_q <= '0;
-    end else begin
-      if (dyn_valid_i) begin
-        dyn_sum_q <= dyn_sum_q + total_t'(dyn_i.power);
-      end
-      if (leak_valid_q) begin
-        leak_sum_q <= leak_sum_q + total_t'(leak_q);
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      pkg_start_q <= 1'b0;
-    end else begin
-      pkg_start_q <= est_done_i;
-    end
-  end
-
-  assign pkg_total = {1'b0, dyn_sum_q} + {1'b0, leak_sum_q};
-
-  mvp_clock_gate u_gate_pkg (
-      .clk_i    (clk_i),
-      .en_i     (pkg_start_q),
-      .test_en_i(1'b0),
-      .clk_o    (clk_pkg)
-  );
-
-  always_ff @(posedge clk_pkg or negedge rst_ni) begin
-    if (!rst_ni) begin
-      pkg_power_q <= '0;
-    end else begin
-      pkg_power_q <= (pkg_total[TotalW:PowerW] != '0) ? PowerMax : pkg_total[PowerW-1:0];
-    end
-  end
-
-  assign pkg_power_o = pkg_power_q;
-
-  // ==========================================================================
-  // Package current
-  // ==========================================================================
-  logic pkg_done;
-
-  if (CURRENT_LIMIT_EN) begin : g_current
-    logic     recip_wait_q;
-    logic     recip_response;
-    result_t  recip_q;
-    amps_t    times_128;
-    amps_t    times_64;
-    amps_t    times_8;
-    amps_t    amps_sum;
-    amps_t    amps_carry;
-    low_t     amps_low;
-    logic     amps_pair_load;
-    logic     amps_pair_valid_q;
-    whole_t   amps_sum_q;
-    whole_t   amps_carry_q;
-    logic     amps_low_carry_q;
-    logic     amps_valid_q;
-    whole_t   amps_q;
-    current_t current_q;
-    expo_t    exponent;
-    logic     clk_recip;
-    logic     clk_amps_pair;
-    logic     clk_amps;
-    logic     clk_current;
-
-    // 1/x of the rail code's mantissa, requested in cycle 1
-    assign exponent  = msb_index(rail_q);
-    assign recip_arg = EvalArgW'({rail_q, EvalArgW'(0)} >> exponent);
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        recip_wait_q <= 1'b0;
-      end else begin
-        recip_wait_q <= interval_start_i;
-      end
-    end
-
-    assign recip_load     = recip_wait_q;
-    assign recip_response = response && (pending_head.func == FuncRecip);
-
-    mvp_clock_gate u_gate_recip (
-        .clk_i    (clk_i),
-        .en_i     (recip_response),
-        .test_en_i(1'b0),
-        .clk_o    (clk_recip)
-    );
-
-    always_ff @(posedge clk_recip) begin
-      recip_q <= eval_rsp_i.result;
-    end
-
-    assign recip = recip_q;
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        current_wait_q <= 1'b0;
-      end else if (pkg_start_q) begin
-        current_wait_q <= 1'b1;
-      end else if (issue_current) begin
-        current_wait_q <= 1'b0;
-      end
-    end
-
-    // P x R x 200 = (P x R) x (128 + 64 + 8), 200 steps of 5 mV per volt.
-    // The three copies are reduced to a carry-save pair and only its low 16
-    // bits are added here, because the shift by 16 keeps nothing of them but
-    // their carry. The upper bits are added in the next stage, away from sum_q
-    // and its load of the leakage shifter, and the shift by e and saturation
-    // follow in the stage after.
-    assign amps_pair_load = sum_valid_q && (sum_slot_q.op == OpCurrent);
-
-    assign times_128 = amps_t'(sum_q) << 7;
-    assign times_64 = amps_t'(sum_q) << 6;
-    assign times_8 = amps_t'(sum_q) << 3;
-
-    assign amps_sum = times_128 ^ times_64 ^ times_8;
-    assign amps_carry = ((times_128 & times_64) | (times_128 & times_8) | (times_64 & times_8)) << 1;
-    assign amps_low = low_t'(amps_sum[EvalArgW-1:0]) + low_t'(amps_carry[EvalArgW-1:0]);
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        amps_pair_valid_q <= 1'b0;
-        amps_valid_q      <= 1'b0;
-      end else begin
-        amps_pair_valid_q <= amps_pair_load;
-        amps_valid_q      <= amps_pair_valid_q;
-      end
-    end
-
-    mvp_clock_gate u_gate_amps_pair (
-        .clk_i    (clk_i),
-        .en_i     (amps_pair_load),
-        .test_en_i(1'b0),
-        .clk_o    (clk_amps_pair)
-    );
-
-    always_ff @(posedge clk_amps_pair) begin
-      amps_sum_q       <= amps_sum[AmpsW-1:EvalArgW];
-      amps_carry_q     <= amps_carry[AmpsW-1:EvalArgW];
-      amps_low_carry_q <= amps_low[EvalArgW];
-    end
-
-    mvp_clock_gate u_gate_amps (
-        .clk_i    (clk_i),
-        .en_i     (amps_pair_valid_q),
-        .test_en_i(1'b0),
-        .clk_o    (clk_amps)
-    );
-
-    always_ff @(posedge clk_amps) begin
-      amps_q <= amps_sum_q + amps_carry_q + whole_t'(amps_low_carry_q);
-    end
-
-    mvp_clock_gate u_gate_current (
-        .clk_i    (clk_i),
-        .en_i     (amps_valid_q),
-        .test_en_i(1'b0),
-        .clk_o    (clk_current)
-    );
-
-    always_ff @(posedge clk_current or negedge rst_ni) begin
-      if (!rst_ni) begin
-        current_q <= '0;
-      end else if (rail_q == '0) begin
-        current_q <= CurrentMax;
-      end else begin
-        current_q <= current_scale(amps_q, exponent);
-      end
-    end
-
-    assign pkg_current_o = current_q;
-    assign pkg_done      = amps_valid_q;
-  end else begin : g_no_current
-    assign recip_arg      = '0;
-    assign recip_load     = 1'b0;
-    assign recip          = '0;
-    assign current_wait_q = 1'b0;
-    assign pkg_current_o  = '0;
-    assign pkg_done       = 1'b0;
-  end
-
-  // ==========================================================================
-  // Completion
-  // ==========================================================================
-  logic   pkg_final;
-  logic   pkg_valid_q;
-  cycle_t busy_end_q;
-  logic   clk_busy_end;
-
-  assign pkg_final = CURRENT_LIMIT_EN ? pkg_done : pkg_start_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      pkg_valid_q <= 1'b0;
-    end else begin
-      pkg_valid_q <= pkg_final;
-    end
-  end
-
-  mvp_clock_gate u_gate_busy_end (
-      .clk_i    (clk_i),
-      .en_i     (pkg_valid_q),
-      .test_en_i(1'b0),
-      .clk_o    (clk_busy_end)
-  );
-
-  always_ff @(posedge clk_busy_end or negedge rst_ni) begin
-    if (!rst_ni) begin
-      busy_end_q <= '0;
-    end else begin
-      busy_end_q <= cycle_i;
-    end
-  end
-
-  assign pkg_valid_o = pkg_valid_q;
-  assign busy_end_o  = busy_end_q;
 
   // ==========================================================================
   // Assertions
   // ==========================================================================
-  `MVP_ASSERT(a_req_hold, eval_req_valid_o && !eval_req_ready_i |=> eval_req_valid_o && $stable
-                          (eval_req_o), clk_i, rst_ni)
-  `MVP_ASSERT(a_req_no_overrun, request_load |-> !request_valid_q || eval_req_ready_i, clk_i,
-              rst_ni)
-  `MVP_ASSERT(a_req_one_source, !(exp_load && recip_load), clk_i, rst_ni)
-  `MVP_ASSERT(a_pending_room,
-              request_load |-> (pending_count_q < (FifoPtrW + 1)'(FifoDepth)) || response, clk_i,
-              rst_ni)
-  `MVP_ASSERT(a_rsp_requested, response |-> pending_count_q != '0, clk_i, rst_ni)
-  `MVP_ASSERT(a_rsp_in_order, response |-> eval_rsp_i.tag == pending_head.tag, clk_i, rst_ni)
-  `MVP_ASSERT(a_exp_range, exp_response |-> eval_rsp_i.result[EvalResW-1], clk_i, rst_ni)
   `MVP_ASSERT(a_leak_in_window, leak_valid_q |-> cycle_i != '0 && cycle_i <= WindowCycle, clk_i,
               rst_ni)
-  `MVP_ASSERT(a_dyn_in_interval, dyn_valid_i |-> !interval_start_i && 32'(dyn_i.core) < NUM_CORES,
-              clk_i, rst_ni)
-  `MVP_ASSERT(a_pkg_deadline, pkg_valid_o |-> cycle_i <= WindowCycle - cycle_t'(2), clk_i, rst_ni)
 
 `ifndef SYNTHESIS
   logic pipeline_idle;
 
   assign pipeline_idle = !operand_valid_q && !part_valid_q && !pair_valid_q && !sum_valid_q
-      && !leak_valid_q && !result_wait_q && !request_valid_q && (pending_count_q == '0);
+      && !leak_valid_q && !result_wait;
 
   `MVP_ASSERT(a_idle_at_start, interval_start_i |-> pipeline_idle, clk_i, rst_ni)
 
   // Per-interval bookkeeping, for the schedule checks only
-  logic [MaxCores-1:0] dyn_seen_q;
-  logic [  CoreIdxW:0] leak_count_q;
-  logic                pkg_seen_q;
+  logic [CoreIdxW:0] leak_count_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      dyn_seen_q   <= '0;
       leak_count_q <= '0;
-      pkg_seen_q   <= 1'b0;
     end else if (interval_start_i) begin
-      dyn_seen_q   <= '0;
       leak_count_q <= '0;
-      pkg_seen_q   <= 1'b0;
-    end else begin
-      if (dyn_valid_i) begin
-        dyn_seen_q[dyn_i.core] <= 1'b1;
-      end
-      if (leak_valid_q) begin
-        leak_count_q <= leak_count_q + (CoreIdxW + 1)'(1);
-      end
-      if (pkg_valid_o) begin
-        pkg_seen_q <= 1'b1;
-      end
+    end else if (leak_valid_q) begin
+      leak_count_q <= leak_count_q + (CoreIdxW + 1)'(1);
     end
   end
 
-  `MVP_ASSERT(a_dyn_once, dyn_valid_i |-> !dyn_seen_q[dyn_i.core], clk_i, rst_ni)
   `MVP_ASSERT(a_leak_before_done, est_done_i |-> 32'(leak_count_q) == NUM_CORES, clk_i, rst_ni)
-  `MVP_ASSERT(a_pkg_once, pkg_valid_o |-> !pkg_seen_q, clk_i, rst_ni)
-  `MVP_ASSERT(a_pkg_before_window,
-              cycle_i == WindowCycle - cycle_t'(2) |-> pkg_seen_q || pkg_valid_o, clk_i, rst_ni)
 `endif
 
   // ==========================================================================

@@ -24,6 +24,8 @@ ${MVP_ROOT}/rtl/mvp_cap_ctrl.sv
 ${MVP_ROOT}/rtl/mvp_snap_engine.sv
 ${MVP_ROOT}/rtl/mvp_thermal.sv
 ${MVP_ROOT}/rtl/mvp_telemetry_in.sv
+${MVP_ROOT}/rtl/mvp_leak_eval.sv
+${MVP_ROOT}/rtl/mvp_leak_package.sv
 ${MVP_ROOT}/rtl/mvp_leak_current.sv
 ${MVP_ROOT}/rtl/mvp_window_mon.sv
 ${MVP_ROOT}/rtl/mvp_held_set.sv

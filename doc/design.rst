@@ -50,7 +50,8 @@ Telemetry input      ``mvp_telemetry_in``   interval       ``mvp_snap_engine``,
                                                            ``mvp_thermal``
 Power estimator      ``mvp_power_est``      interval
 Function evaluator   ``mvp_func_eval``      on request     table package
-Leakage and current  ``mvp_leak_current``   interval
+Leakage and current  ``mvp_leak_current``   interval       ``mvp_leak_eval``,
+                                                           ``mvp_leak_package``
 Window monitor       ``mvp_window_mon``     interval       ``mvp_held_set``
 Capping controller   ``mvp_cap_ctrl``       control period
 Budget allocator     ``mvp_budget_alloc``   control period ``mvp_alloc_cores``,
@@ -129,6 +130,15 @@ the package results are final nine cycles after the estimator's last result,
 or two cycles after it without the current. With ``CURRENT_LIMIT_EN = 0``
 the current's evaluator request, the 1/V register, its scaling stages and the
 package current are left out by generate.
+
+The unit is written as three modules. ``mvp_leak_current`` holds the cycle-0
+samples, the shared multiplier and the leakage scaling with the per-core
+leakage registers. ``mvp_leak_eval`` holds the evaluator request register, the
+queue of up to four requests that await a response and the register that
+keeps each result of 2 to the fraction for its leakage slot.
+``mvp_leak_package`` holds the package sums and power, the 1/V request and
+register, the two stages that scale the current by 200, the package current
+and the completion registers.
 
 The window monitor updates both averages in cycles 558 to 560 and the energy
 counter in cycles 559 and 560, as a low add with its carry followed by the

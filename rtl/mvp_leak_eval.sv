@@ -186,6 +186,10 @@ module mvp_leak_eval
   `MVP_ASSERT(a_req_no_overrun, request_load |-> !request_valid_q || eval_req_ready_i, clk_i,
               rst_ni)
   `MVP_ASSERT(a_req_one_source, !(exp_load_i && recip_load_i), clk_i, rst_ni)
+
+  // The allocator posts its weight reciprocal without waiting, because a
+  // leakage request never follows another in the next cycle
+  `MVP_ASSERT(a_req_spaced, eval_req_valid_o |=> !eval_req_valid_o, clk_i, rst_ni)
   `MVP_ASSERT(a_pending_room,
               request_load |-> (pending_count_q < (FifoPtrW + 1)'(FifoDepth)) || response, clk_i,
               rst_ni)

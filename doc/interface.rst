@@ -678,7 +678,9 @@ request has already waited therefore sets TIMED_OUT at the next tick, which
 for P = 1 is the cycle after the access cycle, and a write that raises
 CLK_TIMEOUT extends the wait. For a write that keeps P, the bound on L above
 holds for the new value. A write that changes P keeps the number reached,
-and the later ticks come every P cycles of the new value. Ticks stop while
+and the later ticks come every P cycles of the new value, the first of them
+in one of the first P cycles in which the new value applies. The same holds
+for the first tick after a time at 0. Ticks stop while
 CLK_TIMEOUT is 0, and the number reached is kept, so a ratio request does not
 count the time it waits with the timeout disabled.
 

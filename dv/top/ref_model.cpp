@@ -768,43 +768,82 @@ std::optional<RefModel::TimeoutWindow> RefModel::reg_timeout(uint64_t rise, unsi
   return std::nullopt;
 }
 
-// The first tick at or after the rise starts the count at zero and every
-// later tick adds one, while the field is not zero. The request times out at
-// the first tick whose count has reached ceil((CLK_TIMEOUT - 1) / P). This
-// reading keeps CLK_TIMEOUT <= L <= CLK_TIMEOUT + 2P - 2 for every phase,
-// which counting each tick after the rise cycle would not.
+// Ticks are numbered from the first one at or after the rise, and the request
+// times out at the first tick whose number has reached K for the field as it
+// is at that tick. A segment of one field value keeps the tick phase of the
+// segment before only when P is unchanged and the field was never 0 between.
+// Otherwise the first tick of the segment may fall in any of its first P
+// cycles, since the phase of the shared tick is not seen at the ports, and
+// every such phase is followed.
 std::optional<RefModel::TimeoutWindow> RefModel::clk_timeout(uint64_t rise, unsigned initial,
                                                              const std::vector<TimeoutWrite>& writes,
                                                              uint64_t horizon) {
-  unsigned tick     = initial != 0 ? clk_tick(initial) : 0;
-  bool     has_zero = initial == 0;
+  struct Segment {
+    uint64_t first;
+    uint64_t last;
+    unsigned value;
+  };
+  std::vector<Segment> segments;
+  uint64_t             first = rise;
+  unsigned             value = initial;
   for (const auto& write : writes) {
-    if (write.value == 0) {
-      has_zero = true;
+    if (write.cycle < rise) {
+      value = write.value;
       continue;
     }
-    if (tick != 0 && clk_tick(write.value) != tick) return std::nullopt;
-    tick = clk_tick(write.value);
+    if (write.cycle >= horizon) break;
+    segments.push_back({first, write.cycle, value});
+    first = write.cycle + 1;
+    value = write.value;
   }
-  if (tick == 0 || (tick > 1 && has_zero)) return std::nullopt;
+  segments.push_back({first, horizon, value});
 
+  // Number reached, and the next tick while the phase carries over
+  struct Count {
+    int64_t  number;
+    uint64_t next_tick;
+    unsigned tick;
+  };
+  std::vector<Count>           counts = {{-1, 0, 0}};
   std::optional<TimeoutWindow> window;
-  for (unsigned phase = 0; phase < tick; ++phase) {
-    int64_t count = -1;
-    bool    found = false;
-    for (uint64_t cycle = rise; cycle <= horizon && !found; ++cycle) {
-      unsigned limit = field_in(cycle, initial, writes);
-      if (limit == 0 || cycle % tick != phase) continue;
-      ++count;
-      if (count >= static_cast<int64_t>((limit - 1 + tick - 1) / tick)) {
-        found = true;
-        if (!window) window = TimeoutWindow{cycle, cycle};
-        window->earliest = std::min(window->earliest, cycle);
-        window->latest   = std::max(window->latest, cycle);
+  auto record = [&window](uint64_t cycle) {
+    if (!window) window = TimeoutWindow{cycle, cycle};
+    window->earliest = std::min(window->earliest, cycle);
+    window->latest   = std::max(window->latest, cycle);
+  };
+
+  for (const Segment& segment : segments) {
+    std::vector<Count> next;
+    if (segment.value == 0) {
+      for (const Count& count : counts) next.push_back({count.number, 0, 0});
+      counts = next;
+      continue;
+    }
+    const unsigned tick  = clk_tick(segment.value);
+    const int64_t  limit = (segment.value - 1 + tick - 1) / tick;
+    for (const Count& count : counts) {
+      std::vector<uint64_t> starts;
+      if (count.tick == tick) {
+        starts.push_back(count.next_tick);
+      } else {
+        for (unsigned phase = 0; phase < tick; ++phase) starts.push_back(segment.first + phase);
+      }
+      for (uint64_t start : starts) {
+        const int64_t  wanted = std::max<int64_t>(0, limit - count.number - 1);
+        const uint64_t cycle  = start + static_cast<uint64_t>(wanted) * tick;
+        if (cycle <= segment.last) {
+          record(cycle);
+          continue;
+        }
+        const uint64_t ticks = start > segment.last ? 0 : (segment.last - start) / tick + 1;
+        next.push_back({count.number + static_cast<int64_t>(ticks), start + ticks * tick, tick});
       }
     }
-    if (!found) return std::nullopt;
+    counts = next;
   }
+
+  // A phase that has not timed out by horizon leaves the window open
+  if (!counts.empty()) return std::nullopt;
   return window;
 }
 

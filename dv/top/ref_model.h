@@ -186,7 +186,8 @@ class RefModel {
   // Cycles in which a request times out, earliest and latest. The request
   // rose in cycle rise with the field at initial, the writes are in cycle
   // order, and no acknowledge comes. An acknowledge first seen in the timeout
-  // cycle is in time, and the fault bits read set from the cycle after.
+  // cycle is in time. TIMED_OUT reads set from the cycle after it, and
+  // STATUS.REG_FAULT and STATUS.CLK_FAULT from the second cycle after it.
   struct TimeoutWindow {
     uint64_t earliest;
     uint64_t latest;
@@ -196,9 +197,8 @@ class RefModel {
                                                   const std::vector<TimeoutWrite>& writes,
                                                   uint64_t horizon);
   // Ratio request under CLK_TIMEOUT, over every phase of the shared tick.
-  // Exact for P = 1. Empty when it does not time out by horizon, and also
-  // when the values differ in P or a zero meets P above 1, which the
-  // datasheet leaves open.
+  // Exact when P is 1 throughout. Empty when some phase does not time out by
+  // horizon.
   static std::optional<TimeoutWindow> clk_timeout(uint64_t rise, unsigned initial,
                                                   const std::vector<TimeoutWrite>& writes,
                                                   uint64_t horizon);

@@ -257,6 +257,134 @@ VfGroup random_group(Plants& p) {
   return group;
 }
 
+// ----------------------------------------------------------------------------
+// Accesses on exact cycles
+// ----------------------------------------------------------------------------
+uint64_t now(Harness& h) { return h.cycles_since_reset(); }
+
+uint32_t timeouts(unsigned reg, unsigned clk) {
+  return MVP_FIELD_PUT(MVP_DVFS_TIMEOUT_REG, reg) | MVP_FIELD_PUT(MVP_DVFS_TIMEOUT_CLK, clk);
+}
+
+// APB accesses and one acknowledge placed on exact cycles
+struct TimedAccess {
+  uint64_t first;  // access cycle of a write, first access cycle of a read
+  bool     write;
+  uint32_t addr;
+  uint32_t data;   // write data, or the read data once run
+};
+
+// Fails when a planned cycle has already passed or two accesses overlap
+bool run_timed(Harness& h, std::vector<TimedAccess>& accesses, uint64_t ack_cycle,
+               const std::function<void()>& acknowledge) {
+  size_t next      = 0;
+  size_t in_flight = accesses.size();
+  bool   ack_due   = ack_cycle != UINT64_MAX;
+  for (;;) {
+    const uint64_t t = now(h);
+    if (ack_due && t >= ack_cycle) {
+      if (t > ack_cycle) {
+        h.fail("acknowledge planned for cycle %llu, now %llu", static_cast<unsigned long long>(ack_cycle),
+               static_cast<unsigned long long>(t));
+        return false;
+      }
+      acknowledge();
+      ack_due = false;
+    }
+    if (next < accesses.size() && t + 1 >= accesses[next].first) {
+      if (t + 1 > accesses[next].first || h.apb_busy()) {
+        h.fail("access to 0x%03x planned for cycle %llu cannot start (now %llu)", accesses[next].addr,
+               static_cast<unsigned long long>(accesses[next].first), static_cast<unsigned long long>(t));
+        return false;
+      }
+      h.apb_begin(accesses[next].write, accesses[next].addr, accesses[next].data);
+      in_flight = next++;
+    }
+    if (!ack_due && next == accesses.size() && !h.apb_busy()) return true;
+    h.step();
+    if (in_flight < accesses.size() && !h.apb_busy()) {
+      ApbResult result = h.apb_last();
+      if (result.slverr) h.fail("access to 0x%03x refused with PSLVERR", accesses[in_flight].addr);
+      if (!accesses[in_flight].write) accesses[in_flight].data = result.data;
+      in_flight = accesses.size();
+    }
+  }
+}
+
+// First cycle in which irq_o is high while the watch is armed
+struct IrqWatch {
+  bool     armed = false;
+  uint64_t first = UINT64_MAX;
+
+  void arm(Harness& h) {
+    armed = true;
+    first = h.irq() ? h.cycles_since_reset() : UINT64_MAX;
+  }
+};
+
+std::shared_ptr<IrqWatch> watch_irq(Harness& h) {
+  auto watch = std::make_shared<IrqWatch>();
+  h.add_checker([watch](Harness& hh) {
+    if (watch->armed && watch->first == UINT64_MAX && hh.irq()) watch->first = hh.cycles_since_reset();
+  });
+  return watch;
+}
+
+// ----------------------------------------------------------------------------
+// Fault cycles
+// ----------------------------------------------------------------------------
+// Cycle from which a fault bit reads set after a timeout in cycle timeout:
+// DVFS_STATUS.TIMED_OUT the cycle after, STATUS.REG_FAULT and CLK_FAULT the
+// second cycle after
+uint64_t set_from(uint32_t addr, uint64_t timeout) { return timeout + (addr == kRegStatus ? 2 : 1); }
+
+// Reads of the fault bits of one held request on planned cycles, and irq_o
+// with only this fault enabled, from a watch armed in the rise cycle. With P
+// above 1 the window holds more than one timeout cycle, and the reads and
+// irq_o must then agree with one of them, so a read may fall where the
+// window leaves the bit open.
+void check_fault_cycles(Harness& h, IrqWatch& irq, uint64_t rise, const RefModel::TimeoutWindow& window,
+                        std::vector<TimedAccess> reads, uint32_t fault, int core) {
+  if (!run_timed(h, reads, UINT64_MAX, [] {})) return;
+  while (now(h) <= set_from(kRegStatus, window.latest) + 1) h.step();
+  irq.armed = false;
+
+  // irq_o follows STATUS by one cycle
+  auto agrees = [&](uint64_t timeout) {
+    if (irq.first != set_from(kRegStatus, timeout) + 1) return false;
+    for (const TimedAccess& read : reads) {
+      const uint32_t bit = read.addr == kRegStatus ? fault : kTimedOutBit;
+      if (((read.data & bit) != 0) != (read.first >= set_from(read.addr, timeout))) return false;
+    }
+    return true;
+  };
+  bool agreed = false;
+  for (uint64_t timeout = window.earliest; timeout <= window.latest && !agreed; ++timeout) {
+    if (!agrees(timeout)) continue;
+    agreed = true;
+    h.info("request rose in cycle %llu, timed out in cycle %llu", static_cast<unsigned long long>(rise),
+           static_cast<unsigned long long>(timeout));
+  }
+
+  if (!agreed) {
+    std::string seen = "irq_o first high in ";
+    seen += irq.first == UINT64_MAX ? std::string("none") : std::to_string(irq.first);
+    for (const TimedAccess& read : reads) {
+      const bool status = read.addr == kRegStatus;
+      seen += std::string(", ") + (status ? (fault == kStRegFault ? "REG_FAULT " : "CLK_FAULT ") : "TIMED_OUT ") +
+              std::to_string((read.data & (status ? fault : kTimedOutBit)) != 0) + " in " + std::to_string(read.first);
+    }
+    h.fail("request rose in cycle %llu, model timeout in cycle %llu to %llu, no timeout cycle agrees with %s",
+           static_cast<unsigned long long>(rise), static_cast<unsigned long long>(window.earliest),
+           static_cast<unsigned long long>(window.latest), seen.c_str());
+  }
+  for (const TimedAccess& read : reads) {
+    if (read.addr != kRegStatus && !(read.data & kPendingBit))
+      h.fail("core %d DVFS_STATUS 0x%08x in cycle %llu without PENDING", core, read.data,
+             static_cast<unsigned long long>(read.first));
+  }
+}
+
 // ============================================================================
 // Tests
 // ============================================================================
@@ -309,19 +437,21 @@ MVP_TEST(dvfs_reg_fault) {
   settle(h);
 
   // Rise that the regulator never acknowledges
+  auto irq         = watch_irq(h);
   p.regulator.mode = AckMode::kNever;
   request(h, 0, 40);
   const unsigned hung_code = m.rail_target();
   if (!h.wait_until([](Harness& hh) { return hh.rail_req(); }, 200, "the rail request")) return;
-  uint64_t rise = h.cycle();
+  irq->arm(h);
+  const uint64_t rise = now(h);
   if (h.rail_vcode() != hung_code) h.fail("rail requested at %u, target %u", h.rail_vcode(), hung_code);
-  if (!h.wait_until([](Harness& hh) { return hh.irq(); }, timeout + 200, "irq_o after REG_TIMEOUT"))
-    return;
-  uint64_t delay = h.cycle() - rise;
-  if (delay < timeout || delay > timeout + 4)
-    h.fail("REG_FAULT interrupt %llu cycles after the request, REG_TIMEOUT %u",
-           static_cast<unsigned long long>(delay), timeout);
-  if (!(h.read(kRegStatus).data & kStRegFault)) h.fail("STATUS.REG_FAULT clear after the timeout");
+
+  // REG_FAULT in its last clear cycle and once set
+  const auto window = RefModel::reg_timeout(rise, timeout, {}, rise + timeout);
+  if (!window) return h.fail("no model timeout for REG_TIMEOUT %u", timeout);
+  const uint64_t last_clear = set_from(kRegStatus, window->earliest) - 1;
+  check_fault_cycles(h, *irq, rise, *window,
+                     {{last_clear, false, kRegStatus, 0}, {last_clear + 3, false, kRegStatus, 0}}, kStRegFault, 0);
 
   // Safe state: a legal rise is held, a decrease goes through
   request(h, 1, 20);
@@ -486,20 +616,23 @@ MVP_TEST(dvfs_clk_fault) {
   settle(h);
   const unsigned high_code = p.regulator.present;
 
+  // Decrease that the clock never acknowledges
+  auto irq         = watch_irq(h);
   p.clocks[0].mode = AckMode::kNever;
   request(h, 0, 10);
   if (!h.wait_until([](Harness& hh) { return hh.ratio_req(0); }, 200, "the ratio decrease")) return;
-  uint64_t rise = h.cycle();
-  if (!h.wait_until([](Harness& hh) { return hh.irq(); }, timeout + 200, "irq_o after CLK_TIMEOUT"))
-    return;
-  uint64_t delay = h.cycle() - rise;
-  if (delay < timeout || delay > timeout + 4)
-    h.fail("CLK_FAULT interrupt %llu cycles after the request, CLK_TIMEOUT %u",
-           static_cast<unsigned long long>(delay), timeout);
-  if (!(h.read(kRegStatus).data & kStClkFault)) h.fail("STATUS.CLK_FAULT clear after the timeout");
-  uint32_t status0 = h.read(core_reg(0, kDvfsStatus)).data;
-  if (!(status0 & kTimedOutBit) || !(status0 & kPendingBit))
-    h.fail("core 0 DVFS_STATUS 0x%08x, TIMED_OUT and PENDING expected", status0);
+  irq->arm(h);
+  const uint64_t rise = now(h);
+
+  // CLK_TIMEOUT 200 has P = 2, so the timeout falls in one of two cycles.
+  // TIMED_OUT is read in the cycle that tells them apart, and irq_o must
+  // agree with the same one.
+  const auto window = RefModel::clk_timeout(rise, timeout, {}, rise + 2 * timeout);
+  if (!window) return h.fail("no model timeout for CLK_TIMEOUT %u", timeout);
+  const uint64_t open = set_from(core_reg(0, kDvfsStatus), window->earliest);
+  check_fault_cycles(h, *irq, rise, *window,
+                     {{open, false, core_reg(0, kDvfsStatus), 0}, {open + 3, false, kRegStatus, 0}}, kStClkFault,
+                     0);
 
   // Core 1 falls; the rail would be free to fall to core 0's acknowledged
   // need, but a timed-out handshake blocks every rail decrease
@@ -524,11 +657,20 @@ MVP_TEST(dvfs_clk_fault) {
   h.write(kRegStatus, kStClkFault);
   if (h.read(kRegStatus).data & kStClkFault) h.fail("STATUS.CLK_FAULT not cleared");
 
-  // Late mode: a rise acknowledged after the timeout
+  // Late mode: a rise acknowledged after the timeout, with CLK_FAULT read in
+  // the cycle that tells the two timeout cycles apart
   p.clocks[2].mode       = AckMode::kLate;
   p.clocks[2].late_delay = 3 * timeout;
   request(h, 2, 30);
-  h.wait_until([](Harness& hh) { return hh.irq(); }, 4000, "CLK_FAULT on the late rise");
+  if (!h.wait_until([](Harness& hh) { return hh.ratio_req(2); }, 3000, "the ratio rise of core 2")) return;
+  irq->arm(h);
+  const uint64_t late_rise   = now(h);
+  const auto     late_window = RefModel::clk_timeout(late_rise, timeout, {}, late_rise + 2 * timeout);
+  if (!late_window) return h.fail("no model timeout for CLK_TIMEOUT %u", timeout);
+  const uint64_t late_open = set_from(kRegStatus, late_window->earliest);
+  check_fault_cycles(h, *irq, late_rise, *late_window,
+                     {{late_open, false, kRegStatus, 0}, {late_open + 3, false, core_reg(2, kDvfsStatus), 0}},
+                     kStClkFault, 2);
   p.clocks[2].mode = AckMode::kNormal;
   settle(h);
   if (h.read(core_reg(2, kDvfsStatus)).data & kTimedOutBit) h.fail("core 2 TIMED_OUT after the late acknowledge");
@@ -832,73 +974,29 @@ MVP_TEST(dvfs_vf_pair_refused) {
 // ============================================================================
 // Timeouts written during a wait
 // ============================================================================
-uint64_t now(Harness& h) { return h.cycles_since_reset(); }
-
-uint32_t timeouts(unsigned reg, unsigned clk) {
-  return MVP_FIELD_PUT(MVP_DVFS_TIMEOUT_REG, reg) | MVP_FIELD_PUT(MVP_DVFS_TIMEOUT_CLK, clk);
-}
-
-// APB accesses and one acknowledge placed on exact cycles
-struct TimedAccess {
-  uint64_t first;  // access cycle of a write, first access cycle of a read
-  bool     write;
-  uint32_t addr;
-  uint32_t data;   // write data, or the read data once run
-};
-
-// Fails when a planned cycle has already passed or two accesses overlap
-bool run_timed(Harness& h, std::vector<TimedAccess>& accesses, uint64_t ack_cycle,
-               const std::function<void()>& acknowledge) {
-  size_t next      = 0;
-  size_t in_flight = accesses.size();
-  bool   ack_due   = ack_cycle != UINT64_MAX;
-  for (;;) {
-    const uint64_t t = now(h);
-    if (ack_due && t >= ack_cycle) {
-      if (t > ack_cycle) {
-        h.fail("acknowledge planned for cycle %llu, now %llu", static_cast<unsigned long long>(ack_cycle),
-               static_cast<unsigned long long>(t));
-        return false;
-      }
-      acknowledge();
-      ack_due = false;
-    }
-    if (next < accesses.size() && t + 1 >= accesses[next].first) {
-      if (t + 1 > accesses[next].first || h.apb_busy()) {
-        h.fail("access to 0x%03x planned for cycle %llu cannot start (now %llu)", accesses[next].addr,
-               static_cast<unsigned long long>(accesses[next].first), static_cast<unsigned long long>(t));
-        return false;
-      }
-      h.apb_begin(accesses[next].write, accesses[next].addr, accesses[next].data);
-      in_flight = next++;
-    }
-    if (!ack_due && next == accesses.size() && !h.apb_busy()) return true;
-    h.step();
-    if (in_flight < accesses.size() && !h.apb_busy()) {
-      ApbResult result = h.apb_last();
-      if (result.slverr) h.fail("access to 0x%03x refused with PSLVERR", accesses[in_flight].addr);
-      if (!accesses[in_flight].write) accesses[in_flight].data = result.data;
-      in_flight = accesses.size();
-    }
-  }
-}
-
 enum class TimeoutPort { kRail, kRatio };
 
-// What a round aims at the timeout cycle X
+// What a round aims at the timeout cycle X, which the earliest and latest
+// cycles of the window bound when P is above 1
 enum class Probe {
-  kReadAt,     // fault bit read in cycle X, clear
-  kReadAfter,  // fault bit read once it must be set
-  kAckAt,      // acknowledge first high in cycle X, in time
-  kAckAfter,   // acknowledge first high in cycle X + 1, late
+  kReadAt,         // fault bit read in the earliest X, clear
+  kReadLastClear,  // fault bit read in the last cycle it must read clear
+  kReadAfter,      // fault bit read in the first cycle it must read set
+  kAckAt,          // acknowledge first high in cycle X, in time
+  kAckAfter,       // acknowledge first high in cycle X + 1, late
 };
 
-// TIMED_OUT reads set from the cycle after the timeout (it is set after L
-// cycles without an acknowledge). The datasheet gives no cycle for
-// STATUS.REG_FAULT and STATUS.CLK_FAULT, so they are checked clear in the
-// timeout cycle and set from the second cycle after it, leaving the cycle
-// between unjudged.
-uint64_t set_from(uint32_t addr, uint64_t timeout) { return timeout + (addr == kRegStatus ? 2 : 1); }
+const char* probe_name(Probe probe, uint32_t probe_addr) {
+  const bool status = probe_addr == kRegStatus;
+  switch (probe) {
+    case Probe::kReadAt: return status ? "STATUS read at the timeout" : "DVFS_STATUS read at the timeout";
+    case Probe::kReadLastClear: return "STATUS read in its last clear cycle";
+    case Probe::kReadAfter: return status ? "STATUS read once set" : "DVFS_STATUS read once set";
+    case Probe::kAckAt: return "acknowledge in the timeout cycle";
+    case Probe::kAckAfter: return "acknowledge one cycle late";
+  }
+  return "";
+}
 
 struct TimeoutCase {
   const char* what;
@@ -916,10 +1014,20 @@ constexpr uint32_t kTimeoutsReset = MVP_DVFS_TIMEOUT_RESET;
 constexpr unsigned kRegReset      = MVP_FIELD_GET(kTimeoutsReset, MVP_DVFS_TIMEOUT_REG);
 constexpr unsigned kClkReset      = MVP_FIELD_GET(kTimeoutsReset, MVP_DVFS_TIMEOUT_CLK);
 
-std::string describe_writes(const TimeoutCase& one, uint64_t rise) {
-  std::string text = std::to_string(one.initial) + " at the rise";
+// Cycles of a round are given from the rise, r
+std::string from_rise(uint64_t cycle, uint64_t rise) {
+  return cycle >= rise ? "r+" + std::to_string(cycle - rise) : "r-" + std::to_string(rise - cycle);
+}
+
+std::string describe_window(const RefModel::TimeoutWindow& window, uint64_t rise) {
+  if (window.earliest == window.latest) return from_rise(window.latest, rise);
+  return from_rise(window.earliest, rise) + " to " + from_rise(window.latest, rise);
+}
+
+std::string describe_writes(const TimeoutCase& one) {
+  std::string text = std::to_string(one.initial) + " in r";
   for (const auto& [offset, value] : one.writes)
-    text += ", " + std::to_string(value) + " in cycle " + std::to_string(rise + offset);
+    text += ", " + std::to_string(value) + " written in r+" + std::to_string(offset);
   return text;
 }
 
@@ -933,34 +1041,45 @@ struct TimeoutPlan {
   uint64_t                 ack_cycle = UINT64_MAX;
 };
 
-std::optional<TimeoutPlan> plan_round(TimeoutPort port, const TimeoutCase& one, Probe probe, uint32_t probe_addr,
-                                      uint64_t rise) {
-  const bool rail = port == TimeoutPort::kRail;
+std::optional<RefModel::TimeoutWindow> case_window(TimeoutPort port, const TimeoutCase& one, uint64_t rise) {
   std::vector<RefModel::TimeoutWrite> writes;
   for (const auto& [offset, value] : one.writes) writes.push_back({rise + offset, value});
   const uint64_t horizon = rise + 200000;
-  auto window = rail ? RefModel::reg_timeout(rise, one.initial, writes, horizon)
-                     : RefModel::clk_timeout(rise, one.initial, writes, horizon);
+  return port == TimeoutPort::kRail ? RefModel::reg_timeout(rise, one.initial, writes, horizon)
+                                    : RefModel::clk_timeout(rise, one.initial, writes, horizon);
+}
+
+std::optional<TimeoutPlan> plan_round(TimeoutPort port, const TimeoutCase& one, Probe probe, uint32_t probe_addr,
+                                      uint64_t rise) {
+  const bool rail   = port == TimeoutPort::kRail;
+  const auto window = case_window(port, one, rise);
   if (!window) return std::nullopt;
 
   TimeoutPlan plan;
   plan.window        = *window;
   uint64_t free_from = rise + 2;
-  for (const auto& write : writes) {
-    uint32_t data = rail ? timeouts(write.value, kClkReset) : timeouts(kRegReset, write.value);
-    if (write.cycle >= free_from + 3) plan.accesses.push_back({write.cycle - 3, false, kRegStatus, 0});
-    plan.accesses.push_back({write.cycle, true, kRegDvfsTimeout, data});
-    free_from = write.cycle + 2;
+  for (const auto& [offset, value] : one.writes) {
+    const uint64_t cycle = rise + offset;
+    const uint32_t data  = rail ? timeouts(value, kClkReset) : timeouts(kRegReset, value);
+    if (cycle >= free_from + 3) plan.accesses.push_back({cycle - 3, false, kRegStatus, 0});
+    plan.accesses.push_back({cycle, true, kRegDvfsTimeout, data});
+    free_from = cycle + 2;
   }
-  const bool exact = window->earliest == window->latest;
+  const bool     exact      = window->earliest == window->latest;
+  const uint64_t last_clear = set_from(probe_addr, window->earliest) - 1;
+  const uint64_t first_set  = set_from(probe_addr, window->latest);
   switch (probe) {
     case Probe::kReadAt:
       if (window->earliest < free_from) return std::nullopt;
       plan.accesses.push_back({window->earliest, false, probe_addr, 0});
       break;
+    case Probe::kReadLastClear:
+      if (last_clear < free_from || last_clear == window->earliest) return std::nullopt;
+      plan.accesses.push_back({last_clear, false, probe_addr, 0});
+      break;
     case Probe::kReadAfter:
-      if (set_from(probe_addr, window->latest) < free_from) return std::nullopt;
-      plan.accesses.push_back({set_from(probe_addr, window->latest), false, probe_addr, 0});
+      if (first_set < free_from) return std::nullopt;
+      plan.accesses.push_back({first_set, false, probe_addr, 0});
       break;
     case Probe::kAckAt:
       if (!exact) return std::nullopt;
@@ -976,9 +1095,10 @@ std::optional<TimeoutPlan> plan_round(TimeoutPort port, const TimeoutCase& one, 
 
 // One held request with the case's timeout writes, the probe at the timeout,
 // then the acknowledge, the fault cleared and the targets settled. Core 0
-// moves the rail, core 1 a ratio under core 2's rail.
-void timeout_round(Harness& h, TimeoutPort port, const TimeoutCase& one, Probe probe, uint32_t probe_addr,
-                   unsigned target, TimeoutTotals& totals) {
+// moves the rail, core 1 a ratio under core 2's rail. Returns what differed
+// from the model, empty when nothing did.
+std::string timeout_round(Harness& h, IrqWatch& irq, TimeoutPort port, const TimeoutCase& one, Probe probe,
+                          uint32_t probe_addr, unsigned target, TimeoutTotals& totals) {
   Plants&        p          = h.plants();
   const bool     rail       = port == TimeoutPort::kRail;
   const int      core       = rail ? 0 : 1;
@@ -991,7 +1111,8 @@ void timeout_round(Harness& h, TimeoutPort port, const TimeoutCase& one, Probe p
   else p.clocks[core].mode = AckMode::kNever;
   request(h, core, target);
   auto up = [rail, core](Harness& hh) { return rail ? hh.rail_req() : hh.ratio_req(core); };
-  const bool     held = h.wait_until(up, 300, "the held request");
+  const bool held = h.wait_until(up, 300, "the held request");
+  irq.arm(h);
   const uint64_t rise = now(h);
   auto acknowledge = [&]() {
     if (rail) {
@@ -1005,28 +1126,28 @@ void timeout_round(Harness& h, TimeoutPort port, const TimeoutCase& one, Probe p
     }
   };
 
+  std::string findings;
+  char        text[200];
   auto plan = plan_round(port, one, probe, probe_addr, rise);
-  if (!plan) h.fail("%s: no plan for a round that fitted before the request", one.what);
+  if (!plan) findings += ", no plan for a round that fitted before the request";
   const bool ran = held && plan && run_timed(h, plan->accesses, plan->ack_cycle, acknowledge);
   if (ran) {
     ++totals.rounds;
     const RefModel::TimeoutWindow& window = plan->window;
 
-    // Every read: clear up to the timeout, set once set_from() has passed.
-    // The findings of a round go into one failure, so the other rounds still run.
-    std::string findings;
-    char        text[160];
+    // Every read: clear before set_from() of the earliest timeout, set from
+    // set_from() of the latest, open between only when P is above 1
     for (const TimedAccess& access : plan->accesses) {
-      const uint64_t from = set_from(access.addr, window.latest);
-      if (access.write || (access.first > window.earliest && access.first < from)) continue;
-      const bool     want = access.first >= from;
+      const uint64_t clear_before = set_from(access.addr, window.earliest);
+      const uint64_t set_after    = set_from(access.addr, window.latest);
+      if (access.write || (access.first >= clear_before && access.first < set_after)) continue;
+      const bool     want = access.first >= set_after;
       const uint32_t bit  = access.addr == kRegStatus ? fault : kTimedOutBit;
       const bool     got  = (access.data & bit) != 0;
       ++totals.reads;
       if (got == want) continue;
-      snprintf(text, sizeof(text), ", %s %d in cycle %llu (expected %d)",
-               access.addr == kRegStatus ? fault_name : "TIMED_OUT", got,
-               static_cast<unsigned long long>(access.first), want);
+      snprintf(text, sizeof(text), ", %s %d in %s (expected %d)", access.addr == kRegStatus ? fault_name : "TIMED_OUT",
+               got, from_rise(access.first, rise).c_str(), want);
       findings += text;
     }
 
@@ -1036,8 +1157,8 @@ void timeout_round(Harness& h, TimeoutPort port, const TimeoutCase& one, Probe p
       const bool want   = probe == Probe::kAckAfter;
       const bool status = (h.read(kRegStatus).data & fault) != 0;
       if (status != want) {
-        snprintf(text, sizeof(text), ", acknowledge first high in cycle %llu, then STATUS.%s %d (expected %d)",
-                 static_cast<unsigned long long>(plan->ack_cycle), fault_name, status, want);
+        snprintf(text, sizeof(text), ", acknowledge first high in %s, then STATUS.%s %d (expected %d)",
+                 from_rise(plan->ack_cycle, rise).c_str(), fault_name, status, want);
         findings += text;
       }
       if (!rail && (h.read(core_reg(core, kDvfsStatus)).data & kTimedOutBit))
@@ -1046,23 +1167,36 @@ void timeout_round(Harness& h, TimeoutPort port, const TimeoutCase& one, Probe p
       while (now(h) + 1 < set_from(kRegStatus, window.latest)) h.step();
       const uint64_t at = now(h) + 1;
       if (!(h.read(kRegStatus).data & fault)) {
-        snprintf(text, sizeof(text), ", STATUS.%s still clear in cycle %llu", fault_name,
-                 static_cast<unsigned long long>(at));
+        snprintf(text, sizeof(text), ", STATUS.%s still clear in %s", fault_name, from_rise(at, rise).c_str());
         findings += text;
       }
       if (!rail) {
         const uint32_t dvfs = h.read(core_reg(core, kDvfsStatus)).data;
         if (!(dvfs & kTimedOutBit) || !(dvfs & kPendingBit)) {
-          snprintf(text, sizeof(text), ", DVFS_STATUS 0x%08x in cycle %llu without TIMED_OUT and PENDING", dvfs,
-                   static_cast<unsigned long long>(at + 3));
+          snprintf(text, sizeof(text), ", DVFS_STATUS 0x%08x in %s without TIMED_OUT and PENDING", dvfs,
+                   from_rise(at + 3, rise).c_str());
           findings += text;
         }
       }
     }
-    if (!findings.empty())
-      h.fail("%s: rise in cycle %llu, writes %s, model timeout in cycle %llu%s", one.what,
-             static_cast<unsigned long long>(rise), describe_writes(one, rise).c_str(),
-             static_cast<unsigned long long>(window.latest), findings.c_str());
+
+    // irq_o, with only this fault enabled, follows STATUS by one cycle
+    irq.armed = false;
+    const bool                    in_time = probe == Probe::kAckAt;
+    const RefModel::TimeoutWindow rising  = {set_from(kRegStatus, window.earliest) + 1,
+                                             set_from(kRegStatus, window.latest) + 1};
+    if (in_time ? irq.first != UINT64_MAX : (irq.first < rising.earliest || irq.first > rising.latest)) {
+      const std::string seen =
+          irq.first == UINT64_MAX ? "not by " + from_rise(now(h), rise) : from_rise(irq.first, rise);
+      const std::string want = in_time ? "never" : describe_window(rising, rise);
+      snprintf(text, sizeof(text), ", irq_o first high %s (expected %s)", seen.c_str(), want.c_str());
+      findings += text;
+    }
+  }
+  irq.armed = false;
+  if (!findings.empty()) {
+    snprintf(text, sizeof(text), "%s, r = %llu", probe_name(probe, probe_addr), static_cast<unsigned long long>(rise));
+    findings = text + findings;
   }
 
   // Acknowledge, fault cleared, back to rest
@@ -1075,6 +1209,7 @@ void timeout_round(Harness& h, TimeoutPort port, const TimeoutCase& one, Probe p
   h.write(kRegStatus, kStRegFault | kStClkFault);
   h.write(kRegDvfsTimeout, kTimeoutsReset);
   settle(h);
+  return findings;
 }
 
 void timeouts_written(Harness& h, TimeoutPort port, const std::vector<TimeoutCase>& cases) {
@@ -1090,15 +1225,29 @@ void timeouts_written(Harness& h, TimeoutPort port, const std::vector<TimeoutCas
   request(h, rail ? 0 : 1, rail ? kBootRatio : 20);
   settle(h);
 
+  auto irq = watch_irq(h);
+  h.write(kRegIrqEn, rail ? kStRegFault : kStClkFault);
+
   // Rail: core 0 between the boot ratio and 30. Ratio: core 1 between 10 and 20.
   const unsigned low   = rail ? kBootRatio : 10;
   const unsigned high  = rail ? 30 : 20;
   unsigned       at    = rail ? low : high;
   TimeoutTotals  totals;
   const std::vector<std::pair<Probe, bool>> probes = {
-      {Probe::kReadAt, true},    {Probe::kReadAfter, true}, {Probe::kReadAt, false},
-      {Probe::kReadAfter, false}, {Probe::kAckAt, true},     {Probe::kAckAfter, true}};
+      {Probe::kReadAt, true},     {Probe::kReadLastClear, true}, {Probe::kReadAfter, true},
+      {Probe::kReadAt, false},    {Probe::kReadAfter, false},    {Probe::kAckAt, true},
+      {Probe::kAckAfter, true}};
+
+  // A case is one failure, with its rounds listed ahead of it, so every case
+  // still runs under the failure limit
   for (const TimeoutCase& one : cases) {
+    const auto window = case_window(port, one, 10000);
+    if (!window) {
+      h.fail("%s: no model timeout", one.what);
+      continue;
+    }
+    int planned = 0;
+    int differ  = 0;
     for (const auto& [probe, read_status] : probes) {
       if (rail && !read_status) continue;
       const uint32_t probe_addr = read_status ? kRegStatus : core_reg(1, kDvfsStatus);
@@ -1107,8 +1256,15 @@ void timeouts_written(Harness& h, TimeoutPort port, const std::vector<TimeoutCas
         continue;
       }
       at = at == low ? high : low;
-      timeout_round(h, port, one, probe, probe_addr, at, totals);
+      ++planned;
+      const std::string findings = timeout_round(h, *irq, port, one, probe, probe_addr, at, totals);
+      if (findings.empty()) continue;
+      ++differ;
+      h.info("%s: %s", one.what, findings.c_str());
     }
+    if (differ > 0)
+      h.fail("%s: %s %s, model timeout in %s, %d of %d rounds differ", one.what, rail ? "REG_TIMEOUT" : "CLK_TIMEOUT",
+             describe_writes(one).c_str(), describe_window(*window, 10000).c_str(), differ, planned);
   }
   h.info("%s timeout: %zu cases, %d rounds, %d probes not possible for their cycles, %d fault reads compared",
          rail ? "regulator" : "clock", cases.size(), totals.rounds, totals.skipped, totals.reads);
@@ -1133,9 +1289,11 @@ MVP_TEST(dvfs_reg_timeout_written) {
   timeouts_written(h, TimeoutPort::kRail, cases);
 }
 
-// CLK_TIMEOUT written while a ratio request waits, as for the regulator, with
-// P = 1 throughout but for the last two cases, which keep P = 2. Ticks stop
-// while CLK_TIMEOUT is 0, so that time is not counted.
+// CLK_TIMEOUT written while a ratio request waits, as for the regulator with
+// P = 1, then with P kept at 2, with P changed both ways, and with 0 written
+// while P is 2. Ticks stop while CLK_TIMEOUT is 0, so that time is not
+// counted. The model follows every phase of the tick, and only the cases
+// whose timeout is then exact take the acknowledge probes.
 MVP_TEST(dvfs_clk_timeout_written) {
   const std::vector<TimeoutCase> cases = {
       {"CLK_TIMEOUT lowered below the wait", 120, {{60, 30}}},
@@ -1149,6 +1307,13 @@ MVP_TEST(dvfs_clk_timeout_written) {
       {"CLK_TIMEOUT at 0, then below the count", 100, {{30, 0}, {530, 20}}},
       {"CLK_TIMEOUT raised with P = 2", 130, {{100, 250}}},
       {"CLK_TIMEOUT lowered below the wait with P = 2", 250, {{200, 130}}},
+      {"CLK_TIMEOUT raised from P = 1 to P = 2", 100, {{60, 200}}},
+      {"CLK_TIMEOUT lowered from P = 2 to P = 1 above the count", 250, {{60, 100}}},
+      {"CLK_TIMEOUT lowered from P = 2 to P = 1 below the count", 250, {{100, 40}}},
+      {"CLK_TIMEOUT lowered from P = 4 to P = 2", 300, {{100, 130}}},
+      {"CLK_TIMEOUT at 0 from P = 2, then P = 2 above the count", 200, {{60, 0}, {560, 200}}},
+      {"CLK_TIMEOUT at 0 from P = 2, then P = 2 below the count", 250, {{150, 0}, {650, 130}}},
+      {"CLK_TIMEOUT at 0 from P = 2, then P = 1 below the count", 200, {{60, 0}, {560, 20}}},
   };
   timeouts_written(h, TimeoutPort::kRatio, cases);
 }

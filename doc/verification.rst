@@ -129,9 +129,13 @@ droop_reset                    Reset in mid-droop, access in the first cycle aft
 dvfs_trip_mid_transition       Trip in the middle of a frequency transition
 dvfs_targets                   Software requests with clamping
 dvfs_random                    Random targets with slew and acknowledge delays
-dvfs_reg_fault                 Regulator acknowledge that never comes, safe state, fault clear and
-                               late acknowledge
-dvfs_clk_fault                 Clock acknowledge that never comes, rail held
+dvfs_reg_fault                 Regulator acknowledge that never comes, STATUS.REG_FAULT read clear
+                               in the cycle after the timeout and ``irq_o`` rising three cycles
+                               after it, safe state, fault clear and late acknowledge
+dvfs_clk_fault                 Clock acknowledge that never comes and one that comes late, rail held.
+                               CLK_TIMEOUT has P = 2, so TIMED_OUT and CLK_FAULT are read in the
+                               cycle that tells the two phases apart and must agree with ``irq_o``
+                               on one of them
 dvfs_reset_mid_transition      Reset with plants running, resynchronization
 dvfs_table_update              V/F table commit and adoption during transitions
 dvfs_reset_below_boot          Reset after a table that left the rail below the boot ratio's need
@@ -146,11 +150,15 @@ dvfs_reg_timeout_written       REG_TIMEOUT written while a rail request waits: l
                                just above the time waited, raised before and in the old timeout
                                cycle, and 0 for a while before a value above or below the wait. The
                                timeout falls in the cycle that *Timeouts and faults* gives, shown
-                               by an acknowledge in that cycle (in time) and in the next (fault),
-                               with STATUS.REG_FAULT clear in it
+                               by an acknowledge in that cycle (in time) and in the next (fault).
+                               STATUS.REG_FAULT reads clear in the timeout cycle and the cycle
+                               after, and set from the second cycle after, and ``irq_o`` rises one
+                               cycle after it
 dvfs_clk_timeout_written       The same writes to CLK_TIMEOUT with P = 1, where the time at 0 is not
-                               counted, and two writes that keep P = 2. DVFS_STATUS.TIMED_OUT is
-                               clear in the timeout cycle and set from the next
+                               counted, writes that keep P = 2, writes that change P both ways,
+                               and 0 written while P is 2. DVFS_STATUS.TIMED_OUT reads set from
+                               the cycle after the timeout, STATUS.CLK_FAULT from the cycle after
+                               that, and ``irq_o`` rises one cycle later
 telem_silent_core              A core that never answers is stale every interval, and no other core
                                is
 telem_first_beat_edge          A first beat at cycle 1 + FIRST_BEAT_TIMEOUT is taken, one cycle later
@@ -720,12 +728,13 @@ Not Run
 The top-level test of the evaluator's two clients shows both sharing it with
 exact results, but cannot show from the ports that two requests met in one
 cycle, and ``test-func-eval`` covers that collision at the unit.
-The interface datasheet gives no cycle in which STATUS.REG_FAULT and
-STATUS.CLK_FAULT read set after a timeout, so the timeout tests check them
-clear in the timeout cycle and set from the second cycle after it, and leave
-the cycle between unjudged. With P above 1 the phase of the shared clock
-tick is not seen at the ports, so the clock timeout is checked against the
-earliest and latest cycle over every phase.
+With P above 1 the phase of the shared clock tick is not seen at the ports.
+The clock timeout is then checked against its earliest and latest cycle over
+every phase, with the first tick after a write that changes P, or after a
+time at 0, taken in any of the first P cycles of the new value. A fault bit
+read in a cycle whose value depends on the phase is not judged in
+dvfs_clk_timeout_written, and in dvfs_clk_fault the reads and ``irq_o`` must
+agree with one phase.
 The saturation of DROOP_COUNT1, DROOP_COUNT2 and the RES_* counters at
 2^32 - 1 and the wrap of ENERGY at 2^64 take too long to reach in
 simulation and are not tested at the top level.

@@ -396,6 +396,7 @@ struct RefModel::State {
 
   BuildConfig build;
   uint64_t    now = 0;
+  bool        droop_records = true;
 
   // Timebase
   std::vector<uint8_t> period_index_history;  // settled intervals
@@ -593,9 +594,11 @@ void RefModel::reset() {
   BuildConfig           build     = s.build;
   const TelemetryModel* telemetry = s.telemetry;
   ResultReader          reader    = s.result_reader;
+  bool                  records   = s.droop_records;
   s                 = State(build);
   s.telemetry       = telemetry;
   s.result_reader   = reader;
+  s.droop_records   = records;
 
   s.now = 0;
   s.period_index_history.assign(1, 0);
@@ -1343,6 +1346,8 @@ unsigned RefModel::calibrated_code(int core, uint64_t raw) const {
   return saturate_code(static_cast<int>(ones(bubble_correct(raw))) + cfg.offset);
 }
 
+void RefModel::set_droop_records(bool on) { state_->droop_records = on; }
+
 RefModel::DroopOut RefModel::droop_sample(int core, const std::array<uint64_t, 1>& code63) {
   return droop_sample(core, code63, state_->now);
 }
@@ -1405,6 +1410,7 @@ RefModel::DroopOut RefModel::droop_sample(int core_index, const std::array<uint6
   if (core.last_fed >= 0 && static_cast<uint64_t>(core.last_fed) + 1 != cycle) core.tracking = false;
   if (core.last_fed < 0 && cycle != 0) core.tracking = false;
   core.last_fed = static_cast<int64_t>(cycle);
+  if (!s.droop_records) core.tracking = false;
   if (core.tracking) {
     uint32_t packed = (out.stretch ? 1u : 0u) | (out.droop_level << 1) | (out.l1 ? 1u << 4 : 0u) |
                       (out.l2 ? 1u << 5 : 0u);
@@ -1437,3 +1443,24 @@ RefModel::DroopOut RefModel::droop_sample(int core_index, const std::array<uint6
 // yet. Until they are, their RO registers read zero and their status bits
 // stay clear, which the register section above predicts. Their per-interval
 // and per-control-period models belong here when the units land.
+
+// ============================================================================
+// Throttle arbiter
+// ============================================================================
+unsigned ThrottleArbiter::target(const ThrottleRequests& requests) {
+  return std::max({requests.droop, requests.current, requests.thermal, requests.cap});
+}
+
+unsigned ThrottleArbiter::cause(const ThrottleRequests& requests) {
+  if (requests.droop_active) return kDroop;
+  if (requests.current != 0) return kCurrent;
+  if (requests.thermal != 0) return kThermal;
+  if (requests.cap != 0) return kCap;
+  return kNone;
+}
+
+unsigned ThrottleArbiter::next_level(unsigned applied, uint64_t held, unsigned target, unsigned dwell) {
+  if (target > applied) return target;
+  if (target < applied && held >= static_cast<uint64_t>(dwell) + 1) return target;
+  return applied;
+}

@@ -182,6 +182,9 @@ class RefModel {
   // predicted. The form without a cycle takes the model's current cycle.
   DroopOut droop_sample(int core, const std::array<uint64_t, 1>& code63, uint64_t cycle);
   DroopOut droop_sample(int core, const std::array<uint64_t, 1>& code63);
+  // Records behind the droop registers; a checker that needs only the trip
+  // state turns them off in cycle 0 to keep long runs small
+  void set_droop_records(bool on);
 
   // Sensor code helpers
   static uint64_t bubble_correct(uint64_t raw);
@@ -194,4 +197,29 @@ class RefModel {
 
  private:
   std::unique_ptr<State> state_;
+};
+
+// ============================================================================
+// Throttle arbiter rules
+// ============================================================================
+// Requests at one core's arbiter in one cycle
+struct ThrottleRequests {
+  bool     droop_active = false;  // either droop level's state is set
+  unsigned droop        = 0;
+  unsigned current      = 0;
+  unsigned thermal      = 0;
+  unsigned cap          = 0;
+};
+
+struct ThrottleArbiter {
+  // THROTTLE_STATUS.CAUSE codes
+  enum Cause : unsigned { kNone = 0, kDroop = 1, kCurrent = 2, kThermal = 3, kCap = 4 };
+
+  // Highest level requested
+  static unsigned target(const ThrottleRequests& requests);
+  // CAUSE of the outputs in the cycle after these requests
+  static unsigned cause(const ThrottleRequests& requests);
+  // Level on throttle_o in the next cycle, from the level on it now, the
+  // cycles it has been on it (this one included), the target now and DWELL
+  static unsigned next_level(unsigned applied, uint64_t held, unsigned target, unsigned dwell);
 };

@@ -16,6 +16,7 @@
 #include "plants.h"
 #include "ref_model.h"
 #include "snap_model.h"
+#include "throttle_check.h"
 #include "verilated.h"
 
 #ifndef MVP_NUM_CORES
@@ -134,6 +135,7 @@ struct Harness::Impl {
   std::unique_ptr<Plants>           plants;
   std::unique_ptr<RefModel>         model;
   std::unique_ptr<TelemetryModel>   telemetry;
+  std::unique_ptr<ThrottleChecker>  throttle_checker;
   std::mt19937_64                   rng;
 
   uint64_t cycle         = 0;
@@ -229,6 +231,7 @@ Harness::Harness(const std::string& test_name, uint64_t seed) : impl_(new Impl) 
   d.eval();
   s.context->timeInc(1);
   reset(4);
+  s.throttle_checker.reset(new ThrottleChecker(*this));
 }
 
 Harness::~Harness() {
@@ -250,6 +253,7 @@ const std::string& Harness::name() const { return impl_->name; }
 std::mt19937_64&   Harness::rng() { return impl_->rng; }
 RefModel&          Harness::model() { return *impl_->model; }
 TelemetryModel&    Harness::telemetry() { return *impl_->telemetry; }
+ThrottleChecker&   Harness::throttle_checker() { return *impl_->throttle_checker; }
 const PortCycle&   Harness::last_ports() const { return impl_->ports; }
 bool               Harness::boot_done() const { return impl_->boot_phase == BootPhase::kDone; }
 uint64_t           Harness::fv_core_cycles() const { return impl_->fv_cycles; }
@@ -352,6 +356,11 @@ FvTotals& fv_totals() {
 
 int Harness::finish() {
   Impl&     s      = *impl_;
+  try {
+    s.throttle_checker->finish();
+  } catch (const HarnessAbort&) {
+    // The failure limit was already reached, so the summary below still runs
+  }
   FvTotals& totals = fv_totals();
   totals.cycles += s.fv_cycles;
   totals.guard_cycles += s.fv_guard_cycles;

@@ -16,6 +16,7 @@ class Vmvp_pcu;
 class TelemetryModel;
 class VerilatedContext;
 class RefModel;
+class ThrottleChecker;
 struct Plants;
 
 struct ApbResult {
@@ -157,6 +158,8 @@ class Harness {
   // before the APB observers and the checkers
   void add_cycle_observer(std::function<void(Harness&, const PortCycle&)> observer);
   const PortCycle& last_ports() const;
+  // Droop outputs and throttle arbiter, checked in every test from cycle 0
+  ThrottleChecker& throttle_checker();
 
   // ---------------------------------------------------------------------------
   // Checking

@@ -13,6 +13,7 @@
 #include "harness.h"
 #include "plants.h"
 #include "ref_model.h"
+#include "throttle_check.h"
 
 namespace {
 
@@ -35,8 +36,6 @@ constexpr uint32_t kDroopCount1     = MVP_DROOP_COUNT1;
 constexpr uint32_t kDroopCount2     = MVP_DROOP_COUNT2;
 constexpr unsigned kStatusDroop     = MVP_ST_DROOP;
 constexpr unsigned kStatusSensor    = MVP_ST_SENSOR;
-constexpr int      kLatency         = 3;
-constexpr int      kClaimWindow     = 8;
 
 uint32_t core_reg(int core, uint32_t offset) { return MVP_CORE_REG(core, offset); }
 
@@ -58,308 +57,74 @@ uint32_t core_req(unsigned ratio, unsigned floor, unsigned weight) {
          MVP_FIELD_PUT(MVP_CORE_REQ_WEIGHT, weight);
 }
 
-// ----------------------------------------------------------------------------
-// Latency figures
-// ----------------------------------------------------------------------------
-struct LatencyStats {
-  uint64_t trips      = 0;  // trip events seen as a rise at the outputs
-  uint64_t onsets     = 0;  // level onsets, per level
-  uint64_t masked     = 0;  // onsets whose response was already on the outputs
-  uint64_t busy_trips = 0;  // trips while a handshake was outstanding
-  uint64_t apb_trips  = 0;  // trips within three cycles of a droop register write
-  int      min        = INT_MAX;
-  int      max        = 0;
-
-  void add(const LatencyStats& other) {
-    trips += other.trips;
-    onsets += other.onsets;
-    masked += other.masked;
-    busy_trips += other.busy_trips;
-    apb_trips += other.apb_trips;
-    min = std::min(min, other.min);
-    max = std::max(max, other.max);
-  }
-};
-
-LatencyStats& run_totals() {
-  static LatencyStats totals;
-  static bool         hooked = false;
-  if (!hooked) {
-    hooked = true;
-    summary_hooks().push_back([] {
-      if (totals.trips == 0) return;
-      printf("droop latency min %d max %d over %llu trips (all droop tests)\n", totals.min,
-             totals.max, static_cast<unsigned long long>(totals.trips));
-    });
-  }
-  return totals;
-}
-
 // ============================================================================
-// Cycle-level droop checker
+// Droop checker of the droop tests
 // ============================================================================
-// Feeds every core's sample to the reference model each cycle and expects the
-// state after it on stretch_o and throttle_o three cycles later, through the
-// dwell rule of the arbiter (the other throttle sources are idle in these
-// tests). Each rise of an output is matched with the trip that caused it to
-// measure the latency.
+// The harness checks stretch_o and throttle_o in every test. The droop tests
+// also compare every APB access with the droop model, and they read STATUS
+// at their end, which shows the current and cap sources idle throughout, so
+// every cycle of throttle_o is compared exactly.
 class DroopChecker {
  public:
-  explicit DroopChecker(Harness& h) : h_(h), model_(h.build()), cores_(h.build().num_cores) {
-    model_.attach_telemetry(&h.telemetry());
-    model_.reset();
-    if (h.cycles_since_reset() != 0 || h.in_reset()) h.fail("droop checker attached after cycle 0");
-    restart();
-    h.add_apb_observer([this](Harness&, const ApbTransfer& transfer) { on_apb(transfer); });
-    h.add_checker([this](Harness&) { on_edge(); });
-  }
+  explicit DroopChecker(Harness& h) : h_(h), checker_(h.throttle_checker()) { checker_.check_registers(); }
 
-  const LatencyStats& stats() const { return stats_; }
-  RefModel&           model() { return model_; }
-  uint64_t            onsets1(int core) const { return cores_[core].onsets1; }
-  uint64_t            onsets2(int core) const { return cores_[core].onsets2; }
-  uint64_t            mismatches() const { return mismatches_; }
+  const DroopFigures& stats() const { return checker_.droop(); }
+  uint64_t            onsets1(int core) const { return checker_.onsets1(core); }
+  uint64_t            onsets2(int core) const { return checker_.onsets2(core); }
 
-  // Prints the figure and fails a run that measured fewer trips than needed
+  // Prints the figures and fails a run that measured fewer trips than needed
   // (the figure given is for 16 cores and scales with the core count)
   void report(uint64_t min_trips_16) {
-    uint64_t min_trips = std::max<uint64_t>(1, min_trips_16 * cores_.size() / 16);
-    if (stats_.trips > 0) {
-      h_.info("droop latency min %d max %d over %llu trips", stats_.min, stats_.max,
-              static_cast<unsigned long long>(stats_.trips));
+    checker_.settle();
+    const DroopFigures&    d = checker_.droop();
+    const ThrottleFigures& f = checker_.throttle();
+    uint64_t min_trips = std::max<uint64_t>(1, min_trips_16 * h_.build().num_cores / 16);
+    if (d.trips > 0) {
+      h_.info("droop latency min %d max %d over %llu trips", d.min, d.max,
+              static_cast<unsigned long long>(d.trips));
     } else {
       h_.info("droop latency: no trip measured");
     }
     h_.info("level onsets %llu, masked by an active response %llu, during handshakes %llu, "
             "near droop register writes %llu, output mismatches %llu",
-            static_cast<unsigned long long>(stats_.onsets),
-            static_cast<unsigned long long>(stats_.masked),
-            static_cast<unsigned long long>(stats_.busy_trips),
-            static_cast<unsigned long long>(stats_.apb_trips),
-            static_cast<unsigned long long>(mismatches_));
-    if (stats_.trips < min_trips)
-      h_.fail("only %llu trips measured, the test needs %llu",
-              static_cast<unsigned long long>(stats_.trips),
+            static_cast<unsigned long long>(d.onsets), static_cast<unsigned long long>(d.masked),
+            static_cast<unsigned long long>(d.busy_trips), static_cast<unsigned long long>(d.apb_trips),
+            static_cast<unsigned long long>(checker_.mismatches()));
+    if (d.trips < min_trips)
+      h_.fail("only %llu trips measured, the test needs %llu", static_cast<unsigned long long>(d.trips),
               static_cast<unsigned long long>(min_trips));
-    if (mismatches_ > kDetailed)
-      h_.fail("%llu output mismatches in all", static_cast<unsigned long long>(mismatches_));
-    run_totals().add(stats_);
+    if (f.bounded > 0)
+      h_.fail("throttle_o compared only against the droop bound in %llu core-cycles, the current or cap "
+              "source not shown idle", static_cast<unsigned long long>(f.bounded));
+    LatencyTotals& totals = run_totals();
+    totals.trips += d.trips;
+    totals.min = std::min(totals.min, d.min);
+    totals.max = std::max(totals.max, d.max);
   }
 
  private:
-  static constexpr uint64_t kDetailed = 8;
-  static constexpr size_t   kHistory  = 40;
-
-  struct Expect {
-    bool     stretch;
-    unsigned level;
-  };
-  struct Event {
-    uint64_t sample;
-    bool     trip;
-  };
-  struct Trace {
-    uint64_t sample;
-    uint64_t raw;
-    bool     l1;
-    bool     l2;
-    unsigned applied;
-  };
-  struct CoreState {
-    std::deque<Expect> expect;  // front is the output cycle visible next
-    bool               prev_stretch = false;
-    bool               prev_l1      = false;
-    bool               prev_l2      = false;
-    unsigned           applied      = 0;
-    uint64_t           held         = 1;
-    std::deque<Event>  stretch_events;
-    std::deque<Event>  throttle_events;
-    bool               seen_stretch  = false;
-    unsigned           seen_throttle = 0;
-    uint64_t           onsets1       = 0;
-    uint64_t           onsets2       = 0;
-    uint64_t           last_counted  = UINT64_MAX;
-    bool               traced        = false;
-    uint32_t           cfg           = 0;
-    uint32_t           cal           = 0;
-    std::deque<Trace>  history;
+  struct LatencyTotals {
+    uint64_t trips = 0;
+    int      min   = INT_MAX;
+    int      max   = 0;
   };
 
-  void restart() {
-    for (auto& core : cores_) {
-      core = CoreState{};
-      // Outputs of cycles 1 and 2 come from samples taken in reset
-      core.expect.push_back({false, 0});
-      core.expect.push_back({false, 0});
+  static LatencyTotals& run_totals() {
+    static LatencyTotals totals;
+    static bool          hooked = false;
+    if (!hooked) {
+      hooked = true;
+      summary_hooks().push_back([] {
+        if (totals.trips == 0) return;
+        printf("droop latency min %d max %d over %llu trips (all droop tests)\n", totals.min, totals.max,
+               static_cast<unsigned long long>(totals.trips));
+      });
     }
+    return totals;
   }
 
-  void on_apb(const ApbTransfer& transfer) {
-    if (transfer.write) {
-      model_.advance_to(std::max(model_.now(), transfer.cycle));
-      ApbExpect expect = model_.write(transfer.addr, transfer.data, transfer.strb);
-      if (expect.slverr != transfer.result.slverr)
-        h_.fail("write 0x%03x: PSLVERR %d, model %d", transfer.addr, transfer.result.slverr,
-                expect.slverr);
-      uint32_t offset = transfer.addr >= kCoreBase ? (transfer.addr - kCoreBase) % kCoreStride : 0xFFF;
-      if (transfer.addr >= kCoreBase && (offset == kDroopCfg || offset == kDroopCal)) {
-        last_droop_write_ = transfer.cycle;
-        int core          = static_cast<int>((transfer.addr - kCoreBase) / kCoreStride);
-        if (core < static_cast<int>(cores_.size()) && !expect.slverr) {
-          (offset == kDroopCfg ? cores_[core].cfg : cores_[core].cal) = transfer.data;
-          char line[96];
-          snprintf(line, sizeof(line), "cycle %llu: %s <= 0x%08x",
-                   static_cast<unsigned long long>(transfer.cycle),
-                   offset == kDroopCfg ? "DROOP_CFG" : "DROOP_CAL", transfer.data);
-          writes_[core].push_back(line);
-          if (writes_[core].size() > 6) writes_[core].pop_front();
-        }
-      }
-    } else {
-      uint64_t first = transfer.cycle == 0 ? 0 : transfer.cycle - 1;
-      model_.advance_to(std::max(model_.now(), first));
-      ApbExpect expect = model_.read(transfer.addr);
-      if (expect.slverr != transfer.result.slverr)
-        h_.fail("read 0x%03x: PSLVERR %d, model %d", transfer.addr, transfer.result.slverr,
-                expect.slverr);
-      if (expect.data && ((transfer.data ^ *expect.data) & expect.mask) != 0)
-        h_.fail("read 0x%03x: 0x%08x, model 0x%08x under mask 0x%08x", transfer.addr, transfer.data,
-                *expect.data, expect.mask);
-    }
-  }
-
-  void mismatch(int core, uint64_t cycle, const Expect& expect, bool stretch, unsigned throttle) {
-    ++mismatches_;
-    if (mismatches_ <= kDetailed)
-      h_.fail("core %d output cycle %llu: stretch %d throttle %u, expected stretch %d throttle %u",
-              core, static_cast<unsigned long long>(cycle), stretch, throttle, expect.stretch,
-              expect.level);
-    CoreState& state = cores_[core];
-    if (state.traced) return;
-    state.traced = true;
-    h_.info("core %d trace: DROOP_CFG 0x%08x DROOP_CAL 0x%08x, last writes:", core, state.cfg,
-            state.cal);
-    for (const auto& line : writes_[core]) h_.info("    %s", line.c_str());
-    for (const auto& entry : state.history) {
-      h_.info("    sample %llu raw ones %2u corrected %2u raw 0x%016llx  l1 %d l2 %d level %u",
-              static_cast<unsigned long long>(entry.sample),
-              static_cast<unsigned>(__builtin_popcountll(entry.raw)),
-              RefModel::ones(RefModel::bubble_correct(entry.raw)),
-              static_cast<unsigned long long>(entry.raw), entry.l1, entry.l2, entry.applied);
-    }
-  }
-
-  // A rise seen at the outputs claims the oldest trip waiting for one
-  void claim(std::deque<Event>& events, int core, uint64_t cycle, const char* what) {
-    if (events.empty() || events.front().sample >= cycle) {
-      ++spurious_;
-      if (spurious_ <= kDetailed)
-        h_.fail("core %d: %s rose in cycle %llu with no trip to explain it", core, what,
-                static_cast<unsigned long long>(cycle));
-      return;
-    }
-    Event event = events.front();
-    events.pop_front();
-    int latency = static_cast<int>(cycle - event.sample);
-    if (latency != kLatency)
-      h_.fail("core %d: %s for the sample of cycle %llu rose after %d cycles", core, what,
-              static_cast<unsigned long long>(event.sample), latency);
-    if (event.trip) {
-      // A trip raising both outputs counts once
-      CoreState& state = cores_[core];
-      if (state.last_counted != event.sample) ++stats_.trips;
-      state.last_counted = event.sample;
-      stats_.min         = std::min(stats_.min, latency);
-      stats_.max         = std::max(stats_.max, latency);
-    }
-  }
-
-  void expire(std::deque<Event>& events, int core, uint64_t cycle, const char* what) {
-    while (!events.empty() && cycle - events.front().sample > kClaimWindow) {
-      h_.fail("core %d: sample of cycle %llu never raised %s", core,
-              static_cast<unsigned long long>(events.front().sample), what);
-      events.pop_front();
-    }
-  }
-
-  void on_edge() {
-    if (h_.in_reset()) {
-      was_in_reset_ = true;
-      return;
-    }
-    if (was_in_reset_) {
-      was_in_reset_ = false;
-      model_.reset();
-      restart();
-    }
-    const uint64_t out_cycle = h_.cycles_since_reset();
-    const uint64_t sample    = out_cycle - 1;
-    const unsigned dwell     = model_.dwell();
-    const int      n         = static_cast<int>(cores_.size());
-
-    bool busy = h_.rail_req() || h_.rail_ack();
-    for (int c = 0; c < n && !busy; ++c) busy = h_.ratio_req(c) || h_.ratio_ack(c);
-    bool near_write = sample <= last_droop_write_ + kLatency && sample + kLatency >= last_droop_write_;
-
-    for (int c = 0; c < n; ++c) {
-      CoreState&              core = cores_[c];
-      std::array<uint64_t, 1> code{h_.droop_code(c)};
-      RefModel::DroopOut      out = model_.droop_sample(c, code, sample);
-
-      // Arbiter for the output cycle of this sample
-      unsigned target  = out.droop_level;
-      unsigned applied = core.applied;
-      if (target > applied || (target < applied && core.held >= dwell + 1)) applied = target;
-      bool rise_stretch  = out.stretch && !core.prev_stretch;
-      bool rise_throttle = applied > core.applied;
-      core.held          = applied == core.applied ? core.held + 1 : 1;
-      core.applied       = applied;
-
-      bool on1 = out.l1 && !core.prev_l1;
-      bool on2 = out.l2 && !core.prev_l2;
-      core.onsets1 += on1;
-      core.onsets2 += on2;
-      stats_.onsets += on1 + on2;
-      bool trip = on1 || on2;
-      if (rise_stretch) core.stretch_events.push_back({sample, trip});
-      if (rise_throttle) core.throttle_events.push_back({sample, on2});
-      if (trip && !rise_stretch && !rise_throttle) ++stats_.masked;
-      if (trip && (rise_stretch || rise_throttle)) {
-        if (busy) ++stats_.busy_trips;
-        if (near_write) ++stats_.apb_trips;
-      }
-      core.prev_stretch = out.stretch;
-      core.prev_l1      = out.l1;
-      core.prev_l2      = out.l2;
-      core.expect.push_back({out.stretch, applied});
-      core.history.push_back({sample, code[0], out.l1, out.l2, applied});
-      if (core.history.size() > kHistory) core.history.pop_front();
-
-      // Outputs of this cycle
-      Expect   expect   = core.expect.front();
-      bool     stretch  = h_.stretch(c);
-      unsigned throttle = h_.throttle(c);
-      core.expect.pop_front();
-      if (stretch != expect.stretch || throttle != expect.level)
-        mismatch(c, out_cycle, expect, stretch, throttle);
-      if (stretch && !core.seen_stretch) claim(core.stretch_events, c, out_cycle, "stretch_o");
-      if (throttle > core.seen_throttle) claim(core.throttle_events, c, out_cycle, "throttle_o");
-      core.seen_stretch  = stretch;
-      core.seen_throttle = throttle;
-      expire(core.stretch_events, c, out_cycle, "stretch_o");
-      expire(core.throttle_events, c, out_cycle, "throttle_o");
-    }
-  }
-
-  Harness&               h_;
-  RefModel               model_;
-  std::vector<CoreState> cores_;
-  std::vector<std::deque<std::string>> writes_ = std::vector<std::deque<std::string>>(16);
-  LatencyStats           stats_;
-  bool                   was_in_reset_    = false;
-  uint64_t               last_droop_write_ = UINT64_MAX / 2;
-  uint64_t               mismatches_      = 0;
-  uint64_t               spurious_        = 0;
+  Harness&         h_;
+  ThrottleChecker& checker_;
 };
 
 // ============================================================================
@@ -430,6 +195,15 @@ bool wait_boot(Harness& h) {
   return h.wait_until([](Harness& hh) { return hh.boot_done(); }, 20000, "resynchronization");
 }
 
+// Reads STATUS in the middle of an interval, where neither the current nor
+// the cap source can change, so a read with CURRENT and CAP clear shows both
+// idle from reset up to the cycles that follow
+void show_sources_idle(Harness& h) {
+  constexpr uint64_t kInterval = RefModel::kIntervalCycles;
+  while ((h.cycles_since_reset() + 1) % kInterval < 100 || (h.cycles_since_reset() + 1) % kInterval > 500) h.step();
+  h.read(kRegStatus);
+}
+
 // Average raw count per core over a quiet stretch
 std::vector<double> measure_counts(Harness& h, int cycles) {
   int                 n = h.build().num_cores;
@@ -490,6 +264,7 @@ void quiesce_and_check_counts(Harness& h, DroopChecker& checker) {
   }
   uint32_t status = h.read(kRegStatus).data;
   if (any && !(status & kStatusDroop)) h.fail("STATUS.DROOP clear after trips");
+  show_sources_idle(h);
 }
 
 // Brings the cores to a working point with enough current for droops
@@ -806,6 +581,7 @@ MVP_TEST(droop_reset) {
       steps.tick(h);
       h.step();
     }
+    show_sources_idle(h);
     h.reset(p.uniform(1, 6));
 
     // First access after reset: level one of core 0 at 63 trips on any code

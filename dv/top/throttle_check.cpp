@@ -1,0 +1,870 @@
+// ============================================================================
+// throttle_check.cpp : droop outputs and throttle arbiter checker
+// ============================================================================
+#include "throttle_check.h"
+
+#include <algorithm>
+#include <cinttypes>
+#include <cstdio>
+#include <deque>
+#include <map>
+#include <string>
+#include <vector>
+
+#include "harness.h"
+#include "ref_model.h"
+#include "snap_model.h"
+
+namespace {
+
+// ----------------------------------------------------------------------------
+// Timing of the sources at the arbiter
+// ----------------------------------------------------------------------------
+constexpr uint64_t kInterval     = RefModel::kIntervalCycles;
+constexpr int      kLatency      = RefModel::kDroopLatency;
+constexpr uint64_t kCurrentStart = 561;  // first cycle of a changed current request
+constexpr uint64_t kCapFirst     = 9;    // run start + 8, after the boundary
+constexpr uint64_t kCapLastBase  = 59;   // run start + 2N + 50 + 8, less 2N
+// The cycle from which DWELL, CURRENT_LEVEL and HOT_THROTTLE act after a
+// write is not given, so either value is accepted in the first two cycles
+// after the access cycle
+constexpr uint64_t kWriteEither  = 2;
+
+// ----------------------------------------------------------------------------
+// Checker limits
+// ----------------------------------------------------------------------------
+constexpr uint64_t kEvalDelay   = 4;       // lets a THROTTLE_STATUS read reach its cycle
+constexpr uint64_t kMaxLag      = 150000;  // cycles a check waits for a package source
+constexpr uint64_t kDetail      = 8;
+constexpr size_t   kHistory     = 40;
+constexpr uint64_t kClaimWindow = 8;
+constexpr int      kRing        = 8;
+constexpr int      kMaxCores    = RefModel::kMaxCores;
+
+using Mask = uint8_t;  // bit v set: level v possible
+
+Mask only(unsigned level) { return static_cast<Mask>(1u << (level & 7u)); }
+int  lowest(Mask mask) { return __builtin_ctz(mask); }
+bool single(Mask mask) { return mask != 0 && (mask & (mask - 1)) == 0; }
+
+// Levels possible as the largest of the requests
+Mask target_mask(Mask droop, Mask current, Mask thermal, Mask cap) {
+  if (single(droop) && single(current) && single(thermal) && single(cap)) {
+    ThrottleRequests requests;
+    requests.droop   = static_cast<unsigned>(lowest(droop));
+    requests.current = static_cast<unsigned>(lowest(current));
+    requests.thermal = static_cast<unsigned>(lowest(thermal));
+    requests.cap     = static_cast<unsigned>(lowest(cap));
+    return only(ThrottleArbiter::target(requests));
+  }
+  Mask any   = droop | current | thermal | cap;
+  int  floor = std::max({lowest(droop), lowest(current), lowest(thermal), lowest(cap)});
+  return static_cast<Mask>(any & (0xFFu << floor));
+}
+
+// Up to two values of a register around a write
+struct Either {
+  unsigned value[2] = {0, 0};
+  int      count    = 1;
+};
+
+Mask next_mask(unsigned applied, uint64_t held, Mask targets, const Either& dwell) {
+  Mask next = 0;
+  for (unsigned target = 0; target < 8; ++target) {
+    if (!(targets & only(target))) continue;
+    for (int k = 0; k < dwell.count; ++k)
+      next |= only(ThrottleArbiter::next_level(applied, held, target, dwell.value[k]));
+  }
+  return next;
+}
+
+// CAUSE values possible for the outputs after these requests, from a zero
+// and a non-zero request of each source where its mask allows them
+uint8_t cause_mask(bool droop_active, Mask current, Mask thermal, Mask cap) {
+  auto choices = [](Mask mask) {
+    std::vector<unsigned> picks;
+    if (mask & 1u) picks.push_back(0);
+    if (mask & 0xFEu) picks.push_back(static_cast<unsigned>(lowest(mask & 0xFEu)));
+    return picks;
+  };
+  uint8_t          causes = 0;
+  ThrottleRequests requests;
+  requests.droop_active = droop_active;
+  for (unsigned level_current : choices(current)) {
+    for (unsigned level_thermal : choices(thermal)) {
+      for (unsigned level_cap : choices(cap)) {
+        requests.current = level_current;
+        requests.thermal = level_thermal;
+        requests.cap     = level_cap;
+        causes |= 1u << ThrottleArbiter::cause(requests);
+      }
+    }
+  }
+  return causes;
+}
+
+std::string levels(Mask mask) {
+  if (mask == 0xFFu) return "any";
+  std::string text;
+  for (unsigned v = 0; v < 8; ++v) {
+    if (!(mask & only(v))) continue;
+    text += text.empty() ? "" : "/";
+    text += std::to_string(v);
+  }
+  return text.empty() ? "none" : text;
+}
+
+// Totals over every test of the run
+struct Totals {
+  uint64_t stretch_cycles = 0;
+  uint64_t exact          = 0;
+  uint64_t bounded        = 0;
+  uint64_t trips          = 0;
+  int      min            = INT_MAX;
+  int      max            = 0;
+};
+
+Totals& totals() {
+  static Totals sum;
+  static bool   hooked = false;
+  if (!hooked) {
+    hooked = true;
+    summary_hooks().push_back([] {
+      printf("throttle checker over all tests: stretch_o in %" PRIu64 " core-cycles, throttle_o exact in %" PRIu64
+             " and bounded in %" PRIu64 ", %" PRIu64 " droop trips",
+             sum.stretch_cycles, sum.exact, sum.bounded, sum.trips);
+      if (sum.trips > 0) printf(", latency min %d max %d", sum.min, sum.max);
+      printf("\n");
+    });
+  }
+  return sum;
+}
+
+}  // namespace
+
+// ============================================================================
+// State
+// ============================================================================
+struct ThrottleChecker::Impl {
+  // Requests and outputs of one cycle, waiting for the package sources
+  struct Record {
+    uint64_t                         cycle = 0;
+    std::array<uint8_t, kMaxCores>   level{};    // throttle_o
+    std::array<uint8_t, kMaxCores>   droop{};    // droop request at the arbiter
+    std::array<Mask, kMaxCores>      thermal{};  // thermal request at the arbiter
+    std::array<uint16_t, kMaxCores>  held{};     // cycles the level has been on throttle_o
+    uint32_t                         droop_active = 0;
+    Mask                             current_level = 0;
+    Either                           dwell;
+  };
+
+  // Cap level between capping runs, or the run window between two of them
+  struct CapSegment {
+    uint64_t          start  = 0;
+    bool              window = false;
+    int               level  = -1;  // stable stretch, -1 until known
+    uint64_t          boundary = 0;
+    std::vector<bool> alive;        // window: change cycles still possible
+    uint64_t          killed_at = 0;
+    int               killed_core = -1;
+  };
+
+  struct StatusRead {
+    int      core;
+    unsigned cause;
+  };
+
+  struct Event {
+    uint64_t sample;
+    bool     trip;
+    unsigned level;
+  };
+
+  struct Trace {
+    uint64_t sample;
+    uint64_t raw;
+    bool     l1;
+    bool     l2;
+  };
+
+  struct Core {
+    std::array<RefModel::DroopOut, 3> out{};  // samples O-1, O-2, O-3
+    bool               prev_stretch  = false;
+    bool               prev_l1       = false;
+    bool               prev_l2       = false;
+    unsigned           prev_level    = 0;
+    bool               seen_stretch  = false;
+    uint64_t           last_counted  = UINT64_MAX;
+    std::deque<Event>  stretch_events;
+    std::deque<Event>  level_events;
+    uint64_t           onsets1 = 0;
+    uint64_t           onsets2 = 0;
+    bool               traced  = false;
+    uint32_t           cfg     = 0;
+    uint32_t           cal     = 0;
+    std::deque<Trace>  history;
+    std::deque<std::string> writes;
+  };
+
+  Impl(Harness& harness) : h(harness), model(harness.build()), n(harness.build().num_cores), cores(n) {}
+
+  Harness&          h;
+  RefModel          model;
+  int               n;
+  bool              full          = false;
+  bool              was_in_reset  = false;
+  std::vector<Core> cores;
+
+  // Outputs of the last cycles, for reads
+  std::array<std::array<uint8_t, kMaxCores>, kRing> ring_level{};
+  std::array<uint32_t, kRing>                       ring_stretch{};
+
+  // Waiting checks and what is known of the package sources
+  std::deque<Record>                  records;
+  std::multimap<uint64_t, StatusRead> reads;  // by the cycle of the requests
+  std::vector<int8_t>                 spans;  // current throttle per span: -1 unknown, 0 off, 1 on
+  std::vector<CapSegment>             segments;
+  int64_t                             status_clear[2] = {-1, -1};  // CURRENT, CAP
+
+  // Registers around their last write
+  uint32_t throttle_cfg = 0, thermal_cfg = 0;
+  uint32_t throttle_cfg_old = 0, thermal_cfg_old = 0;
+  int64_t  throttle_cfg_write = -100, thermal_cfg_write = -100;
+  uint64_t last_droop_write = UINT64_MAX / 2;
+
+  DroopFigures    droop;
+  ThrottleFigures figures;
+  uint64_t        stretch_cycles = 0;
+  uint64_t        mismatches     = 0;
+  uint64_t        spurious       = 0;
+
+  // --------------------------------------------------------------------------
+  // Restart after reset
+  // --------------------------------------------------------------------------
+  void restart() {
+    model.reset();
+    for (auto& core : cores) core = Core{};
+    ring_level   = {};
+    ring_stretch = {};
+    records.clear();
+    reads.clear();
+    spans.clear();
+    segments.clear();
+    // The first run after reset cannot move the cap level: the held average
+    // is zero, which is above no limit, and the level is already zero
+    CapSegment first;
+    first.level = 0;
+    segments.push_back(first);
+    status_clear[0] = status_clear[1] = -1;
+    throttle_cfg      = h.model().plain_reg(MVP_THROTTLE_CFG);
+    thermal_cfg       = h.model().plain_reg(MVP_THERMAL_CFG);
+    throttle_cfg_old  = throttle_cfg;
+    thermal_cfg_old   = thermal_cfg;
+    throttle_cfg_write = thermal_cfg_write = -100;
+    last_droop_write  = UINT64_MAX / 2;
+
+    // Outputs of cycle 0 are the reset values
+    Record zero;
+    zero.cycle = 0;
+    for (int c = 0; c < n; ++c) {
+      zero.thermal[c] = only(0);
+      zero.held[c]    = 1;
+    }
+    zero.current_level = only(MVP_FIELD_GET(throttle_cfg, MVP_THROTTLE_CFG_CURRENT_LEVEL));
+    zero.dwell.value[0] = MVP_FIELD_GET(throttle_cfg, MVP_THROTTLE_CFG_DWELL);
+    records.push_back(zero);
+  }
+
+  // --------------------------------------------------------------------------
+  // Package source knowledge
+  // --------------------------------------------------------------------------
+  // Span k of the current throttle runs from cycle 561 of interval k to
+  // cycle 560 of interval k + 1; cycles before the first are span -1 (off)
+  static int64_t span_of(uint64_t cycle) {
+    return cycle < kCurrentStart ? -1 : static_cast<int64_t>((cycle - kCurrentStart) / kInterval);
+  }
+
+  int span_state(int64_t span) const {
+    if (span < 0) return 0;
+    return static_cast<size_t>(span) < spans.size() ? spans[span] : -1;
+  }
+
+  void set_span(int64_t span, bool on, uint64_t read_cycle, const char* source) {
+    if (span < 0) {
+      if (on) h.fail("%s read in cycle %" PRIu64 " shows the current throttle on before the first current update", source,
+                     read_cycle);
+      return;
+    }
+    if (static_cast<size_t>(span) >= spans.size()) spans.resize(span + 1, -1);
+    if (spans[span] >= 0 && spans[span] != (on ? 1 : 0))
+      h.fail("%s read in cycle %" PRIu64 " shows the current throttle %s, another read showed it %s between the same "
+             "current updates",
+             source, read_cycle, on ? "on" : "off", spans[span] ? "on" : "off");
+    spans[span] = on ? 1 : 0;
+  }
+
+  Mask current_mask(const Record& record) const {
+    if (!h.build().current_limit_en) return only(0);
+    int state = span_state(span_of(record.cycle));
+    if (state < 0) return 0xFFu;
+    return state ? record.current_level : only(0);
+  }
+
+  size_t segment_of(uint64_t cycle) const {
+    auto it = std::upper_bound(segments.begin(), segments.end(), cycle,
+                               [](uint64_t c, const CapSegment& s) { return c < s.start; });
+    return static_cast<size_t>(it - segments.begin()) - 1;
+  }
+
+  // Cap request: a known level, two levels around a change in a window, or
+  // unknown (before and after set to -1)
+  struct CapView {
+    Mask   mask   = 0xFFu;
+    bool   window = false;
+    int    before = -1;
+    int    after  = -1;
+    size_t index  = 0;
+  };
+
+  CapView cap_at(uint64_t cycle) const {
+    CapView view;
+    view.index              = segment_of(cycle);
+    const CapSegment& piece = segments[view.index];
+    if (!piece.window) {
+      if (piece.level >= 0) view.mask = only(piece.level);
+      return view;
+    }
+    int before = segments[view.index - 1].level;
+    int after  = view.index + 1 < segments.size() ? segments[view.index + 1].level : -1;
+    if (before < 0 || after < 0) return view;
+    if (before == after) {
+      view.mask = only(before);
+      return view;
+    }
+    view.window = true;
+    view.before = before;
+    view.after  = after;
+    return view;
+  }
+
+  bool decided(const Record& record) const {
+    if (current_mask(record) == 0xFFu) return false;
+    CapView cap = cap_at(record.cycle);
+    return cap.window || cap.mask != 0xFFu;
+  }
+
+  // A capping run starts in the cycle after each boundary but the first
+  void boundary(uint64_t cycle) {
+    CapSegment window;
+    window.start    = cycle + kCapFirst;
+    window.window   = true;
+    window.boundary = cycle;
+    uint64_t last   = cycle + kCapLastBase + 2 * static_cast<uint64_t>(n);
+    window.alive.assign(last - window.start + 1, true);
+    CapSegment after;
+    after.start = last;
+    segments.push_back(window);
+    segments.push_back(after);
+  }
+
+  void learn_cap(uint64_t cycle, unsigned level) {
+    if (segments.empty() || cycle < segments.front().start) return;
+    CapSegment& piece = segments[segment_of(cycle)];
+    if (piece.window) return;
+    if (piece.level >= 0 && piece.level != static_cast<int>(level))
+      h.fail("CAP_STATUS.CAP_LEVEL %u in cycle %" PRIu64 ", %d earlier with no capping run between", level, cycle,
+             piece.level);
+    piece.level = static_cast<int>(level);
+  }
+
+  // STATUS.CURRENT or STATUS.CAP read clear: the source has not been turned
+  // on or raised since it was last known off, up to two cycles before
+  void learn_status(uint64_t read, uint32_t data) {
+    if (read < 2) return;
+    uint64_t last = read - 2;
+    if (h.build().current_limit_en && !(data & MVP_ST_CURRENT)) {
+      int64_t from = status_clear[0];
+      if (from < 0 || span_state(span_of(static_cast<uint64_t>(from))) == 0) {
+        for (int64_t k = std::max<int64_t>(0, span_of(std::max<int64_t>(from, 0))); k <= span_of(last); ++k)
+          set_span(k, false, read, "STATUS");
+      }
+    }
+    if (!(data & MVP_ST_CAP)) {
+      int64_t from  = status_clear[1];
+      size_t  first = from < 0 ? 0 : segment_of(static_cast<uint64_t>(from));
+      if (from < 0 || segments[first].level == 0) {
+        for (size_t i = first; i <= segment_of(last); ++i) {
+          if (segments[i].window) continue;
+          if (segments[i].level > 0)
+            h.fail("STATUS read in cycle %" PRIu64 " shows no cap rise, CAP_STATUS showed level %d from cycle %" PRIu64,
+                   read, segments[i].level, segments[i].start);
+          segments[i].level = 0;
+        }
+      }
+    }
+  }
+
+  // --------------------------------------------------------------------------
+  // Register values seen by the arbiter, either value around a write
+  // --------------------------------------------------------------------------
+  Either field(uint32_t now, uint32_t old, int64_t write, uint64_t cycle, uint32_t mask, int shift) const {
+    Either value;
+    value.value[0] = (now & mask) >> shift;
+    if (write >= 0 && cycle > static_cast<uint64_t>(write) && cycle - static_cast<uint64_t>(write) <= kWriteEither) {
+      unsigned before = (old & mask) >> shift;
+      if (before != value.value[0]) {
+        value.value[1] = before;
+        value.count    = 2;
+      }
+    }
+    return value;
+  }
+
+  Mask either_mask(const Either& value) const {
+    Mask mask = only(value.value[0]);
+    if (value.count == 2) mask |= only(value.value[1]);
+    return mask;
+  }
+
+  // --------------------------------------------------------------------------
+  // APB
+  // --------------------------------------------------------------------------
+  void on_apb(const ApbTransfer& t) {
+    if (h.in_reset()) return;
+    uint32_t addr = t.addr & 0xFFFu;
+    if (t.write) {
+      model.advance_to(std::max(model.now(), t.cycle));
+      ApbExpect expect = model.write(addr, t.data, t.strb);
+      if (full && expect.slverr != t.result.slverr)
+        h.fail("write 0x%03x: PSLVERR %d, model %d", addr, t.result.slverr, expect.slverr);
+      if (t.result.slverr) return;
+      if (addr == MVP_THROTTLE_CFG) {
+        throttle_cfg_old   = throttle_cfg;
+        throttle_cfg       = h.model().plain_reg(MVP_THROTTLE_CFG);
+        throttle_cfg_write = static_cast<int64_t>(t.cycle);
+      }
+      if (addr == MVP_THERMAL_CFG) {
+        thermal_cfg_old   = thermal_cfg;
+        thermal_cfg       = h.model().plain_reg(MVP_THERMAL_CFG);
+        thermal_cfg_write = static_cast<int64_t>(t.cycle);
+      }
+      if (addr == MVP_STATUS) {
+        if (t.data & MVP_ST_CURRENT) status_clear[0] = static_cast<int64_t>(t.cycle);
+        if (t.data & MVP_ST_CAP) status_clear[1] = static_cast<int64_t>(t.cycle);
+      }
+      if (addr >= MVP_CORE_BASE) {
+        int      core   = static_cast<int>((addr - MVP_CORE_BASE) / MVP_CORE_STRIDE);
+        uint32_t offset = (addr - MVP_CORE_BASE) % MVP_CORE_STRIDE;
+        if (core < n && (offset == MVP_DROOP_CFG || offset == MVP_DROOP_CAL)) {
+          last_droop_write = t.cycle;
+          (offset == MVP_DROOP_CFG ? cores[core].cfg : cores[core].cal) = t.data;
+          char line[96];
+          snprintf(line, sizeof(line), "cycle %" PRIu64 ": %s <= 0x%08x", t.cycle,
+                   offset == MVP_DROOP_CFG ? "DROOP_CFG" : "DROOP_CAL", t.data);
+          cores[core].writes.push_back(line);
+          if (cores[core].writes.size() > 6) cores[core].writes.pop_front();
+        }
+      }
+      return;
+    }
+
+    uint64_t read = t.cycle == 0 ? 0 : t.cycle - 1;  // first access cycle
+    if (full) {
+      model.advance_to(std::max(model.now(), read));
+      ApbExpect expect = model.read(addr);
+      if (expect.slverr != t.result.slverr)
+        h.fail("read 0x%03x: PSLVERR %d, model %d", addr, t.result.slverr, expect.slverr);
+      if (expect.data && ((t.data ^ *expect.data) & expect.mask) != 0)
+        h.fail("read 0x%03x: 0x%08x, model 0x%08x under mask 0x%08x", addr, t.data, *expect.data, expect.mask);
+    }
+    if (t.result.slverr) return;
+    if (addr == MVP_CAP_STATUS) {
+      learn_cap(read, MVP_FIELD_GET(t.data, MVP_CAP_STATUS_CAP_LEVEL));
+      uint64_t phase = read % kInterval;
+      if (h.build().current_limit_en && phase != kCurrentStart - 1 && phase != kCurrentStart)
+        set_span(span_of(read), MVP_FIELD_GET(t.data, MVP_CAP_STATUS_CURRENT_THROTTLE) != 0, read, "CAP_STATUS");
+    }
+    if (addr == MVP_STATUS) learn_status(read, t.data);
+    if (addr >= MVP_CORE_BASE && (addr - MVP_CORE_BASE) % MVP_CORE_STRIDE == MVP_THROTTLE_STATUS) {
+      int core = static_cast<int>((addr - MVP_CORE_BASE) / MVP_CORE_STRIDE);
+      if (core < n) status_read(core, read, t.data);
+    }
+  }
+
+  // LEVEL and STRETCH against the outputs of the read cycle at once, CAUSE
+  // once the requests of the cycle before are judged
+  void status_read(int core, uint64_t read, uint32_t data) {
+    ++figures.reads;
+    uint64_t now = h.cycles_since_reset();
+    if (read + kRing <= now || read >= now) return;
+    unsigned level   = MVP_FIELD_GET(data, MVP_THROTTLE_STATUS_LEVEL);
+    bool     stretch = MVP_FIELD_GET(data, MVP_THROTTLE_STATUS_STRETCH) != 0;
+    unsigned on_port = ring_level[read % kRing][core];
+    bool     st_port = (ring_stretch[read % kRing] >> core) & 1u;
+    if (level != on_port || stretch != st_port)
+      h.fail("core %d THROTTLE_STATUS read in cycle %" PRIu64 ": LEVEL %u STRETCH %d, the ports show throttle_o %u "
+             "stretch_o %d in that cycle",
+             core, read, level, stretch, on_port, st_port);
+    if (read == 0 || records.empty() || read - 1 < records.front().cycle) return;
+    reads.insert({read - 1, {core, MVP_FIELD_GET(data, MVP_THROTTLE_STATUS_CAUSE)}});
+  }
+
+  // --------------------------------------------------------------------------
+  // One cycle
+  // --------------------------------------------------------------------------
+  void on_edge() {
+    if (h.in_reset()) {
+      if (!was_in_reset) settle();
+      was_in_reset = true;
+      return;
+    }
+    if (was_in_reset) {
+      was_in_reset = false;
+      restart();
+    }
+    const uint64_t now    = h.cycles_since_reset();
+    const uint64_t sample = now - 1;
+    if (now == 0) return;
+
+    bool busy = h.rail_req() || h.rail_ack();
+    for (int c = 0; c < n && !busy; ++c) busy = h.ratio_req(c) || h.ratio_ack(c);
+    bool near_write = sample <= last_droop_write + kLatency && sample + kLatency >= last_droop_write;
+
+    // Thermal requests of this cycle
+    const TelemetryModel& tm = h.telemetry();
+    bool critical = false;
+    for (int c = 0; c < n; ++c) critical = critical || tm.critical(c);
+    Either hot_throttle = field(thermal_cfg, thermal_cfg_old, thermal_cfg_write, now, MVP_THERMAL_CFG_HOT_THROTTLE_MASK,
+                                MVP_THERMAL_CFG_HOT_THROTTLE_SHIFT);
+
+    Record record;
+    record.cycle         = now;
+    record.dwell         = field(throttle_cfg, throttle_cfg_old, throttle_cfg_write, now, MVP_THROTTLE_CFG_DWELL_MASK,
+                                 MVP_THROTTLE_CFG_DWELL_SHIFT);
+    record.current_level = either_mask(field(throttle_cfg, throttle_cfg_old, throttle_cfg_write, now,
+                                             MVP_THROTTLE_CFG_CURRENT_LEVEL_MASK,
+                                             MVP_THROTTLE_CFG_CURRENT_LEVEL_SHIFT));
+    const Record& before = records.back();
+    uint32_t      stretch_now = 0;
+    for (int c = 0; c < n; ++c) {
+      // Droop state after the sample of the last cycle
+      Core&                   core = cores[c];
+      std::array<uint64_t, 1> code{h.droop_code(c)};
+      RefModel::DroopOut      out = model.droop_sample(c, code, sample);
+      core.out[2] = core.out[1];
+      core.out[1] = core.out[0];
+      core.out[0] = out;
+
+      bool on1 = out.l1 && !core.prev_l1;
+      bool on2 = out.l2 && !core.prev_l2;
+      core.onsets1 += on1;
+      core.onsets2 += on2;
+      droop.onsets += on1 + on2;
+      bool trip         = on1 || on2;
+      bool rise_stretch = out.stretch && !core.prev_stretch;
+      bool rise_level   = out.droop_level > core.prev_level;
+      if (rise_stretch) core.stretch_events.push_back({sample, trip, 0});
+      if (rise_level) core.level_events.push_back({sample, on2, out.droop_level});
+      if (trip && rise_stretch) {
+        if (busy) ++droop.busy_trips;
+        if (near_write) ++droop.apb_trips;
+      }
+      if (trip && !rise_stretch && !rise_level) ++droop.masked;
+      core.prev_stretch = out.stretch;
+      core.prev_l1      = out.l1;
+      core.prev_l2      = out.l2;
+      core.prev_level   = out.droop_level;
+      core.history.push_back({sample, code[0], out.l1, out.l2});
+      if (core.history.size() > kHistory) core.history.pop_front();
+
+      // stretch_o of this cycle follows the sample of three cycles ago
+      bool expected = core.out[2].stretch;
+      bool stretch  = h.stretch(c);
+      ++stretch_cycles;
+      if (stretch != expected) {
+        ++mismatches;
+        if (mismatches <= kDetail)
+          h.fail("core %d cycle %" PRIu64 ": stretch_o %d, expected %d from the sample of cycle %" PRIu64, c, now,
+                 stretch, expected, now - kLatency);
+        trace(c);
+      }
+      if (stretch && !core.seen_stretch) claim(core, c, now);
+      core.seen_stretch = stretch;
+      expire(core, c, now);
+      stretch_now |= stretch ? 1u << c : 0u;
+
+      // Requests at the arbiter in this cycle
+      unsigned level      = h.throttle(c);
+      record.level[c]     = static_cast<uint8_t>(level);
+      record.droop[c]     = static_cast<uint8_t>(core.out[1].droop_level);
+      record.droop_active |= core.out[1].stretch ? 1u << c : 0u;
+      Mask hot            = either_mask(hot_throttle);
+      record.thermal[c]   = critical ? only(7) : tm.hot(c) ? hot : only(0);
+      record.held[c]      = level == before.level[c] ? static_cast<uint16_t>(std::min(0xFFFF, before.held[c] + 1)) : 1;
+      level_latency(core, now, level);
+    }
+    ring_level[now % kRing]   = record.level;
+    ring_stretch[now % kRing] = stretch_now;
+    records.push_back(record);
+
+    if (now % kInterval == 0 && h.model().is_boundary(now)) boundary(now);
+    evaluate(false);
+  }
+
+  // --------------------------------------------------------------------------
+  // Latency figures
+  // --------------------------------------------------------------------------
+  // A rise of stretch_o claims the oldest trip waiting for one
+  void claim(Core& core, int c, uint64_t cycle) {
+    if (core.stretch_events.empty() || core.stretch_events.front().sample >= cycle) {
+      if (++spurious <= kDetail) h.fail("core %d: stretch_o rose in cycle %" PRIu64 " with no trip to explain it", c, cycle);
+      return;
+    }
+    Event event = core.stretch_events.front();
+    core.stretch_events.pop_front();
+    int latency = static_cast<int>(cycle - event.sample);
+    if (latency != kLatency)
+      h.fail("core %d: stretch_o for the sample of cycle %" PRIu64 " rose after %d cycles", c, event.sample, latency);
+    if (event.trip && core.last_counted != event.sample) {
+      ++droop.trips;
+      core.last_counted = event.sample;
+      droop.min         = std::min(droop.min, latency);
+      droop.max         = std::max(droop.max, latency);
+    }
+  }
+
+  void expire(Core& core, int c, uint64_t cycle) {
+    while (!core.stretch_events.empty() && cycle - core.stretch_events.front().sample > kClaimWindow) {
+      h.fail("core %d: sample of cycle %" PRIu64 " never raised stretch_o", c, core.stretch_events.front().sample);
+      core.stretch_events.pop_front();
+    }
+  }
+
+  // A rise of the droop request is met once throttle_o reaches it; a level
+  // already there is masked, and a late one is reported by the arbiter check
+  void level_latency(Core& core, uint64_t cycle, unsigned level) {
+    while (!core.level_events.empty()) {
+      Event event = core.level_events.front();
+      if (cycle - event.sample > kClaimWindow) {
+        core.level_events.pop_front();
+        continue;
+      }
+      if (level < event.level) break;
+      core.level_events.pop_front();
+      int latency = static_cast<int>(cycle - event.sample);
+      if (latency < kLatency) {
+        if (event.trip) ++droop.masked;
+        continue;
+      }
+      if (event.trip) {
+        droop.min = std::min(droop.min, latency);
+        droop.max = std::max(droop.max, latency);
+      }
+    }
+  }
+
+  void trace(int c) {
+    Core& core = cores[c];
+    if (core.traced || !full) return;
+    core.traced = true;
+    h.info("core %d trace: DROOP_CFG 0x%08x DROOP_CAL 0x%08x, last writes:", c, core.cfg, core.cal);
+    for (const auto& line : core.writes) h.info("    %s", line.c_str());
+    for (const auto& entry : core.history) {
+      h.info("    sample %" PRIu64 " raw ones %2u corrected %2u raw 0x%016" PRIx64 "  l1 %d l2 %d", entry.sample,
+             static_cast<unsigned>(__builtin_popcountll(entry.raw)),
+             RefModel::ones(RefModel::bubble_correct(entry.raw)), entry.raw, entry.l1, entry.l2);
+    }
+  }
+
+  // --------------------------------------------------------------------------
+  // Arbiter check
+  // --------------------------------------------------------------------------
+  void evaluate(bool final) {
+    const uint64_t now = records.back().cycle;
+    while (records.size() >= 2) {
+      const Record& record = records[0];
+      uint64_t      age    = now - record.cycle;
+      if (!final && age < kEvalDelay) break;
+      bool known = decided(record);
+      if (!final && !known && age <= kMaxLag) break;
+      judge(record, records[1]);
+      records.pop_front();
+    }
+    if (final && records.size() == 1) {
+      reads.erase(reads.begin(), reads.lower_bound(records.front().cycle));
+    }
+  }
+
+  void judge(const Record& record, const Record& next) {
+    const uint64_t x       = record.cycle;
+    const Mask     current = current_mask(record);
+    CapView        cap     = cap_at(x);
+    const bool     exact   = current != 0xFFu && (cap.window || cap.mask != 0xFFu);
+    CapSegment*    window  = cap.window ? &segments[cap.index] : nullptr;
+
+    for (int c = 0; c < n; ++c) {
+      unsigned applied = record.level[c];
+      uint64_t held    = record.held[c];
+      unsigned got     = next.level[c];
+      Mask     droop   = only(record.droop[c]);
+      Mask     thermal = record.thermal[c];
+
+      if (window) {
+        Mask before = next_mask(applied, held, target_mask(droop, current, thermal, only(cap.before)), record.dwell);
+        Mask after  = next_mask(applied, held, target_mask(droop, current, thermal, only(cap.after)), record.dwell);
+        constrain(*window, x, (before & only(got)) != 0, (after & only(got)) != 0, c);
+        ++figures.exact;
+        continue;
+      }
+
+      Mask targets = target_mask(droop, current, thermal, cap.mask);
+      Mask next    = next_mask(applied, held, targets, record.dwell);
+      if (!(next & only(got))) {
+        ++mismatches;
+        if (mismatches <= kDetail)
+          h.fail("core %d cycle %" PRIu64 ": throttle_o %u, expected %s (throttle_o %u for %" PRIu64
+                 " cycles in cycle %" PRIu64 ", requests droop %u%s current %s thermal %s cap %s, DWELL %s)",
+                 c, x + 1, got, levels(next).c_str(), applied, held, x, record.droop[c],
+                 (record.droop_active >> c) & 1u ? " active" : "", levels(current).c_str(), levels(thermal).c_str(),
+                 levels(cap.mask).c_str(), levels(either_mask(record.dwell)).c_str());
+        trace(c);
+      }
+      if (!exact) {
+        ++figures.bounded;
+        continue;
+      }
+      ++figures.exact;
+      int sources = (record.droop[c] != 0) + (lowest(current) != 0) + (lowest(thermal) != 0) + (lowest(cap.mask) != 0);
+      figures.overlap2 += sources >= 2;
+      figures.overlap3 += sources >= 3;
+      figures.overlap4 += sources >= 4;
+      unsigned target = static_cast<unsigned>(lowest(targets));
+      if (target < applied) (got < applied ? figures.falls : figures.held_back) += 1;
+      ThrottleRequests requests;
+      requests.droop_active = (record.droop_active >> c) & 1u;
+      requests.droop        = record.droop[c];
+      requests.current      = static_cast<unsigned>(lowest(current));
+      requests.thermal      = static_cast<unsigned>(lowest(thermal));
+      requests.cap          = static_cast<unsigned>(lowest(cap.mask));
+      ++figures.cause_cycles[ThrottleArbiter::cause(requests)];
+    }
+
+    // CAUSE of the reads whose outputs are those of the next cycle
+    auto range = reads.equal_range(x);
+    for (auto it = range.first; it != range.second; ++it) {
+      int      c       = it->second.core;
+      unsigned cause   = it->second.cause;
+      bool     active  = (record.droop_active >> c) & 1u;
+      if (window) {
+        bool before = (cause_mask(active, current, record.thermal[c], only(cap.before)) >> cause) & 1u;
+        bool after  = (cause_mask(active, current, record.thermal[c], only(cap.after)) >> cause) & 1u;
+        constrain(*window, x, before, after, c);
+        continue;
+      }
+      uint8_t causes = cause_mask(active, current, record.thermal[c], cap.mask);
+      if (single(causes)) ++figures.causes_predicted;
+      if (!((causes >> cause) & 1u))
+        h.fail("core %d THROTTLE_STATUS read in cycle %" PRIu64 ": CAUSE %u, expected %s (droop %s, current %s, thermal "
+               "%s, cap %s in cycle %" PRIu64 ")",
+               c, x + 1, cause, levels(causes).c_str(), active ? "active" : "idle", levels(current).c_str(),
+               levels(record.thermal[c]).c_str(), levels(cap.mask).c_str(), x);
+    }
+    reads.erase(range.first, range.second);
+
+    // A window is judged with its last cycle
+    bool window_end = segments[cap.index].window && x + 1 == segments[cap.index + 1].start;
+    if (window_end && window) close_window(*window, cap);
+    if (window_end && !window && cap.mask == 0xFFu) ++figures.windows_open;
+  }
+
+  // A change cycle is kept while every observation agrees with it: the cap
+  // request is the old level before it and the new one from it on
+  void constrain(CapSegment& window, uint64_t x, bool before_ok, bool after_ok, int core) {
+    for (size_t i = 0; i < window.alive.size(); ++i) {
+      uint64_t change = window.start + i;
+      bool     ok     = change <= x ? after_ok : before_ok;
+      if (!ok && window.alive[i]) {
+        window.alive[i]    = false;
+        window.killed_at   = x;
+        window.killed_core = core;
+      }
+    }
+  }
+
+  void close_window(CapSegment& window, const CapView& cap) {
+    auto first = std::find(window.alive.begin(), window.alive.end(), true);
+    if (first == window.alive.end()) {
+      ++mismatches;
+      h.fail("cap level %d to %d in the run after boundary %" PRIu64 ": no change cycle from %" PRIu64 " to %" PRIu64
+             " explains throttle_o and CAUSE, the last candidate failing on core %d in cycle %" PRIu64,
+             cap.before, cap.after, window.boundary, window.start, window.start + window.alive.size() - 1,
+             window.killed_core, window.killed_at + 1);
+      return;
+    }
+    ++figures.windows;
+    int offset = static_cast<int>(window.start + (first - window.alive.begin()) - window.boundary);
+    figures.window_first = std::min(figures.window_first, offset);
+    figures.window_last  = std::max(figures.window_last, offset);
+  }
+
+  void settle() {
+    if (!records.empty()) evaluate(true);
+  }
+};
+
+// ============================================================================
+// Interface
+// ============================================================================
+ThrottleChecker::ThrottleChecker(Harness& h) : impl_(new Impl(h)) {
+  Impl& s = *impl_;
+  s.model.attach_telemetry(&h.telemetry());
+  s.model.set_droop_records(false);
+  s.model.reset();
+  if (h.in_reset() || h.cycles_since_reset() != 0) h.fail("throttle checker attached after cycle 0");
+  s.restart();
+  h.add_apb_observer([this](Harness&, const ApbTransfer& t) { impl_->on_apb(t); });
+  h.add_checker([this](Harness&) { impl_->on_edge(); });
+}
+
+ThrottleChecker::~ThrottleChecker() = default;
+
+void ThrottleChecker::check_registers() {
+  Impl& s = *impl_;
+  if (s.h.cycles_since_reset() != 0 || s.records.size() != 1)
+    s.h.fail("register checks of the throttle checker turned on after cycle 0");
+  s.full = true;
+  s.model.set_droop_records(true);
+  s.model.reset();
+}
+
+void ThrottleChecker::settle() { impl_->settle(); }
+
+void ThrottleChecker::finish() {
+  Impl& s = *impl_;
+  s.settle();
+  const DroopFigures&    d = s.droop;
+  const ThrottleFigures& f = s.figures;
+  char latency[64]         = "";
+  if (d.trips > 0) snprintf(latency, sizeof(latency), ", latency min %d max %d", d.min, d.max);
+  s.h.info("droop: stretch_o in %" PRIu64 " core-cycles, %" PRIu64 " trips%s; throttle_o exact in %" PRIu64
+           " core-cycles, bounded in %" PRIu64 "; THROTTLE_STATUS reads %" PRIu64 ", cause predicted in %" PRIu64
+           "; cap level changes placed %" PRIu64 ", capping runs with the level unread %" PRIu64,
+           s.stretch_cycles, d.trips, latency, f.exact, f.bounded, f.reads, f.causes_predicted, f.windows,
+           f.windows_open);
+  if (s.mismatches > kDetail) s.h.fail("%" PRIu64 " droop and throttle mismatches in all", s.mismatches);
+  Totals& sum = totals();
+  sum.stretch_cycles += s.stretch_cycles;
+  sum.exact += f.exact;
+  sum.bounded += f.bounded;
+  sum.trips += d.trips;
+  if (d.trips > 0) {
+    sum.min = std::min(sum.min, d.min);
+    sum.max = std::max(sum.max, d.max);
+  }
+}
+
+const DroopFigures&    ThrottleChecker::droop() const { return impl_->droop; }
+const ThrottleFigures& ThrottleChecker::throttle() const { return impl_->figures; }
+uint64_t               ThrottleChecker::onsets1(int core) const { return impl_->cores[core].onsets1; }
+uint64_t               ThrottleChecker::onsets2(int core) const { return impl_->cores[core].onsets2; }
+uint64_t               ThrottleChecker::mismatches() const { return impl_->mismatches; }

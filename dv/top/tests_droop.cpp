@@ -2,9 +2,11 @@
 // tests_droop.cpp : droop latency, release and sensor-code tests
 // ============================================================================
 #include <algorithm>
+#include <array>
 #include <climits>
 #include <cstdio>
 #include <deque>
+#include <map>
 #include <memory>
 #include <string>
 #include <vector>
@@ -652,6 +654,251 @@ MVP_TEST(dvfs_trip_mid_transition) {
   p.set_fault_all(SensorFault::kNone);
   quiesce_and_check_counts(h, checker);
   checker.report(40 * 16 / n);
+}
+
+// ============================================================================
+// Throttle merge
+// ============================================================================
+// Droop trips, hot trips, the cap throttle and, in the default build, the
+// peak-current throttle overlap on every core while the harness's checker
+// compares throttle_o in every cycle and CAUSE at every THROTTLE_STATUS read
+// with the merged target. CAP_STATUS is read once an interval, after the
+// current update and the run window, and gives the checker both package
+// sources. Every ten intervals the limit group changes between one that
+// holds the budget at MF with SHORT_LIMIT at zero, so every run raises the
+// cap level, and one that leaves the budget at BUDGET_MAX, so every run
+// lowers it, with PEAK_CURRENT at zero or at the top of its range.
+MVP_TEST(throttle_merge) {
+  constexpr uint64_t kInterval       = RefModel::kIntervalCycles;
+  constexpr int      kStages         = 8;
+  constexpr uint64_t kStageIntervals = 10;
+  constexpr uint64_t kCommitPhase    = 100;
+  constexpr uint64_t kCapRead        = 566;
+  constexpr unsigned kCurrentLevel   = 3;
+  constexpr unsigned kHotLevel       = 5;
+  constexpr int      kQuietCount     = 44;
+  constexpr int      kLevelOneCount  = 34;
+  constexpr int      kLevelTwoCount  = 28;
+  constexpr double   kHotCelsius     = 106.0;
+  constexpr double   kCoolCelsius    = 60.0;
+  Plants&            p       = h.plants();
+  const int          n       = h.build().num_cores;
+  const bool         current = h.build().current_limit_en;
+  ThrottleChecker&   checker = h.throttle_checker();
+
+  struct Stage {
+    bool cap_up;
+    bool current_on;
+  };
+  const Stage kPattern[4] = {{true, true}, {false, false}, {true, false}, {false, true}};
+  auto limit_words = [&](const Stage& stage) {
+    std::array<uint32_t, MVP_LIMIT_WORDS> words = {
+        MVP_LIM_SHORT_LIMIT_RESET,  MVP_LIM_LONG_LIMIT_RESET,  MVP_LIM_THERMAL_LIMIT_RESET,
+        MVP_LIM_PEAK_CURRENT_RESET, MVP_LIM_CURRENT_HYST_RESET, MVP_LIM_BUDGET_MAX_RESET,
+        MVP_LIM_SHORT_GAIN_RESET,   MVP_LIM_LONG_GAIN_RESET,   MVP_LIM_THERMAL_GAIN_RESET,
+        MVP_LIM_SHORT_MARGIN_RESET, MVP_LIM_LONG_MARGIN_RESET, MVP_LIM_THERMAL_MARGIN_RESET};
+    // The thermal limit stays above every forced temperature, so the thermal
+    // loop never pulls the budget below BUDGET_MAX
+    words[MVP_LIM_THERMAL_LIMIT] = 0xBE;
+    words[MVP_LIM_CURRENT_HYST]  = 0;
+    words[MVP_LIM_PEAK_CURRENT]  = stage.current_on ? 0 : MVP_LIM_POWER_MASK;
+    if (stage.cap_up) {
+      words[MVP_LIM_SHORT_LIMIT] = 0;
+      words[MVP_LIM_BUDGET_MAX]  = 0;
+    } else {
+      words[MVP_LIM_SHORT_LIMIT] = MVP_LIM_POWER_MASK;
+      words[MVP_LIM_LONG_LIMIT]  = MVP_LIM_POWER_MASK;
+    }
+    return words;
+  };
+
+  // Set-up writes
+  std::deque<std::pair<uint32_t, uint32_t>> writes;
+  unsigned dwell = p.uniform(4, 30);
+  auto throttle_cfg = [&](unsigned value) {
+    return MVP_FIELD_PUT(MVP_THROTTLE_CFG_DWELL, value) | MVP_FIELD_PUT(MVP_THROTTLE_CFG_CURRENT_LEVEL, kCurrentLevel);
+  };
+  writes.push_back({MVP_PERIOD, 0});
+  writes.push_back({kRegThrottleCfg, throttle_cfg(dwell)});
+  writes.push_back({MVP_THERMAL_CFG, (MVP_THERMAL_CFG_RESET & ~MVP_THERMAL_CFG_HOT_THROTTLE_MASK) |
+                                         MVP_FIELD_PUT(MVP_THERMAL_CFG_HOT_THROTTLE, kHotLevel)});
+  std::vector<unsigned> droop_level(n);
+  for (int c = 0; c < n; ++c) {
+    droop_level[c] = p.uniform(1, 7);
+    writes.push_back({core_reg(c, kDroopCal), droop_cal(0, 0, p.uniform(0, 12))});
+    writes.push_back({core_reg(c, kDroopCfg), droop_cfg(36, 32, 2, droop_level[c], true, true)});
+    writes.push_back({core_reg(c, kCoreReq), core_req(24, 8, 1)});
+  }
+
+  // Sensors forced, thermal codes every 13 cycles so a hot trip follows a
+  // step within a few hundred cycles
+  std::vector<int> burst(n, 0), quiet(n, 0), burst_count(n, kQuietCount), thermal_wait(n, 0);
+  for (int c = 0; c < n; ++c) {
+    p.sensors[c].fault       = SensorFault::kForce;
+    p.sensors[c].force_count = kQuietCount;
+    p.thermals[c].period     = 13;
+    p.thermals[c].forced     = true;
+    p.thermals[c].forced_celsius = c % 2 ? kHotCelsius : kCoolCelsius;
+    quiet[c]        = p.uniform(10, 400);
+    thermal_wait[c] = p.uniform(1500, 6000);
+  }
+
+  // CAP_STATUS against the cap throttle rule: up by one in a run with the
+  // budget at MF and the held SHORT_AVG above SHORT_LIMIT, down by one in a
+  // run with the budget above MF
+  std::map<uint64_t, Stage>    adopted;      // by adopting boundary
+  std::map<uint64_t, uint32_t> short_avg;    // by interval, value from cycle 561
+  std::map<uint64_t, unsigned> cap_level;    // by interval, read after its run
+  int                          plan = -1;    // level after the last run, from the first read
+  uint64_t                     planned_to = 0;
+  int                          plan_checks = 0;
+  h.add_apb_observer([&](Harness& hh, const ApbTransfer& t) {
+    if (hh.in_reset() || t.result.slverr) return;
+    uint32_t addr = t.addr & 0xFFFu;
+    if (t.write && addr == MVP_COMMIT && (t.data & MVP_COMMIT_LIMITS_MASK)) {
+      uint64_t boundary = (t.cycle / kInterval + 1) * kInterval;
+      adopted[boundary] = kPattern[adopted.size() % 4];
+    }
+    if (t.write) return;
+    uint64_t read     = t.cycle - 1;
+    uint64_t interval = read / kInterval;
+    if (addr == MVP_SHORT_AVG) short_avg[interval] = t.data & MVP_POWER_MASK;
+    if (addr != MVP_CAP_STATUS) return;
+    unsigned level = MVP_FIELD_GET(t.data, MVP_CAP_STATUS_CAP_LEVEL);
+    cap_level[interval] = level;
+    if (adopted.empty() || interval * kInterval < adopted.begin()->first) {
+      plan       = static_cast<int>(level);
+      planned_to = interval;
+      return;
+    }
+    for (uint64_t k = planned_to + 1; k <= interval && plan >= 0; ++k) {
+      Stage stage = adopted.begin()->second;
+      for (const auto& [boundary, mode] : adopted) {
+        if (boundary <= k * kInterval) stage = mode;
+      }
+      auto held = short_avg.find(k - 1);
+      if (held == short_avg.end()) {
+        plan = -1;
+        break;
+      }
+      if (stage.cap_up) {
+        if (held->second > 0) plan = std::min(7, plan + 1);
+      } else {
+        plan = std::max(0, plan - 1);
+      }
+    }
+    planned_to = interval;
+    if (plan < 0) return;
+    ++plan_checks;
+    if (level != static_cast<unsigned>(plan))
+      hh.fail("CAP_STATUS.CAP_LEVEL %u after the run of interval %llu, %d by the cap throttle rule", level,
+              static_cast<unsigned long long>(interval), plan);
+  });
+
+  // Cycle loop: CAP_STATUS and SHORT_AVG once an interval, the set-up and
+  // limit writes, and THROTTLE_STATUS of a random core in the other cycles
+  const uint64_t last_interval = 1 + kStages * kStageIntervals + 2;
+  uint64_t       cap_read      = UINT64_MAX;
+  uint64_t       avg_read      = UINT64_MAX;
+  int            stage         = 0;
+  for (;;) {
+    uint64_t now      = h.cycles_since_reset();
+    uint64_t interval = now / kInterval;
+    uint64_t phase    = now % kInterval;
+    if (interval > last_interval) break;
+
+    if (phase == kCommitPhase && stage < kStages && interval == 1 + stage * kStageIntervals) {
+      auto words = limit_words(kPattern[stage % 4]);
+      for (unsigned w = 0; w < MVP_LIMIT_WORDS; ++w) writes.push_back({MVP_LIMIT_SHADOW(w), words[w]});
+      writes.push_back({MVP_COMMIT, MVP_COMMIT_LIMITS_MASK});
+      if (stage == kStages / 2) {
+        dwell = p.uniform(0, 30);
+        writes.push_back({kRegThrottleCfg, throttle_cfg(dwell)});
+      }
+      ++stage;
+    }
+
+    if (!h.apb_busy()) {
+      if (phase >= kCapRead && cap_read != interval) {
+        h.apb_begin(false, MVP_CAP_STATUS, 0);
+        cap_read = interval;
+      } else if (phase >= kCapRead && avg_read != interval) {
+        h.apb_begin(false, MVP_SHORT_AVG, 0);
+        avg_read = interval;
+      } else if (!writes.empty() && phase + 4 < kCapRead) {
+        h.apb_begin(true, writes.front().first, writes.front().second);
+        writes.pop_front();
+      } else if (p.uniform(0, 1)) {
+        h.apb_begin(false, core_reg(p.uniform(0, n - 1), kThrottleStatus), 0);
+      }
+    }
+
+    // Droop bursts of one or two levels, hot and cool steps
+    for (int c = 0; c < n; ++c) {
+      if (burst[c] > 0) {
+        --burst[c];
+      } else if (quiet[c] > 0) {
+        --quiet[c];
+        burst_count[c] = kQuietCount;
+      } else {
+        burst[c]       = p.uniform(1, 30);
+        quiet[c]       = p.uniform(10, 400);
+        burst_count[c] = p.uniform(0, 2) ? kLevelTwoCount : kLevelOneCount;
+      }
+      p.sensors[c].force_count = burst_count[c];
+      if (--thermal_wait[c] <= 0) {
+        thermal_wait[c] = p.uniform(1500, 6000);
+        ThermalSensor& sensor = p.thermals[c];
+        sensor.forced_celsius = sensor.forced_celsius == kHotCelsius ? kCoolCelsius : kHotCelsius;
+      }
+    }
+    h.step();
+  }
+  while (h.apb_busy()) h.step();
+  checker.settle();
+
+  // Figures
+  const ThrottleFigures& f = checker.throttle();
+  const auto&            cause = f.cause_cycles;
+  h.info("throttle merge: DWELL %u at the end, exact in %llu core-cycles (bounded %llu), two sources or more in "
+         "%llu, three in %llu, four in %llu; expected cause none/droop/current/thermal/cap in %llu/%llu/%llu/%llu/%llu; "
+         "dwell holds %llu, falls %llu",
+         dwell, static_cast<unsigned long long>(f.exact), static_cast<unsigned long long>(f.bounded),
+         static_cast<unsigned long long>(f.overlap2), static_cast<unsigned long long>(f.overlap3),
+         static_cast<unsigned long long>(f.overlap4), static_cast<unsigned long long>(cause[0]),
+         static_cast<unsigned long long>(cause[1]), static_cast<unsigned long long>(cause[2]),
+         static_cast<unsigned long long>(cause[3]), static_cast<unsigned long long>(cause[4]),
+         static_cast<unsigned long long>(f.held_back), static_cast<unsigned long long>(f.falls));
+  h.info("throttle merge: %llu THROTTLE_STATUS reads, cause predicted in %llu; %llu cap level changes placed, first "
+         "possible change cycle from boundary + %d to + %d; %d CAP_LEVEL reads against the cap throttle rule",
+         static_cast<unsigned long long>(f.reads), static_cast<unsigned long long>(f.causes_predicted),
+         static_cast<unsigned long long>(f.windows), f.windows ? f.window_first : 0, f.windows ? f.window_last : 0,
+         plan_checks);
+
+  // The run must have reached what it is for
+  const uint64_t scale = static_cast<uint64_t>(n);
+  if (f.bounded != 0)
+    h.fail("throttle_o compared only against the droop bound in %llu core-cycles",
+           static_cast<unsigned long long>(f.bounded));
+  if (f.windows < 6 * static_cast<uint64_t>(kStages))
+    h.fail("%llu cap level changes placed, the limit stages make %d", static_cast<unsigned long long>(f.windows),
+           7 * kStages);
+  if (plan_checks < kStages * static_cast<int>(kStageIntervals))
+    h.fail("%d CAP_LEVEL reads checked against the cap throttle rule", plan_checks);
+  for (unsigned k = 1; k <= 4; ++k) {
+    if (k == ThrottleArbiter::kCurrent && !current) {
+      if (cause[k] != 0) h.fail("current expected as the cause without the current limit");
+      continue;
+    }
+    if (cause[k] < 500 * scale) h.fail("cause %u expected in only %llu core-cycles", k, static_cast<unsigned long long>(cause[k]));
+  }
+  if (f.overlap3 < 200 * scale) h.fail("three sources together in only %llu core-cycles", static_cast<unsigned long long>(f.overlap3));
+  if (current && f.overlap4 < 100 * scale)
+    h.fail("four sources together in only %llu core-cycles", static_cast<unsigned long long>(f.overlap4));
+  if (f.held_back < 20 * scale || f.falls < 20 * scale)
+    h.fail("dwell holds %llu and falls %llu, too few", static_cast<unsigned long long>(f.held_back),
+           static_cast<unsigned long long>(f.falls));
+  if (f.causes_predicted < 2000) h.fail("CAUSE predicted at only %llu reads", static_cast<unsigned long long>(f.causes_predicted));
 }
 
 }  // namespace

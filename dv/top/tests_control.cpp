@@ -17,6 +17,7 @@
 #include "harness.h"
 #include "plants.h"
 #include "ref_control.h"
+#include "snap_model.h"
 
 namespace {
 
@@ -30,8 +31,8 @@ constexpr uint32_t kPowerMax     = (1u << 20) - 1;
 constexpr uint64_t kResultRead   = 1400;  // after the latest publication at 16 cores
 constexpr uint64_t kAverageRead  = 561;   // first cycle showing the new averages
 constexpr uint64_t kHeldRead     = 8;
-constexpr uint64_t kAckSlack     = 3;     // cycles around a sample where an ack is ambiguous
 constexpr int      kDetail       = 8;
+constexpr unsigned kBootCode     = 120;
 
 constexpr uint32_t kCoreReqReset = MVP_CORE_REQ_RESET;
 constexpr uint32_t kStFloor      = MVP_ST_FLOOR_CONFLICT;
@@ -83,6 +84,7 @@ class ControlBench {
     AllocInputs           in;
     CapInputs             held;
     LimitGroup            limits;
+    VfGroup               group;  // active V/F group in the run's first cycle
     ControlResult         want;
     uint32_t              budget = 0, granted = 0, min_feasible = 0, cap_status = 0, status = 0;
     std::vector<unsigned> ratio;
@@ -103,7 +105,9 @@ class ControlBench {
                     MVP_LIM_SHORT_MARGIN_RESET, MVP_LIM_LONG_MARGIN_RESET, MVP_LIM_THERMAL_MARGIN_RESET};
     limit_shadow_ = limit_words_;
     limit_history_.push_back({0, LimitGroup::from_words(limit_words_)});
-    acked_.push_back({0, 120});
+    acked_.push_back({0, kBootCode});
+    rail_req_prev_  = h.rail_req();
+    rail_code_prev_ = h.rail_vcode();
     h.add_cycle_observer([this](Harness& hh, const PortCycle&) { on_cycle(hh); });
     h.add_apb_observer([this](Harness&, const ApbTransfer& t) { on_apb(t); });
     h.set_watchdog(3000000);
@@ -185,6 +189,14 @@ class ControlBench {
     write(MVP_VF_CFG_SHADOW, MVP_FIELD_PUT(MVP_VF_CFG_GUARD, group.guard) | MVP_FIELD_PUT(MVP_VF_CFG_VMAX, group.vmax) |
                                  MVP_FIELD_PUT(MVP_VF_CFG_RATIO_MIN, group.ratio_min));
     write(MVP_COMMIT, MVP_COMMIT_VF_MASK);
+
+    // A refused table leaves COMMIT.VF clear, and the active group stays
+    if (!(read(MVP_COMMIT).data & MVP_COMMIT_VF_MASK)) {
+      h.fail("V/F commit refused");
+      return;
+    }
+    vf_next_      = vf_shadow_;
+    vf_in_flight_ = true;
   }
 
   void commit_weights(unsigned weight) {
@@ -220,10 +232,9 @@ class ControlBench {
     for (const auto& [kind, count] : mismatches_) {
       if (count > kDetail) h.fail("%s: %d mismatches in all", kind.c_str(), count);
     }
-    h.info("%s: %d control periods checked against the model, %d matched by a second candidate, %d with the "
-           "budget at MF, %d floor conflicts, %d cap rises, limiting loop none/short/long/thermal "
-           "%d/%d/%d/%d",
-           what, checked, ambiguous_, at_minimum_, conflicts_, rises_, loops_[0], loops_[1], loops_[2], loops_[3]);
+    h.info("%s: %d control periods checked against the model, %d with the budget at MF, %d floor conflicts, "
+           "%d cap rises, limiting loop none/short/long/thermal %d/%d/%d/%d, %d runs after a V/F adoption",
+           what, checked, at_minimum_, conflicts_, rises_, loops_[0], loops_[1], loops_[2], loops_[3], adoptions_);
     if (checked < min_periods) h.fail("%s: %d periods checked, at least %d needed", what, checked, min_periods);
   }
 
@@ -245,13 +256,10 @@ class ControlBench {
     uint64_t phase = cycle % kInterval;
 
     // Scheduled reads, each started in its setup cycle
-    if (cycle == last_boundary_ + kHeldRead && held_pending_) {
+    if (cycle == last_boundary_ && vf_read_pending_) {
+      read_commit();
+    } else if (cycle == last_boundary_ + kHeldRead && held_pending_) {
       read_held();
-    } else if (cycle + 5 == next_boundary_) {
-      temp_before_ = h.read(MVP_MAX_TEMP).data & MVP_MAX_TEMP_TEMP_MASK;
-    } else if (cycle == last_boundary_ + 1 && temp_after_pending_) {
-      temp_after_         = h.read(MVP_MAX_TEMP).data & MVP_MAX_TEMP_TEMP_MASK;
-      temp_after_pending_ = false;
     } else if (phase == kAverageRead) {
       uint32_t value = h.read(MVP_SHORT_AVG).data & MVP_POWER_MASK;
       short_avgs_.push_back({cycle / kInterval, value});
@@ -271,7 +279,7 @@ class ControlBench {
     if (cycle + 12 >= next_boundary_) return true;
     if (held_pending_ && cycle + 6 >= last_boundary_ + kHeldRead) return true;
     if (result_pending_ && cycle + 6 >= last_boundary_ + kResultRead) return true;
-    return temp_after_pending_;
+    return vf_read_pending_;
   }
 
   bool quiet() const {
@@ -279,7 +287,7 @@ class ControlBench {
     uint64_t phase = cycle % kInterval;
     if (phase + 16 >= kAverageRead && phase <= kAverageRead + 8) return false;
     if (cycle + 24 >= next_boundary_) return false;
-    if (held_pending_ || result_pending_ || temp_after_pending_) return false;
+    if (held_pending_ || result_pending_ || vf_read_pending_) return false;
     return true;
   }
 
@@ -288,11 +296,13 @@ class ControlBench {
     uint64_t cycle = hh.cycles_since_reset();
     if (hh.in_reset()) return;
 
-    // Acknowledged rail code from the handshake ports
-    bool ack = hh.rail_ack();
-    if (ack && !ack_prev_) acked_.push_back({cycle - 1, request_code_});
-    ack_prev_ = ack;
-    if (hh.rail_req()) request_code_ = hh.rail_vcode();
+    // RAIL_STATUS.ACK_CODE takes the requested code in the cycle after the
+    // first cycle with the acknowledge and its request both high
+    bool both = hh.rail_ack() && rail_req_prev_;
+    if (both && !both_prev_) acked_.push_back({cycle - 1, rail_code_prev_});
+    both_prev_      = both;
+    rail_req_prev_  = hh.rail_req();
+    rail_code_prev_ = hh.rail_vcode();
 
     // Interval starts; the index wraps on PERIOD_M1 of the last cycle
     if (cycle % kInterval == 0 && cycle != 0) {
@@ -310,18 +320,48 @@ class ControlBench {
   unsigned period_m1_in(uint64_t cycle) const { return period_history_.at(cycle, 7) & 0xFFu; }
 
   void on_boundary(uint64_t cycle) {
-    // A period whose results were never read is left unchecked
-    pending_period_              = Period{};
-    pending_period_.boundary     = cycle;
+    // A period whose results were never read is left unchecked. MAX_TEMP of
+    // the boundary cycle comes from the telemetry model, the averages from
+    // their reads in the last interval, and the rail code is ACK_CODE in
+    // cycle 0 of that interval.
+    pending_period_                = Period{};
+    pending_period_.boundary       = cycle;
     pending_period_.held.short_avg = cycle == 0 ? 0 : last_short_;
     pending_period_.held.long_avg  = cycle == 0 ? 0 : last_long_;
-    temp_candidates_.clear();
-    temp_candidates_.push_back(cycle == 0 ? 0 : temp_before_);
-    last_boundary_      = cycle;
-    next_boundary_      = cycle + kInterval * (period_m1_in(cycle) + 1);
-    held_pending_       = true;
-    result_pending_     = true;
-    temp_after_pending_ = cycle != 0;
+    pending_period_.in.held_vcode  = ack_code_at(cycle >= kInterval ? cycle - kInterval : 0);
+    pending_period_.group          = vf_active_;
+    if (cycle != 0) {
+      bool known = false;
+      pending_period_.held.max_temp = h.telemetry().max_temp(cycle, &known);
+      if (!known) h.fail("boundary %" PRIu64 ": MAX_TEMP of the boundary cycle not in the telemetry model", cycle);
+    }
+    last_boundary_   = cycle;
+    next_boundary_   = cycle + kInterval * (period_m1_in(cycle) + 1);
+    held_pending_    = true;
+    result_pending_  = true;
+    vf_read_pending_ = cycle != 0 && vf_in_flight_;
+  }
+
+  // COMMIT in the run's first cycle: COMMIT.VF clears with the adoption of
+  // the group, so a clear bit then means the run samples the new group
+  void read_commit() {
+    vf_read_pending_ = false;
+    uint32_t commit  = h.read(MVP_COMMIT).data;
+    if (!(commit & MVP_COMMIT_VF_MASK)) {
+      vf_active_             = vf_next_;
+      vf_in_flight_          = false;
+      pending_period_.group  = vf_active_;
+      ++adoptions_;
+    }
+  }
+
+  // RAIL_STATUS.ACK_CODE in a cycle
+  unsigned ack_code_at(uint64_t cycle) const {
+    unsigned code = acked_.front().second;
+    for (const auto& entry : acked_) {
+      if (entry.first < cycle) code = entry.second;
+    }
+    return code;
   }
 
   // --------------------------------------------------------------------------
@@ -351,11 +391,6 @@ class ControlBench {
     }
     if (addr == MVP_COMMIT && (t.data & MVP_COMMIT_LIMITS_MASK)) {
       limit_history_.push_back({t.cycle, LimitGroup::from_words(limit_shadow_)});
-    }
-    if (addr == MVP_COMMIT && (t.data & MVP_COMMIT_VF_MASK)) {
-      vf_next_      = vf_shadow_;
-      vf_commit_at_ = t.cycle;
-      vf_in_flight_ = true;
     }
   }
 
@@ -396,7 +431,6 @@ class ControlBench {
     p.granted       = h.read(MVP_GRANTED_SUM).data & MVP_POWER_MASK;
     p.cap_status    = h.read(MVP_CAP_STATUS).data;
     p.status        = h.read(MVP_STATUS).data;
-    uint32_t commit = h.read(MVP_COMMIT).data;
     p.ratio.assign(n_, 0);
     for (int c = 0; c < n_; ++c) p.ratio[c] = h.read(MVP_CORE_REG(c, MVP_ALLOC_STATUS)).data & MVP_ALLOC_STATUS_RATIO_MASK;
     if (p.status & (kStFloor | kStCap)) h.write(MVP_STATUS, p.status & (kStFloor | kStCap));
@@ -412,85 +446,16 @@ class ControlBench {
       p.in.weight[c]  = MVP_FIELD_GET(word, MVP_CORE_REQ_WEIGHT);
     }
     p.limits = limits_at(p.boundary);
-    if (!temp_after_pending_ && temp_after_ != temp_candidates_.front()) temp_candidates_.push_back(temp_after_);
 
-    // Candidates: rail code of the sampled cycle, MAX_TEMP, V/F group
-    std::vector<unsigned> rails = rail_candidates(p.boundary >= kInterval ? p.boundary - kInterval : 0);
-    std::vector<VfGroup>  groups{vf_active_};
-    if (vf_in_flight_ && vf_commit_at_ < p.boundary) groups.push_back(vf_next_);
-
-    // First candidate that explains every result
-    bool      matched = false;
-    CapModel  chosen  = cap_;
-    Period    first;
-    int       tried = 0;
-    for (const VfGroup& group : groups) {
-      for (unsigned rail : rails) {
-        for (uint32_t temp : temp_candidates_) {
-          Period trial       = p;
-          trial.in.code      = group.code;
-          trial.in.guard     = group.guard;
-          trial.in.vmax      = group.vmax;
-          trial.in.ratio_min = group.ratio_min;
-          trial.in.held_vcode = rail;
-          trial.held.max_temp = temp;
-          CapModel cap        = cap_;
-          trial.want          = control_period(model_, cap, trial.in, trial.held, trial.limits);
-          if (tried++ == 0) {
-            first  = trial;
-            chosen = cap;
-          }
-          if (agrees(trial)) {
-            matched = true;
-            p       = trial;
-            chosen  = cap;
-            break;
-          }
-        }
-        if (matched) break;
-      }
-      if (matched) break;
-    }
-    if (tried > 1) ++ambiguous_;
-    if (!matched) p = first;
-    cap_ = chosen;
+    // The one operating point the datasheet gives
+    p.in.code      = p.group.code;
+    p.in.guard     = p.group.guard;
+    p.in.vmax      = p.group.vmax;
+    p.in.ratio_min = p.group.ratio_min;
+    p.want         = control_period(model_, cap_, p.in, p.held, p.limits);
     report(p);
     p.checked = true;
-
-    // The new V/F group is active once COMMIT.VF has cleared
-    if (vf_in_flight_ && !(commit & MVP_COMMIT_VF_MASK) && now() > vf_commit_at_ + 2) {
-      vf_active_    = vf_next_;
-      vf_in_flight_ = false;
-    }
     periods_.push_back(p);
-  }
-
-  std::vector<unsigned> rail_candidates(uint64_t cycle) const {
-    std::vector<unsigned> result;
-    auto code_at = [&](uint64_t at) {
-      unsigned code = acked_.front().second;
-      for (const auto& entry : acked_) {
-        if (entry.first < at) code = entry.second;
-      }
-      return code;
-    };
-    result.push_back(code_at(cycle + 1));
-    for (uint64_t at : {cycle + 1 + kAckSlack, cycle >= kAckSlack ? cycle + 1 - kAckSlack : 0}) {
-      unsigned code = code_at(at);
-      if (std::find(result.begin(), result.end(), code) == result.end()) result.push_back(code);
-    }
-    return result;
-  }
-
-  bool agrees(const Period& p) const {
-    const AllocResult& a = p.want.alloc;
-    const CapResult&   c = p.want.cap;
-    if (p.min_feasible != a.min_feasible || p.budget != c.budget || p.granted != a.granted_sum) return false;
-    if (MVP_FIELD_GET(p.cap_status, MVP_CAP_STATUS_LIMITING_LOOP) != c.limiting_loop) return false;
-    if (MVP_FIELD_GET(p.cap_status, MVP_CAP_STATUS_CAP_LEVEL) != c.cap_level) return false;
-    if (((p.status & kStFloor) != 0) != a.floor_conflict) return false;
-    if (((p.status & kStCap) != 0) != c.cap_rise) return false;
-    return p.ratio == a.ratio;
   }
 
   void report(const Period& p) {
@@ -550,8 +515,9 @@ class ControlBench {
 
   // Rail handshake
   std::vector<std::pair<uint64_t, unsigned>> acked_;
-  bool     ack_prev_     = false;
-  unsigned request_code_ = 120;
+  bool     both_prev_      = false;
+  bool     rail_req_prev_  = false;
+  unsigned rail_code_prev_ = kBootCode;
 
   // Register histories
   Timeline                             period_history_;
@@ -562,23 +528,20 @@ class ControlBench {
   std::array<uint32_t, MVP_LIMIT_WORDS> limit_shadow_{};
   std::vector<std::pair<uint64_t, LimitGroup>> limit_history_;
   VfGroup  vf_active_, vf_shadow_, vf_next_;
-  uint64_t vf_commit_at_ = 0;
   bool     vf_in_flight_ = false;
 
   // Period in progress
   Period                pending_period_;
   bool                  held_pending_       = false;
   bool                  result_pending_     = false;
-  bool                  temp_after_pending_ = false;
-  uint32_t              temp_before_ = 0, temp_after_ = 0;
-  std::vector<uint32_t> temp_candidates_;
+  bool                  vf_read_pending_    = false;
   uint32_t              last_short_ = 0, last_long_ = 0;
 
   // Records
   std::vector<Period>                        periods_;
   std::vector<std::pair<uint64_t, uint32_t>> short_avgs_;
   std::map<std::string, int>                 mismatches_;
-  int ambiguous_ = 0, at_minimum_ = 0, conflicts_ = 0, rises_ = 0;
+  int at_minimum_ = 0, conflicts_ = 0, rises_ = 0, adoptions_ = 0;
   std::array<int, 4> loops_{};
 };
 

@@ -74,11 +74,14 @@ runs these plant models, which keep running through reset:
   temperatures and injected invalid codes.
 
 Register offsets, masks and reset values come from the C header
-``sw/mvp_pcu_regs.h``. Five checkers run in every test.
+``sw/mvp_pcu_regs.h``. Three checkers run in every test.
 
-* The droop checker feeds every sample of every core to the reference model,
-  compares ``stretch_o`` and ``throttle_o`` three cycles later, and records the
-  latency of every trip.
+* The droop checker feeds every sample of every core to the reference model
+  and compares ``stretch_o`` three cycles later in every cycle. It merges the
+  droop request with the other three throttle sources by the priority and
+  dwell rules of the interface datasheet and compares ``throttle_o`` in
+  every cycle, and LEVEL, CAUSE and STRETCH at every THROTTLE_STATUS read.
+  It records the latency of every trip.
 * The invariant checker compares each core's real ratio with the real rail
   code of the plants every cycle, against the bare table code and against
   the table code plus the guard band (from BOOT_DONE).
@@ -89,6 +92,9 @@ Register offsets, masks and reset values come from the C header
   cycle 0 of each interval and TEMP_FILTER_SHIFT as it is in the cycle of
   each code, and it counts a stall from the first beat presented, whether or
   not that beat was taken.
+
+Two more checkers run in the tests of their own paths.
+
 * The interval model computes the activity sums, dynamic power, leakage,
   package power and current, averages, energy and held set from the drained
   counts and the cycle-0 operating point, and checks the result registers
@@ -96,6 +102,36 @@ Register offsets, masks and reset values come from the C header
 * The control model computes the minimum feasible budget, the three loops,
   the budget and the allocation from the held set, and checks GRANTED_SUM
   at or below BUDGET in every control period of every control test.
+
+The droop checker takes the thermal request from the telemetry model. The
+current and cap requests are package-wide and are known only where a read
+shows them. A CAP_STATUS read gives the current throttle from cycle 561 of
+its interval to cycle 560 of the next, and the cap level between two
+capping runs. A STATUS read with CURRENT or CAP clear shows that source idle
+up to two cycles before the read, provided no write has cleared the bit
+since reset or the source was known idle at that write. A cycle waits for
+such a read for up to 150,000 cycles. Where a package source is not known,
+the checker still holds ``throttle_o`` three cycles after every sample at or
+above the droop level, and allows a fall only after DWELL + 1 cycles on
+the level, which is the no-lost-trip rule. Each test prints the core-cycles
+compared exactly and those held to this bound.
+
+A capping run changes the cap level in one cycle from the boundary plus 9 to
+the boundary plus 59 and twice the core count, because the interface
+datasheet gives only the latest cycle in which MF reaches the capping
+controller. The checker keeps every change cycle in that window that agrees
+with ``throttle_o`` and CAUSE on every core and fails the run when none is
+left. In the two cycles after a write to THROTTLE_CFG or THERMAL_CFG it
+accepts the old or the new DWELL, CURRENT_LEVEL and HOT_THROTTLE, because
+the datasheet does not say from which cycle they act.
+
+The control model samples the held set as the interface datasheet gives
+it, with one operating point per period. The held rail code is ACK_CODE in
+cycle 0 of the last interval of the period, rebuilt from the first cycle of
+each rail handshake with both the request and the acknowledge high. MAX_TEMP
+is that of the boundary cycle in the telemetry model. The V/F group is the
+old one unless a read of COMMIT in the run's first cycle shows COMMIT.VF
+clear after a commit.
 
 The evaluator model rebuilds both tables from the steps of the evaluator
 datasheet (Table Contents) in double precision and evaluates the datasheet's
@@ -120,6 +156,10 @@ droop_codes                    Bubbled, all-ones and all-zeros codes, saturated 
 droop_release                  Release time and dwell, expected cycles by hand
 droop_reset                    Reset in mid-droop, access in the first cycle after
 dvfs_trip_mid_transition       Trip in the middle of a frequency transition
+throttle_merge                 Droop trips, hot trips, the cap throttle rising and falling, and the
+                               peak-current throttle in the default build, overlapping on every
+                               core, ``throttle_o`` in every cycle and CAUSE at every read against
+                               the merge, every cap level against the cap throttle rule
 dvfs_targets                   Software requests with clamping
 dvfs_random                    Random targets with slew and acknowledge delays
 dvfs_reg_fault                 Regulator acknowledge that never comes, safe state, fault clear and
@@ -626,6 +666,9 @@ regs_*                         ``c_lock_refuses``, ``c_vf_pending_refuses``,
                                ``c_status_set_and_clear``, ``c_irq_raised``, ``c_access_from_reset``,
                                ``c_reset_in_access``, ``c_energy_read_race``
 ============================== ======================================================================
+
+``throttle_merge`` was added after the coverage run above, and the points it
+reaches have not been measured.
 
 Mutants
 =======

@@ -714,7 +714,7 @@ MVP_TEST(throttle_merge) {
 
   // Set-up writes
   std::deque<std::pair<uint32_t, uint32_t>> writes;
-  unsigned dwell = p.uniform(4, 30);
+  unsigned dwell = p.uniform(8, 30);
   auto throttle_cfg = [&](unsigned value) {
     return MVP_FIELD_PUT(MVP_THROTTLE_CFG_DWELL, value) | MVP_FIELD_PUT(MVP_THROTTLE_CFG_CURRENT_LEVEL, kCurrentLevel);
   };

@@ -261,9 +261,10 @@ to either register and in the first cycle after reset, so no register relies
 on a reset value that matches the reset configuration. The front end loads its
 positions on the strobe alone. The detector and the arbiter also delay the
 strobe by one and two registers of their own and keep loading until the new
-value has reached the end of their delay lines. Each group is gated, and the
-strobe and its delayed copies load only while a pulse passes, so the write
-timing at the ports is that of registers loaded in every cycle.
+value has reached the end of their delay lines. The strobe is a plain
+register loaded in every cycle. Each group is gated, and the delayed copies
+of the strobe load only while a pulse passes, so the write timing at the
+ports is that of registers loaded in every cycle.
 
 The sequencer's target, goal, highest ratio and rail target follow
 configuration that reaches it without a write strobe, and they load in every

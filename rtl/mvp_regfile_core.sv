@@ -175,7 +175,7 @@ module mvp_regfile_core
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       droop_written_q <= 1'b1;
-    end else if (droop_load || droop_written_q) begin
+    end else begin
       droop_written_q <= droop_load;
     end
   end

@@ -5,6 +5,8 @@ ${MVP_ROOT}/rtl/mvp_clock_gate.sv
 ${MVP_ROOT}/rtl/mvp_timebase.sv
 ${MVP_ROOT}/rtl/mvp_regfile_core.sv
 ${MVP_ROOT}/rtl/mvp_regfile_groups.sv
+${MVP_ROOT}/rtl/mvp_regfile_config.sv
+${MVP_ROOT}/rtl/mvp_regfile_status.sv
 ${MVP_ROOT}/rtl/mvp_regfile.sv
 ${MVP_ROOT}/rtl/mvp_sensor_fe.sv
 ${MVP_ROOT}/rtl/mvp_droop_det.sv

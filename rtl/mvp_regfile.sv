@@ -96,40 +96,6 @@ module mvp_regfile
   typedef logic [NeedW-1:0]      need_t;
   // verilog_format: on
 
-  // Configuration registers behind their own clock gate
-  // verilog_format: off
-  localparam int unsigned CfgPeriod      = 0;
-  localparam int unsigned CfgIrqEn       = 1;
-  localparam int unsigned CfgDvfsTimeout = 2;
-  localparam int unsigned CfgThrottle    = 3;
-  localparam int unsigned CfgTelem       = 4;
-  localparam int unsigned CfgThermal     = 5;
-  localparam int unsigned CfgLeakL0      = 6;
-  localparam int unsigned CfgLeakCoef    = 7;
-  localparam int unsigned CfgLeakRef     = 8;
-  localparam int unsigned CfgWindow      = 9;
-  localparam int unsigned NumCfgRegs     = 10;
-  // verilog_format: on
-
-  // STATUS and IRQ_EN bits present in this build
-  localparam status_t StatusMask = CURRENT_LIMIT_EN ? '1 : ~(status_t'(1) << StCurrent);
-
-  localparam pcu_cfg_t CfgReset = '{
-      lock: 1'b0,
-      auto_mode: 1'b0,
-      period_m1: 8'h07,
-      reg_timeout: 16'h2000,
-      clk_timeout: 16'h0400,
-      dwell: 8'h10,
-      current_level: CURRENT_LIMIT_EN ? 3'd4 : 3'd0,
-      clear_droop_counts: 1'b0,
-      clear_residency: 1'b0,
-      telem: '{first_beat_timeout: 6'h30, stall_limit: 6'h08, temp_filter_shift: 3'd2},
-      thermal: '{hot: 8'h8C, critical: 8'h9B, hot_throttle: 3'd4, hot_hyst: 4'd2},
-      leak: '{l0: 20'h00200, coef_t: 16'h0000, coef_v: 16'h0000, t0: 8'h41, v0: 8'hB4},
-      window: '{short_shift: 5'h08, long_shift: 5'h0E, power_scale: 16'h0100}
-  };
-
   // Table check of the shadow alone: non-decreasing table and headroom of
   // the minimum ratio
   function automatic logic vf_table_ok(vf_group_t group);
@@ -241,85 +207,54 @@ module mvp_regfile
   // ==========================================================================
   // Signals
   // ==========================================================================
-  logic                                setup;
-  decode_t                             setup_dec;
-  logic                                setup_err;
-  group_set_t                          pending_kept;
-  logic                                request_clk;
-  logic                                access_q;
-  logic                                write_q;
-  addr_t                               addr_q;
-  decode_t                             dec_q;
-  logic                                wr_err_q;
-  logic                                pready_q;
-  logic                                pslverr_q;
+  logic                             setup;
+  decode_t                          setup_dec;
+  logic                             setup_err;
+  group_set_t                       pending_kept;
+  logic                             request_clk;
+  logic                             access_q;
+  logic                             write_q;
+  addr_t                            addr_q;
+  decode_t                          dec_q;
+  logic                             wr_err_q;
+  logic                             pready_q;
+  logic                             pslverr_q;
 
-  logic                                wr_ok;
-  logic                                rd_first;
-  logic                                rdata_clk;
-  logic         [          31:0]       rdata_q;
-  logic         [          31:0]       rdata;
-  logic                                read_zero;
-  logic         [          31:0]       rdata_raw;
+  logic                             wr_ok;
+  logic                             rd_first;
+  logic                             rdata_clk;
+  logic       [         31:0]       rdata_q;
+  logic       [         31:0]       rdata;
+  logic                             read_zero;
+  logic       [         31:0]       rdata_raw;
 
-  logic         [  CoreIdxW-1:0]       core_sel;
-  addr_t                               core_offset;
-  logic                                core_mapped;
-  logic         [ NUM_CORES-1:0]       core_wr;
-  logic         [ NUM_CORES-1:0][31:0] core_rdata;
-  logic         [          31:0]       core_word;
+  logic       [ CoreIdxW-1:0]       core_sel;
+  addr_t                            core_offset;
+  logic                             core_mapped;
+  logic       [NUM_CORES-1:0]       core_wr;
+  logic       [NUM_CORES-1:0][31:0] core_rdata;
 
+  pcu_cfg_t                         cfg_q;
 
-  logic         [NumCfgRegs-1:0]       cfg_load;
-  logic         [NumCfgRegs-1:0]       cfg_clk;
-  logic                                lock_q;
-  logic                                auto_mode_q;
-  logic         [           7:0]       period_m1_q;
-  logic         [          15:0]       reg_timeout_q;
-  logic         [          15:0]       clk_timeout_q;
-  logic         [           7:0]       dwell_q;
-  throttle_t                           current_level;
-  telem_cfg_t                          telem_q;
-  thermal_cfg_t                        thermal_q;
-  power_t                              leak_l0_q;
-  logic         [          15:0]       coef_t_q;
-  logic         [          15:0]       coef_v_q;
-  temp_t                               leak_t0_q;
-  vcode_t                              leak_v0_q;
-  window_cfg_t                         window_q;
-  logic                                clear_droop_q;
-  logic                                clear_residency_q;
-  pcu_cfg_t                            cfg_q;
-  logic         [           1:0]       clear_d;
+  group_set_t                       pending_q;
+  group_set_t                       pending_d;
+  group_set_t                       commit_set;
+  logic                             commit_we;
+  need_t                            need_active;
+  need_t                            need_shadow;
+  need_t                            pair_need;
+  vcode_t                           pair_vmax;
+  logic                             vf_pair_ok;
+  logic                             vf_ok;
+  logic                             vf_refuse;
+  logic                             adopt_weights;
+  logic                             adopt_limits;
+  logic                             vf_recheck_q;
+  logic                             vf_table_ok_q;
 
-  status_t                             status_q;
-  status_t                             status_d;
-  logic                                status_en;
-  status_t                             irq_en_q;
-  logic                                irq_q;
-  logic                                energy_load;
-  logic                                energy_clk;
-  logic         [          31:0]       energy_hi_q;
-
-  group_set_t                          pending_q;
-  group_set_t                          pending_d;
-  group_set_t                          commit_set;
-  logic                                commit_we;
-  need_t                               need_active;
-  need_t                               need_shadow;
-  need_t                               pair_need;
-  vcode_t                              pair_vmax;
-  logic                                vf_pair_ok;
-  logic                                vf_ok;
-  logic                                vf_refuse;
-  logic                                adopt_weights;
-  logic                                adopt_limits;
-  logic                                vf_recheck_q;
-  logic                                vf_table_ok_q;
-
-  logic         [          31:0]       group_rdata;
-  vf_group_t                           vf_shadow;
-  vf_group_t                           vf_active;
+  logic       [         31:0]       group_rdata;
+  vf_group_t                        vf_shadow;
+  vf_group_t                        vf_active;
 
   // ==========================================================================
   // APB handshake
@@ -343,7 +278,7 @@ module mvp_regfile
       // Removed registers accept any full-word write
       if (setup_dec.access == AccRo) begin
         setup_err = 1'b1;
-      end else if (lock_q && locked_type(setup_dec.access)) begin
+      end else if (cfg_q.lock && locked_type(setup_dec.access)) begin
         setup_err = 1'b1;
       end else if (setup_dec.shadow && pending_kept[setup_dec.group]) begin
         setup_err = 1'b1;
@@ -403,263 +338,42 @@ module mvp_regfile
     end
   end
 
-  assign apb_pready_o             = pready_q;
-  assign apb_pslverr_o            = pslverr_q;
-  assign apb_prdata_o             = rdata_q;
+  assign apb_pready_o  = pready_q;
+  assign apb_pslverr_o = pslverr_q;
+  assign apb_prdata_o  = rdata_q;
 
   // ==========================================================================
   // Registered address
   // ==========================================================================
-  assign core_sel                 = addr_q[10:7];
-  assign core_offset              = {5'b0, addr_q[6:0]};
-  assign core_mapped              = addr_q[11] && (32'(core_sel) < NUM_CORES);
+  assign core_sel      = addr_q[10:7];
+  assign core_offset   = {5'b0, addr_q[6:0]};
+  assign core_mapped   = addr_q[11] && (32'(core_sel) < NUM_CORES);
 
   // ==========================================================================
   // Global configuration
   // ==========================================================================
-  assign cfg_load[CfgPeriod]      = wr_ok && addr_q == RegPeriod;
-  assign cfg_load[CfgIrqEn]       = wr_ok && addr_q == RegIrqEn;
-  assign cfg_load[CfgDvfsTimeout] = wr_ok && addr_q == RegDvfsTimeout;
-  assign cfg_load[CfgThrottle]    = wr_ok && addr_q == RegThrottleCfg;
-  assign cfg_load[CfgTelem]       = wr_ok && addr_q == RegTelemCfg;
-  assign cfg_load[CfgThermal]     = wr_ok && addr_q == RegThermalCfg;
-  assign cfg_load[CfgLeakL0]      = wr_ok && addr_q == RegLeakL0;
-  assign cfg_load[CfgLeakCoef]    = wr_ok && addr_q == RegLeakCoef;
-  assign cfg_load[CfgLeakRef]     = wr_ok && addr_q == RegLeakRef;
-  assign cfg_load[CfgWindow]      = wr_ok && addr_q == RegWindowCfg;
-
-  for (genvar index = 0; index < NumCfgRegs; index++) begin : g_cfg_gate
-    mvp_clock_gate u_gate (
-        .clk_i    (clk_i),
-        .en_i     (cfg_load[index]),
-        .test_en_i(1'b0),
-        .clk_o    (cfg_clk[index])
-    );
-  end
-
-  // Lock and mode, two bits on a plain enable
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      lock_q      <= CfgReset.lock;
-      auto_mode_q <= CfgReset.auto_mode;
-    end else if (wr_ok && addr_q == RegCtrl) begin
-      lock_q      <= lock_q || apb_pwdata_i[0];
-      auto_mode_q <= apb_pwdata_i[1];
-    end
-  end
-
-  always_ff @(posedge cfg_clk[CfgPeriod] or negedge rst_ni) begin
-    if (!rst_ni) begin
-      period_m1_q <= CfgReset.period_m1;
-    end else begin
-      period_m1_q <= apb_pwdata_i[7:0];
-    end
-  end
-
-  always_ff @(posedge cfg_clk[CfgIrqEn] or negedge rst_ni) begin
-    if (!rst_ni) begin
-      irq_en_q <= '0;
-    end else begin
-      irq_en_q <= status_t'(apb_pwdata_i) & StatusMask;
-    end
-  end
-
-  always_ff @(posedge cfg_clk[CfgDvfsTimeout] or negedge rst_ni) begin
-    if (!rst_ni) begin
-      reg_timeout_q <= CfgReset.reg_timeout;
-      clk_timeout_q <= CfgReset.clk_timeout;
-    end else begin
-      reg_timeout_q <= apb_pwdata_i[15:0];
-      clk_timeout_q <= apb_pwdata_i[31:16];
-    end
-  end
-
-  always_ff @(posedge cfg_clk[CfgThrottle] or negedge rst_ni) begin
-    if (!rst_ni) begin
-      dwell_q <= CfgReset.dwell;
-    end else begin
-      dwell_q <= apb_pwdata_i[7:0];
-    end
-  end
-
-  // CURRENT_LEVEL belongs to the current limit and reads zero without it
-  if (CURRENT_LIMIT_EN) begin : g_current_level
-    throttle_t current_level_q;
-
-    always_ff @(posedge cfg_clk[CfgThrottle] or negedge rst_ni) begin
-      if (!rst_ni) begin
-        current_level_q <= CfgReset.current_level;
-      end else begin
-        current_level_q <= apb_pwdata_i[10:8];
-      end
-    end
-
-    assign current_level = current_level_q;
-  end else begin : g_no_current_level
-    assign current_level = '0;
-  end
-
-  always_ff @(posedge cfg_clk[CfgTelem] or negedge rst_ni) begin
-    if (!rst_ni) begin
-      telem_q <= CfgReset.telem;
-    end else begin
-      telem_q.first_beat_timeout <= apb_pwdata_i[5:0];
-      telem_q.stall_limit        <= apb_pwdata_i[13:8];
-      telem_q.temp_filter_shift  <= apb_pwdata_i[18:16];
-    end
-  end
-
-  always_ff @(posedge cfg_clk[CfgThermal] or negedge rst_ni) begin
-    if (!rst_ni) begin
-      thermal_q <= CfgReset.thermal;
-    end else begin
-      thermal_q.hot          <= apb_pwdata_i[7:0];
-      thermal_q.critical     <= apb_pwdata_i[15:8];
-      thermal_q.hot_throttle <= apb_pwdata_i[18:16];
-      thermal_q.hot_hyst     <= apb_pwdata_i[27:24];
-    end
-  end
-
-  always_ff @(posedge cfg_clk[CfgLeakL0] or negedge rst_ni) begin
-    if (!rst_ni) begin
-      leak_l0_q <= CfgReset.leak.l0;
-    end else begin
-      leak_l0_q <= power_t'(apb_pwdata_i);
-    end
-  end
-
-  always_ff @(posedge cfg_clk[CfgLeakCoef] or negedge rst_ni) begin
-    if (!rst_ni) begin
-      coef_t_q <= CfgReset.leak.coef_t;
-      coef_v_q <= CfgReset.leak.coef_v;
-    end else begin
-      coef_t_q <= apb_pwdata_i[15:0];
-      coef_v_q <= apb_pwdata_i[31:16];
-    end
-  end
-
-  always_ff @(posedge cfg_clk[CfgLeakRef] or negedge rst_ni) begin
-    if (!rst_ni) begin
-      leak_t0_q <= CfgReset.leak.t0;
-      leak_v0_q <= CfgReset.leak.v0;
-    end else begin
-      leak_t0_q <= apb_pwdata_i[7:0];
-      leak_v0_q <= apb_pwdata_i[15:8];
-    end
-  end
-
-  always_ff @(posedge cfg_clk[CfgWindow] or negedge rst_ni) begin
-    if (!rst_ni) begin
-      window_q <= CfgReset.window;
-    end else begin
-      window_q.short_shift <= apb_pwdata_i[4:0];
-      window_q.long_shift  <= apb_pwdata_i[12:8];
-      window_q.power_scale <= apb_pwdata_i[31:16];
-    end
-  end
-
-  // Counter clear pulses, one cycle after the access cycle
-  always_comb begin
-    clear_d = '0;
-    if (wr_ok && addr_q == RegCounterClear) begin
-      clear_d[0] = apb_pwdata_i[0];
-      clear_d[1] = apb_pwdata_i[1] && RESIDENCY_EN;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      clear_droop_q     <= 1'b0;
-      clear_residency_q <= 1'b0;
-    end else begin
-      clear_droop_q     <= clear_d[0];
-      clear_residency_q <= clear_d[1];
-    end
-  end
-
-  assign cfg_q = '{
-          lock: lock_q,
-          auto_mode: auto_mode_q,
-          period_m1: period_m1_q,
-          reg_timeout: reg_timeout_q,
-          clk_timeout: clk_timeout_q,
-          dwell: dwell_q,
-          current_level: current_level,
-          clear_droop_counts: clear_droop_q,
-          clear_residency: clear_residency_q,
-          telem: telem_q,
-          thermal: thermal_q,
-          leak: '{
-              l0: leak_l0_q,
-              coef_t: coef_t_q,
-              coef_v: coef_v_q,
-              t0: leak_t0_q,
-              v0: leak_v0_q
-          },
-          window: window_q
-      };
-
-  assign cfg_o = cfg_q;
-
-  // ==========================================================================
-  // Status, interrupt and energy capture
-  // ==========================================================================
-  assign commit_we = wr_ok && addr_q == RegCommit;
-  assign commit_set = commit_we ? group_set_t'(apb_pwdata_i) & ~pending_q : '0;
-  assign vf_ok = vf_table_ok_q && vf_pair_ok;
-  assign vf_refuse = commit_set[GroupVf] && !vf_ok;
-
-  always_comb begin
-    status_d = status_q;
-    if (wr_ok && addr_q == RegStatus) begin
-      status_d = status_q & ~status_t'(apb_pwdata_i);
-    end
-    status_d[StVfTableErr] = status_d[StVfTableErr] || vf_refuse;
-    status_d               = (status_d | status_set_i) & StatusMask;
-  end
-
-  assign status_en = (wr_ok && addr_q == RegStatus) || vf_refuse || (|status_set_i);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      status_q <= '0;
-    end else if (status_en) begin
-      status_q <= status_d;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      irq_q <= 1'b0;
-    end else begin
-      irq_q <= |(status_q & irq_en_q);
-    end
-  end
-
-  assign status_o    = status_q;
-  assign irq_o       = irq_q;
-
-  // Energy high half, captured by a read of the low half
-  assign energy_load = rd_first && addr_q == RegEnergyLo;
-
-  mvp_clock_gate u_energy_gate (
-      .clk_i    (clk_i),
-      .en_i     (energy_load),
-      .test_en_i(1'b0),
-      .clk_o    (energy_clk)
+  mvp_regfile_config #(
+      .CURRENT_LIMIT_EN(CURRENT_LIMIT_EN),
+      .RESIDENCY_EN    (RESIDENCY_EN)
+  ) u_config (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .wr_en_i(wr_ok),
+      .addr_i (addr_q),
+      .wdata_i(apb_pwdata_i),
+      .cfg_o  (cfg_q)
   );
 
-  always_ff @(posedge energy_clk or negedge rst_ni) begin
-    if (!rst_ni) begin
-      energy_hi_q <= '0;
-    end else begin
-      energy_hi_q <= pkg_result_i.energy[63:32];
-    end
-  end
+  assign cfg_o         = cfg_q;
 
   // ==========================================================================
   // Commit and adoption
   // ==========================================================================
+  assign commit_we     = wr_ok && addr_q == RegCommit;
+  assign commit_set    = commit_we ? group_set_t'(apb_pwdata_i) & ~pending_q : '0;
+  assign vf_ok         = vf_table_ok_q && vf_pair_ok;
+  assign vf_refuse     = commit_set[GroupVf] && !vf_ok;
+
   // A commit in a boundary cycle sets pending only at the end of that cycle,
   // so adoption waits for the next boundary
   assign adopt_weights = boundary_i && pending_q[GroupWeights];
@@ -771,96 +485,34 @@ module mvp_regfile
     );
   end
 
-  always_comb begin
-    core_word = '0;
-    for (int core = 0; core < NUM_CORES; core++) begin
-      if (32'(core_sel) == core) begin
-        core_word = core_rdata[core];
-      end
-    end
-  end
-
   // ==========================================================================
-  // Read mux
+  // Status, interrupt and read mux
   // ==========================================================================
-  always_comb begin
-    rdata_raw = '0;
-    if (addr_q[11]) begin
-      rdata_raw = core_word;
-    end else begin
-      rdata_raw = group_rdata;
-      unique case (addr_q)
-        RegId: begin
-          rdata_raw[31:16] = IdMagic;
-          rdata_raw[15:12] = IdVersion;
-          rdata_raw[9]     = RESIDENCY_EN;
-          rdata_raw[8]     = CURRENT_LIMIT_EN;
-          rdata_raw[4:0]   = 5'(NUM_CORES);
-        end
-        RegCtrl: begin
-          rdata_raw[0] = cfg_q.lock;
-          rdata_raw[1] = cfg_q.auto_mode;
-        end
-        RegCommit:         rdata_raw = 32'(pending_q);
-        RegPeriod:         rdata_raw[7:0] = cfg_q.period_m1;
-        RegStatus:         rdata_raw = 32'(status_q);
-        RegIrqEn:          rdata_raw = 32'(irq_en_q);
-        RegTime: begin
-          rdata_raw[7:0]   = period_index_i;
-          rdata_raw[31:16] = interval_count_i;
-        end
-        RegDvfsTimeout:    rdata_raw = {cfg_q.clk_timeout, cfg_q.reg_timeout};
-        RegRailStatus: begin
-          rdata_raw[7:0]   = rail_dvfs_i.ack;
-          rdata_raw[15:8]  = rail_dvfs_i.req;
-          rdata_raw[23:16] = rail_dvfs_i.target;
-          rdata_raw[24]    = rail_dvfs_i.pending;
-          rdata_raw[25]    = rail_dvfs_i.boot_done;
-          rdata_raw[26]    = rail_dvfs_i.adopting;
-        end
-        RegThrottleCfg: begin
-          rdata_raw[7:0]  = cfg_q.dwell;
-          rdata_raw[10:8] = cfg_q.current_level;
-        end
-        RegTelemCfg: begin
-          rdata_raw[5:0]   = cfg_q.telem.first_beat_timeout;
-          rdata_raw[13:8]  = cfg_q.telem.stall_limit;
-          rdata_raw[18:16] = cfg_q.telem.temp_filter_shift;
-        end
-        RegThermalCfg: begin
-          rdata_raw[7:0]   = cfg_q.thermal.hot;
-          rdata_raw[15:8]  = cfg_q.thermal.critical;
-          rdata_raw[18:16] = cfg_q.thermal.hot_throttle;
-          rdata_raw[27:24] = cfg_q.thermal.hot_hyst;
-        end
-        RegLeakL0:         rdata_raw = 32'(cfg_q.leak.l0);
-        RegLeakCoef:       rdata_raw = {cfg_q.leak.coef_v, cfg_q.leak.coef_t};
-        RegLeakRef:        rdata_raw[15:0] = {cfg_q.leak.v0, cfg_q.leak.t0};
-        RegWindowCfg: begin
-          rdata_raw[4:0]   = cfg_q.window.short_shift;
-          rdata_raw[12:8]  = cfg_q.window.long_shift;
-          rdata_raw[31:16] = cfg_q.window.power_scale;
-        end
-        RegPkgPower:       rdata_raw = 32'(pkg_result_i.pkg_power);
-        RegPkgCurrent:     rdata_raw = 32'(pkg_result_i.pkg_current);
-        RegShortAvg:       rdata_raw = 32'(pkg_result_i.short_avg);
-        RegLongAvg:        rdata_raw = 32'(pkg_result_i.long_avg);
-        RegEnergyLo:       rdata_raw = pkg_result_i.energy[31:0];
-        RegEnergyHi:       rdata_raw = energy_hi_q;
-        RegBudget:         rdata_raw = 32'(pkg_result_i.budget);
-        RegGrantedSum:     rdata_raw = 32'(pkg_result_i.granted_sum);
-        RegMinFeasible:    rdata_raw = 32'(pkg_result_i.min_feasible);
-        RegCapStatus: begin
-          rdata_raw[2:0] = pkg_result_i.cap_level;
-          rdata_raw[5:4] = pkg_result_i.limiting_loop;
-          rdata_raw[8]   = pkg_result_i.current_throttle && CURRENT_LIMIT_EN;
-        end
-        RegMaxTemp:        rdata_raw = 32'(pkg_result_i.max_temp);
-        RegIntervalStatus: rdata_raw = 32'(pkg_result_i.busy_end);
-        default:           ;
-      endcase
-    end
-  end
+  mvp_regfile_status #(
+      .NUM_CORES       (NUM_CORES),
+      .CURRENT_LIMIT_EN(CURRENT_LIMIT_EN),
+      .RESIDENCY_EN    (RESIDENCY_EN)
+  ) u_status (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .wr_en_i         (wr_ok),
+      .rd_first_i      (rd_first),
+      .addr_i          (addr_q),
+      .wdata_i         (apb_pwdata_i),
+      .rdata_o         (rdata_raw),
+      .period_index_i  (period_index_i),
+      .interval_count_i(interval_count_i),
+      .cfg_i           (cfg_q),
+      .pending_i       (pending_q),
+      .group_rdata_i   (group_rdata),
+      .core_rdata_i    (core_rdata),
+      .rail_dvfs_i     (rail_dvfs_i),
+      .pkg_result_i    (pkg_result_i),
+      .status_set_i    (status_set_i),
+      .vf_refuse_i     (vf_refuse),
+      .status_o        (status_o),
+      .irq_o           (irq_o)
+  );
 
   // Unmapped, write-only and removed registers read zero
   assign read_zero = dec_q.access == AccNone || dec_q.access == AccWo || dec_q.removed;
@@ -896,15 +548,11 @@ module mvp_regfile
       a_pending_error,
       access_q && write_q && dec_q.shadow && !dec_q.removed && pending_q[dec_q.group] |-> wr_err_q,
       clk_i, rst_ni)
-  `MVP_ASSERT(a_lock_error, access_q && write_q && lock_q && !dec_q.removed && locked_type(
+  `MVP_ASSERT(a_lock_error, access_q && write_q && cfg_q.lock && !dec_q.removed && locked_type(
                             dec_q.access) |-> wr_err_q, clk_i, rst_ni)
 
   // The table check result is current at every commit write
   `MVP_ASSERT(a_vf_check_current, commit_we |-> !vf_recheck_q, clk_i, rst_ni)
-
-  // Lock holds, interrupt follows the enabled status
-  `MVP_ASSERT(a_lock_holds, lock_q |=> lock_q, clk_i, rst_ni)
-  `MVP_ASSERT(a_irq_follows, irq_q == $past(|(status_q & irq_en_q)), clk_i, rst_ni)
 
   // ==========================================================================
   // Cover points
@@ -913,17 +561,14 @@ module mvp_regfile
   logic cover_write;
   logic cover_written;
   logic cover_refused;
-  logic cover_energy_read;
 
-  assign cover_write = access_q && write_q;
+  assign cover_write   = access_q && write_q;
   assign cover_written = cover_write && !wr_err_q;
   assign cover_refused = cover_write && wr_err_q && !dec_q.removed;
-  assign cover_energy_read = access_q && !write_q &&
-      ((addr_q == RegEnergyLo) || (addr_q == RegEnergyHi));
 
   // Refused writes
   `MVP_COVER(c_lock_refuses,
-             cover_refused && lock_q && ((dec_q.access == AccRw) || (dec_q.access == AccW1s)),
+             cover_refused && cfg_q.lock && ((dec_q.access == AccRw) || (dec_q.access == AccW1s)),
              clk_i, rst_ni)
   `MVP_COVER(c_vf_pending_refuses,
              cover_refused && dec_q.shadow && (dec_q.group == GroupVf) && pending_q[GroupVf],
@@ -936,8 +581,6 @@ module mvp_regfile
       c_limits_pending_refuses,
       cover_refused && dec_q.shadow && (dec_q.group == GroupLimits) && pending_q[GroupLimits],
       clk_i, rst_ni)
-  `MVP_COVER(c_vf_commit_refused, status_q[StVfTableErr] && !$past(status_q[StVfTableErr]), clk_i,
-             rst_ni)
 
   // Commit and adoption at a boundary
   `MVP_COVER(
@@ -946,18 +589,9 @@ module mvp_regfile
       clk_i, rst_ni)
   `MVP_COVER(c_access_at_adoption, access_q && boundary_i && (pending_q != '0), clk_i, rst_ni)
 
-  // Status set by the design in the cycle software clears it
-  `MVP_COVER(
-      c_status_set_and_clear,
-      cover_written && (addr_q == RegStatus) && ((status_set_i & status_t'(apb_pwdata_i)) != '0),
-      clk_i, rst_ni)
-  `MVP_COVER(c_irq_raised, $rose(irq_o), clk_i, rst_ni)
-
-  // An access held through reset, and an energy read as the energy moves
+  // An access held through reset
   `MVP_COVER(c_access_from_reset, apb_psel_i && apb_penable_i && !access_q && !pready_q, clk_i,
              rst_ni)
-  `MVP_COVER(c_energy_read_race, cover_energy_read && (pkg_result_i.energy != $past
-             (pkg_result_i.energy)), clk_i, rst_ni)
 `endif
 
 endmodule

@@ -159,7 +159,7 @@ module mvp_fv_droop_top
   end
 
   a_model_lock: assert property (@(posedge clk_i) disable iff (!rst_ni)
-      lock_q == u_dut.u_regfile.lock_q);
+      lock_q == u_dut.u_regfile.u_config.lock_q);
 
   // Per-core DROOP_CFG and DROOP_CAL words
   cfg_word_t [NUM_CORES-1:0] droop_cfg_q;

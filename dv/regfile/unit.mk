@@ -7,6 +7,8 @@ REGFILE_SRCS  := $(MVP_ROOT)/rtl/mvp_pkg.sv \
                  $(MVP_ROOT)/rtl/mvp_clock_gate.sv \
                  $(MVP_ROOT)/rtl/mvp_regfile_core.sv \
                  $(MVP_ROOT)/rtl/mvp_regfile_groups.sv \
+                 $(MVP_ROOT)/rtl/mvp_regfile_config.sv \
+                 $(MVP_ROOT)/rtl/mvp_regfile_status.sv \
                  $(MVP_ROOT)/rtl/mvp_regfile.sv \
                  $(MVP_ROOT)/dv/regfile/tb_regfile_model.sv \
                  $(MVP_ROOT)/dv/regfile/tb_regfile.sv

@@ -42,7 +42,9 @@ below lists them with their submodules.
 Unit                 Module                 Rate           Submodules
 ==================== ====================== ============== =====================
 Register file        ``mvp_regfile``        APB access     ``mvp_regfile_core``,
-                                                           ``mvp_regfile_groups``
+                                                           ``mvp_regfile_groups``,
+                                                           ``mvp_regfile_config``,
+                                                           ``mvp_regfile_status``
 Sensor front end     ``mvp_sensor_fe``      every cycle
 Droop detector       ``mvp_droop_det``      every cycle
 Throttle arbiter     ``mvp_throttle_arb``   every cycle
@@ -228,6 +230,14 @@ shadowed: the V/F table with its guard band, voltage cap and minimum ratio,
 the event weights, and the limit group. A group is committed by software and
 adopted at the next control-period boundary, and its shadow is frozen while
 the commit is pending. The V/F group is adopted through the sequencer.
+
+``mvp_regfile`` holds the APB handshake and decode, the commit and adoption
+logic and the V/F table check. The other registers sit in its submodules:
+``mvp_regfile_config`` holds the global configuration and the counter clears,
+``mvp_regfile_status`` holds STATUS, IRQ_EN, the interrupt, the captured high
+half of the energy and the read multiplexer, ``mvp_regfile_groups`` holds the
+shadow and active copies of the three groups, and one ``mvp_regfile_core`` per
+core holds the registers of that core.
 
 Function Evaluator
 ==================

@@ -236,7 +236,7 @@ module mvp_regfile_status
 
   assign rdata_o = rdata_raw;
 
-  // Write bits above STATUS, and the counter clears, which read zero
+  // Write bits above STATUS, and the write-only counter clears
   logic [33-StatusW:0] unused_inputs;
   assign unused_inputs = {cfg_i.clear_droop_counts, cfg_i.clear_residency, wdata_i[31:StatusW]};
 

@@ -15,6 +15,7 @@ module mvp_dvfs_seq
     /* verilator lint_on SYNCASYNCNET */
     input  logic                        boundary_i,
     input  logic                        auto_mode_i,
+    input  logic                        cfg_written_i,
     input  logic        [         15:0] reg_timeout_i,
     input  logic        [         15:0] clk_timeout_i,
     input  logic                        reg_fault_i,
@@ -44,9 +45,6 @@ module mvp_dvfs_seq
   // ==========================================================================
   // verilog_format: off
   localparam int unsigned TimerW         = 16;
-  localparam int unsigned GroupSize      = 4;
-  localparam int unsigned TreeWidth      = 4;
-  localparam int unsigned PaddedCores    = TreeWidth * GroupSize;
   localparam int unsigned BootHandshakes = 2;
   localparam int unsigned BootCountW     = 2;
   // verilog_format: on
@@ -80,20 +78,11 @@ module mvp_dvfs_seq
     BootRun      = 3'd4
   } boot_state_e;
 
-  if ((NUM_CORES < 2) || (NUM_CORES > PaddedCores)) begin : g_num_cores_check
-    $error("mvp_dvfs_seq: NUM_CORES must be 2 to %0d", PaddedCores);
+  if ((NUM_CORES < 2) || (NUM_CORES > MaxCores)) begin : g_num_cores_check
+    $error("mvp_dvfs_seq: NUM_CORES must be 2 to %0d", MaxCores);
   end
 
   localparam boot_count_t BootCountDone = boot_count_t'(BootHandshakes);
-
-  function automatic ratio_t ratio_max4(input ratio_t a, input ratio_t b, input ratio_t c,
-                                        input ratio_t d);
-    ratio_t ab;
-    ratio_t cd;
-    ab = (a > b) ? a : b;
-    cd = (c > d) ? c : d;
-    return (ab > cd) ? ab : cd;
-  endfunction
 
   // Position of the highest set bit
   function automatic tick_shift_t top_bit(input timer_t value);
@@ -174,6 +163,8 @@ module mvp_dvfs_seq
   logic                        pend_valid;
   logic                        pend_search;
   logic                        limits_valid;
+  logic                        limit_found;
+  logic                        cap_search;
   vcode_t                      rail_target_d;
   vcode_t                      rail_target_q;
   ratio_t                      top_q;
@@ -191,6 +182,7 @@ module mvp_dvfs_seq
       .rail_target_i (rail_target_q),
       .rail_ratio_i  (top_q),
       .rail_code_o   (rail_target_d),
+      .cap_search_o  (cap_search),
       .rmax_o        (rmax),
       .rmax_valid_o  (rmax_valid),
       .cap_o         (cap),
@@ -198,119 +190,58 @@ module mvp_dvfs_seq
       .ack_top_o     (ack_top),
       .ack_valid_o   (ack_valid),
       .pend_top_o    (pend_top),
-      .pend_valid_o  (pend_valid)
+      .pend_valid_o  (pend_valid),
+      .limit_found_o (limit_found)
   );
 
   assign limits_valid = rmax_valid && (!adopting_q || cap_valid);
 
   // ==========================================================================
-  // Targets
+  // Targets and rail target
   // ==========================================================================
-  ratio_t [NUM_CORES-1:0] auto_q;
-  ratio_t [NUM_CORES-1:0] target_d;
   ratio_t [NUM_CORES-1:0] target_q;
   ratio_t [NUM_CORES-1:0] goal_q;
-  logic                   auto_clk;
 
-  // Allocator targets
-  mvp_clock_gate u_auto_gate (
-      .clk_i    (clk_i),
-      .en_i     (auto_target_valid_i),
-      .test_en_i(1'b0),
-      .clk_o    (auto_clk)
+  mvp_dvfs_targets #(
+      .NUM_CORES(NUM_CORES)
+  ) u_targets (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .cfg_written_i      (cfg_written_i),
+      .auto_mode_i        (auto_mode_i),
+      .sw_target_i        (sw_target_i),
+      .auto_target_i      (auto_target_i),
+      .auto_target_valid_i(auto_target_valid_i),
+      .ratio_min_i        (vf_active_i.ratio_min),
+      .rmax_i             (rmax),
+      .rmax_valid_i       (rmax_valid),
+      .cap_i              (cap),
+      .limit_found_i      (limit_found),
+      .adopting_i         (adopting_q),
+      .adopt_start_i      (adopt_start),
+      .adopt_end_i        (vf_adopt_q),
+      .core_ack_i         (core_ack_q),
+      .core_acked_i       (|core_acked),
+      .rail_code_i        (rail_target_d),
+      .cap_search_i       (cap_search),
+      .target_o           (target_q),
+      .goal_o             (goal_q),
+      .top_o              (top_q),
+      .rail_target_o      (rail_target_q)
   );
-
-  always_ff @(posedge auto_clk or negedge rst_ni) begin
-    if (!rst_ni) begin
-      auto_q <= {NUM_CORES{RatioMinReset}};
-    end else begin
-      for (int core = 0; core < NUM_CORES; core++) begin
-        auto_q[core] <= auto_target_i.ratio[core];
-      end
-    end
-  end
-
-  // Clamp to RATIO_MIN and RMAX, and to the cap while adopting. The cap
-  // wins over RATIO_MIN, and RATIO_MIN is never above RMAX, so both bounds
-  // are formed once for all cores.
-  ratio_t target_high;
-  ratio_t target_low;
-
-  always_comb begin
-    target_high = rmax;
-    target_low  = vf_active_i.ratio_min;
-    if (adopting_q && (cap < target_high)) begin
-      target_high = cap;
-    end
-    if (adopting_q && (cap < target_low)) begin
-      target_low = cap;
-    end
-    for (int core = 0; core < NUM_CORES; core++) begin
-      target_d[core] = auto_mode_i ? auto_q[core] : sw_target_i[core];
-      if (target_d[core] > target_high) begin
-        target_d[core] = target_high;
-      end
-      if (target_d[core] < target_low) begin
-        target_d[core] = target_low;
-      end
-    end
-  end
-
-  // Target and goal load in every cycle, because the CORE_REQ registers reach
-  // the sequencer without a write strobe. The goal is the target one cycle
-  // later, where the rules read it.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      target_q <= {NUM_CORES{BootRatio}};
-      goal_q   <= {NUM_CORES{BootRatio}};
-    end else begin
-      target_q <= target_d;
-      goal_q   <= target_q;
-    end
-  end
-
-  // ==========================================================================
-  // Rail target
-  // ==========================================================================
-  // The highest goal, or while adopting the highest acknowledged ratio, from
-  // a tree of four-input maxima, and its code from the table one register
-  // later. Because the table is non-decreasing this is the largest code over
-  // the cores.
-  ratio_t [ PaddedCores-1:0] tree_padded;
-  ratio_t [   TreeWidth-1:0] group_top;
-  ratio_t                    top_d;
-  logic   [TargetStages-1:0] stage_valid_d;
-  logic   [TargetStages-1:0] stage_valid_q;
-  logic                      settled;
-
-  always_comb begin
-    tree_padded = '0;
-    for (int core = 0; core < NUM_CORES; core++) begin
-      tree_padded[core] = adopting_q ? core_ack_q[core] : goal_q[core];
-    end
-    for (int group = 0; group < TreeWidth; group++) begin
-      group_top[group] = ratio_max4(
-        tree_padded[GroupSize*group],
-        tree_padded[GroupSize*group+1],
-        tree_padded[GroupSize*group+2],
-        tree_padded[GroupSize*group+3]
-      );
-    end
-    top_d = ratio_max4(group_top[0], group_top[1], group_top[2], group_top[3]);
-  end
 
   // Each stage is valid one cycle after the stage before it, and all of them
   // drop as soon as a limit is searched again. Decisions wait for the last.
+  logic [TargetStages-1:0] stage_valid_d;
+  logic [TargetStages-1:0] stage_valid_q;
+  logic                    settled;
+
   assign stage_valid_d = limits_valid ? {stage_valid_q[TargetStages-2:0], 1'b1} : '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      top_q         <= BootRatio;
-      rail_target_q <= BootVcode;
       stage_valid_q <= '0;
     end else begin
-      top_q         <= top_d;
-      rail_target_q <= rail_target_d;
       stage_valid_q <= stage_valid_d;
     end
   end
@@ -701,9 +632,6 @@ module mvp_dvfs_seq
                 adopting_q && !ratio_req_o[core] |=>
                 !ratio_req_o[core] || (ratio_o[core] <= core_ack_q[core]),
                 clk_i, rst_ni)
-
-    // The goal is the clamped target of the cycle before
-    `MVP_ASSERT(a_goal_follows, 1'b1 |=> goal_q[core] == $past(target_q[core]), clk_i, rst_ni)
   end
 
   `MVP_ASSERT(a_rail_hold, rail_req_o && !rail_ack_i |=> rail_req_o && $stable(rail_vcode_o),
@@ -869,28 +797,21 @@ module mvp_dvfs_seq
   // Cover points
   // ==========================================================================
 `ifndef SYNTHESIS
-  logic   [NUM_CORES-1:0] cover_above;
-  logic   [NUM_CORES-1:0] cover_below;
-  logic   [NUM_CORES-1:0] cover_over_cap;
-  logic   [NUM_CORES-1:0] cover_rise_waits;
-  logic   [NUM_CORES-1:0] cover_clamp_high;
-  logic   [NUM_CORES-1:0] cover_clamp_low;
-  ratio_t [NUM_CORES-1:0] cover_request;
-  logic                   cover_handshakes_idle;
-  logic                   cover_busy;
+  logic [NUM_CORES-1:0] cover_above;
+  logic [NUM_CORES-1:0] cover_below;
+  logic [NUM_CORES-1:0] cover_over_cap;
+  logic [NUM_CORES-1:0] cover_rise_waits;
+  logic                 cover_handshakes_idle;
+  logic                 cover_busy;
 
   assign cover_handshakes_idle = rail_idle && (&core_idle);
   assign cover_busy            = rail_req_o || (|ratio_req_o);
 
   for (genvar core = 0; core < NUM_CORES; core++) begin : g_core_cover
-    assign cover_request[core]    = ({RatioW{auto_mode_i}} & auto_q[core]) |
-        ({RatioW{!auto_mode_i}} & sw_target_i[core]);
-    assign cover_above[core] = ratio_o[core] > core_ack_q[core];
-    assign cover_below[core] = ratio_o[core] < core_ack_q[core];
-    assign cover_over_cap[core] = core_ack_q[core] > cap;
+    assign cover_above[core]      = ratio_o[core] > core_ack_q[core];
+    assign cover_below[core]      = ratio_o[core] < core_ack_q[core];
+    assign cover_over_cap[core]   = core_ack_q[core] > cap;
     assign cover_rise_waits[core] = core_idle[core] && (goal_q[core] > core_ack_q[core]);
-    assign cover_clamp_high[core] = rmax_valid && (cover_request[core] > rmax);
-    assign cover_clamp_low[core] = cover_request[core] < vf_active_i.ratio_min;
   end
 
   // Handshakes in both directions
@@ -901,9 +822,7 @@ module mvp_dvfs_seq
   `MVP_COVER(c_rail_lower, boot_done && $rose(rail_req_o) && (rail_code_q < rail_ack_q), clk_i,
              rst_ni)
 
-  // Requests outside the table limits
-  `MVP_COVER(c_target_clamp_high, |cover_clamp_high, clk_i, rst_ni)
-  `MVP_COVER(c_target_clamp_low, |cover_clamp_low, clk_i, rst_ni)
+  // Targets moving during a decrease, and the mode during a transition
   `MVP_COVER(c_target_moves_in_decrease,
              rail_req_o && (rail_code_q < rail_ack_q) && (target_q != $past(target_q)), clk_i,
              rst_ni)

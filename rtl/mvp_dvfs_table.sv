@@ -24,6 +24,7 @@ module mvp_dvfs_table
     input  vcode_t    rail_target_i,
     input  ratio_t    rail_ratio_i,
     output vcode_t    rail_code_o,
+    output logic      cap_search_o,
     output ratio_t    rmax_o,
     output logic      rmax_valid_o,
     output ratio_t    cap_o,
@@ -31,7 +32,8 @@ module mvp_dvfs_table
     output ratio_t    ack_top_o,
     output logic      ack_valid_o,
     output ratio_t    pend_top_o,
-    output logic      pend_valid_o
+    output logic      pend_valid_o,
+    output logic      limit_found_o
 );
 
   `include "mvp_assert.svh"
@@ -237,26 +239,31 @@ module mvp_dvfs_table
     end
   end
 
-  assign rmax_o       = rmax_q;
-  assign rmax_valid_o = rmax_done_q;
-  assign cap_o        = cap_q;
-  assign cap_valid_o  = cap_done_q;
-  assign ack_top_o    = ack_top_q;
-  assign pend_top_o   = pend_top_q;
+  assign rmax_o        = rmax_q;
+  assign rmax_valid_o  = rmax_done_q;
+  assign cap_o         = cap_q;
+  assign cap_valid_o   = cap_done_q;
+  assign ack_top_o     = ack_top_q;
+  assign pend_top_o    = pend_top_q;
+
+  // RMAX or the cap loads at the end of this cycle
+  assign limit_found_o = finish && ((client_q == SearchRmax) || (client_q == SearchCap));
 
   // ==========================================================================
   // Rail code lookup
   // ==========================================================================
   // The need of the highest ratio. While adopting, the ratio is capped and
-  // the need covers both tables. The shadow port serves the cap search first.
+  // the need covers both tables. The shadow port serves the cap search first,
+  // so the code follows the probe while that search runs.
   ratio_t rail_ratio;
   ratio_t shadow_ratio;
   need_t  rail_need_active;
   need_t  rail_need_shadow;
   need_t  rail_need;
 
+  assign cap_search_o     = busy_q && (client_q == SearchCap);
   assign rail_ratio       = (adopting_i && (rail_ratio_i > cap_q)) ? cap_q : rail_ratio_i;
-  assign shadow_ratio     = (busy_q && (client_q == SearchCap)) ? probe : rail_ratio;
+  assign shadow_ratio     = cap_search_o ? probe : rail_ratio;
   assign probe_shadow     = vf_shadow_i.codes[shadow_ratio];
 
   assign rail_need_active = need_t'(vf_active_i.codes[rail_ratio]) + need_t'(vf_active_i.guard);

@@ -80,6 +80,7 @@ module mvp_pcu
   // ==========================================================================
   core_cfg_t        [NUM_CORES-1:0] core_cfg;
   logic             [NUM_CORES-1:0] droop_written;
+  logic                             dvfs_written;
   vf_group_t                        vf_shadow;
   vf_group_t                        vf_active;
   logic                             vf_pending;
@@ -122,6 +123,7 @@ module mvp_pcu
       .cfg_o             (cfg),
       .core_cfg_o        (core_cfg),
       .droop_written_o   (droop_written),
+      .dvfs_written_o    (dvfs_written),
       .vf_shadow_o       (vf_shadow),
       .vf_active_o       (vf_active),
       .vf_pending_o      (vf_pending),
@@ -227,6 +229,7 @@ module mvp_pcu
       .rst_ni             (rst_ni),
       .boundary_i         (boundary),
       .auto_mode_i        (cfg.auto_mode),
+      .cfg_written_i      (dvfs_written),
       .reg_timeout_i      (cfg.reg_timeout),
       .clk_timeout_i      (cfg.clk_timeout),
       .reg_fault_i        (status[StRegFault]),

@@ -36,6 +36,7 @@ module mvp_regfile
     output pcu_cfg_t                     cfg_o,
     output core_cfg_t    [NUM_CORES-1:0] core_cfg_o,
     output logic         [NUM_CORES-1:0] droop_written_o,
+    output logic                         dvfs_written_o,
     output vf_group_t                    vf_shadow_o,
     output vf_group_t                    vf_active_o,
     output logic                         vf_pending_o,
@@ -447,6 +448,20 @@ module mvp_regfile
       auto_mode_q <= apb_pwdata_i[1];
     end
   end
+
+  // Sequencer strobe, high in the first cycle that shows an accepted write to
+  // CTRL or to a CORE_REQ, and in the first cycle after reset
+  logic dvfs_written_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dvfs_written_q <= 1'b1;
+    end else begin
+      dvfs_written_q <= wr_ok && ((addr_q == RegCtrl) || (core_mapped && (core_offset == CoreReq)));
+    end
+  end
+
+  assign dvfs_written_o = dvfs_written_q;
 
   always_ff @(posedge cfg_clk[CfgPeriod] or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -37,6 +37,7 @@ module tb_dvfs_seq #(
   logic                        rst_n;
   logic                        boundary;
   logic                        auto_mode;
+  logic                        cfg_written;
   logic        [         15:0] reg_timeout;
   logic        [         15:0] clk_timeout;
   logic                        reg_fault;
@@ -70,6 +71,7 @@ module tb_dvfs_seq #(
       .rst_ni             (rst_n),
       .boundary_i         (boundary),
       .auto_mode_i        (auto_mode),
+      .cfg_written_i      (cfg_written),
       .reg_timeout_i      (reg_timeout),
       .clk_timeout_i      (clk_timeout),
       .reg_fault_i        (reg_fault),
@@ -181,6 +183,22 @@ module tb_dvfs_seq #(
   end
 
   assign boundary = (boundary_count == 0);
+
+  // The write strobe is high in every cycle that shows a new CORE_REQ or CTRL
+  // value, and in some others, as writes of an unchanged value are
+  ratio_t [NUM_CORES-1:0] sw_target_seen;
+  logic                   auto_mode_seen;
+  logic   [         15:0] spare_lfsr;
+
+  always @(posedge clk) begin
+    sw_target_seen <= sw_target;
+    auto_mode_seen <= auto_mode;
+    spare_lfsr     <= (spare_lfsr == '0) ? 16'hACE1 :
+        {spare_lfsr[14:0], spare_lfsr[15] ^ spare_lfsr[13] ^ spare_lfsr[12] ^ spare_lfsr[10]};
+  end
+
+  assign cfg_written = (sw_target != sw_target_seen) || (auto_mode != auto_mode_seen) ||
+      (spare_lfsr[3:0] == 4'd0);
 
   // ==========================================================================
   // Reference model of the specification

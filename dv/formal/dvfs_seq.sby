@@ -23,9 +23,9 @@ cover_fixed: smtbmc bitwuzla
 cover_free: smtbmc bitwuzla
 
 [script]
-prove: read_slang -D FORMAL -G NUM_CORES=2 -G FREE_TABLE=1 --top mvp_fv_dvfs_seq -I @MVP_ROOT@/rtl @MVP_ROOT@/rtl/mvp_pkg.sv @MVP_ROOT@/dv/formal/mvp_fv_clock_gate.sv @MVP_ROOT@/rtl/mvp_dvfs_table.sv @MVP_ROOT@/rtl/mvp_dvfs_seq.sv @MVP_ROOT@/dv/formal/mvp_fv_pkg.sv @MVP_ROOT@/dv/formal/mvp_fv_plants.sv @MVP_ROOT@/dv/formal/mvp_fv_dvfs_links.sv @MVP_ROOT@/dv/formal/mvp_fv_dvfs_seq.sv
-cover_free: read_slang -D FORMAL -G NUM_CORES=2 -G FREE_TABLE=1 --top mvp_fv_dvfs_seq -I @MVP_ROOT@/rtl @MVP_ROOT@/rtl/mvp_pkg.sv @MVP_ROOT@/dv/formal/mvp_fv_clock_gate.sv @MVP_ROOT@/rtl/mvp_dvfs_table.sv @MVP_ROOT@/rtl/mvp_dvfs_seq.sv @MVP_ROOT@/dv/formal/mvp_fv_pkg.sv @MVP_ROOT@/dv/formal/mvp_fv_plants.sv @MVP_ROOT@/dv/formal/mvp_fv_dvfs_links.sv @MVP_ROOT@/dv/formal/mvp_fv_dvfs_seq.sv
-cover_fixed: read_slang -D FORMAL -G NUM_CORES=2 -G FREE_TABLE=0 --top mvp_fv_dvfs_seq -I @MVP_ROOT@/rtl @MVP_ROOT@/rtl/mvp_pkg.sv @MVP_ROOT@/dv/formal/mvp_fv_clock_gate.sv @MVP_ROOT@/rtl/mvp_dvfs_table.sv @MVP_ROOT@/rtl/mvp_dvfs_seq.sv @MVP_ROOT@/dv/formal/mvp_fv_pkg.sv @MVP_ROOT@/dv/formal/mvp_fv_plants.sv @MVP_ROOT@/dv/formal/mvp_fv_dvfs_links.sv @MVP_ROOT@/dv/formal/mvp_fv_dvfs_seq.sv
+prove: read_slang -D FORMAL -G NUM_CORES=2 -G FREE_TABLE=1 --top mvp_fv_dvfs_seq -I @MVP_ROOT@/rtl @MVP_ROOT@/rtl/mvp_pkg.sv @MVP_ROOT@/dv/formal/mvp_fv_clock_gate.sv @MVP_ROOT@/rtl/mvp_dvfs_table.sv @MVP_ROOT@/rtl/mvp_dvfs_targets.sv @MVP_ROOT@/rtl/mvp_dvfs_seq.sv @MVP_ROOT@/dv/formal/mvp_fv_pkg.sv @MVP_ROOT@/dv/formal/mvp_fv_plants.sv @MVP_ROOT@/dv/formal/mvp_fv_dvfs_links.sv @MVP_ROOT@/dv/formal/mvp_fv_dvfs_seq.sv
+cover_free: read_slang -D FORMAL -G NUM_CORES=2 -G FREE_TABLE=1 --top mvp_fv_dvfs_seq -I @MVP_ROOT@/rtl @MVP_ROOT@/rtl/mvp_pkg.sv @MVP_ROOT@/dv/formal/mvp_fv_clock_gate.sv @MVP_ROOT@/rtl/mvp_dvfs_table.sv @MVP_ROOT@/rtl/mvp_dvfs_targets.sv @MVP_ROOT@/rtl/mvp_dvfs_seq.sv @MVP_ROOT@/dv/formal/mvp_fv_pkg.sv @MVP_ROOT@/dv/formal/mvp_fv_plants.sv @MVP_ROOT@/dv/formal/mvp_fv_dvfs_links.sv @MVP_ROOT@/dv/formal/mvp_fv_dvfs_seq.sv
+cover_fixed: read_slang -D FORMAL -G NUM_CORES=2 -G FREE_TABLE=0 --top mvp_fv_dvfs_seq -I @MVP_ROOT@/rtl @MVP_ROOT@/rtl/mvp_pkg.sv @MVP_ROOT@/dv/formal/mvp_fv_clock_gate.sv @MVP_ROOT@/rtl/mvp_dvfs_table.sv @MVP_ROOT@/rtl/mvp_dvfs_targets.sv @MVP_ROOT@/rtl/mvp_dvfs_seq.sv @MVP_ROOT@/dv/formal/mvp_fv_pkg.sv @MVP_ROOT@/dv/formal/mvp_fv_plants.sv @MVP_ROOT@/dv/formal/mvp_fv_dvfs_links.sv @MVP_ROOT@/dv/formal/mvp_fv_dvfs_seq.sv
 hierarchy -top mvp_fv_dvfs_seq
 proc
 
@@ -46,5 +46,5 @@ cover_fixed: chformal -cover -remove c:*c_table_change*
 cover_free: chformal -cover -remove c:*c_rail_rise_fall*
 
 # Assertions left for the solver
-select -assert-count 31 t:$check r:FLAVOR=assert %i
+select -assert-count 32 t:$check r:FLAVOR=assert %i
 prep -top mvp_fv_dvfs_seq

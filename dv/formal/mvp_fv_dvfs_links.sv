@@ -16,6 +16,7 @@ module mvp_fv_dvfs_links
     input logic                 search_sound_i,
     input logic                 results_sound_i,
     input logic                 key_held_i,
+    input logic                 stages_current_i,
     input logic [NUM_CORES-1:0] core_consistent_i,
     input logic [NUM_CORES-1:0] core_boot_state_i,
     input logic [NUM_CORES-1:0] ack_legal_i,
@@ -76,6 +77,7 @@ module mvp_fv_dvfs_links
   a_search_sound: assert property (@(posedge clk_i) disable iff (!rst_ni) search_sound_i);
   a_results_sound: assert property (@(posedge clk_i) disable iff (!rst_ni) results_sound_i);
   a_key_held: assert property (@(posedge clk_i) disable iff (!rst_ni) key_held_i);
+  a_stages_current: assert property (@(posedge clk_i) disable iff (!rst_ni) stages_current_i);
   a_core_consistent: assert property (@(posedge clk_i) disable iff (!rst_ni)
       &core_consistent_i);
   a_core_boot_state: assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -16,6 +16,7 @@ module mvp_fv_dvfs_seq
 
     input logic                        boundary_i,
     input logic                        auto_mode_i,
+    input logic                        cfg_written_i,
     input logic        [         15:0] reg_timeout_i,
     input logic        [         15:0] clk_timeout_i,
     input logic                        reg_fault_i,
@@ -92,6 +93,7 @@ module mvp_fv_dvfs_seq
       .rst_ni             (rst_ni),
       .boundary_i         (boundary_i),
       .auto_mode_i        (auto_mode_i),
+      .cfg_written_i      (cfg_written_i),
       .reg_timeout_i      (reg_timeout_i),
       .clk_timeout_i      (clk_timeout_i),
       .reg_fault_i        (reg_fault_i),
@@ -128,6 +130,19 @@ module mvp_fv_dvfs_seq
   m_reset_first: assume property (@(posedge clk_i) !first_cycle_q || !rst_ni);
   m_reset_once: assume property (@(posedge clk_i) first_cycle_q || rst_ni || !rst_seen_q);
 `endif
+
+  // CORE_REQ and CTRL change only with the write strobe, as in the register
+  // file
+  ratio_t [NUM_CORES-1:0] sw_target_q;
+  logic                   auto_mode_q;
+
+  always_ff @(posedge clk_i) begin
+    sw_target_q <= sw_target_i;
+    auto_mode_q <= auto_mode_i;
+  end
+
+  m_cfg_written: assume property (@(posedge clk_i) disable iff (!rst_ni)
+      cfg_written_i || (sw_target_i == sw_target_q && auto_mode_i == auto_mode_q));
 
   // ==========================================================================
   // Plants
@@ -247,6 +262,7 @@ module mvp_fv_dvfs_seq
       .search_sound_i       (u_dut.u_table.search_sound),
       .results_sound_i      (u_dut.u_table.results_sound),
       .key_held_i           (u_dut.u_table.key_held),
+      .stages_current_i     (u_dut.u_targets.stages_current),
       .core_consistent_i    (u_dut.core_consistent),
       .core_boot_state_i    (u_dut.core_boot_state),
       .ack_legal_i          (u_dut.ack_legal),

@@ -251,6 +251,7 @@ module mvp_fv_dvfs_top
       .search_sound_i       (u_dut.u_dvfs_seq.u_table.search_sound),
       .results_sound_i      (u_dut.u_dvfs_seq.u_table.results_sound),
       .key_held_i           (u_dut.u_dvfs_seq.u_table.key_held),
+      .stages_current_i     (u_dut.u_dvfs_seq.u_targets.stages_current),
       .core_consistent_i    (u_dut.u_dvfs_seq.core_consistent),
       .core_boot_state_i    (u_dut.u_dvfs_seq.core_boot_state),
       .ack_legal_i          (u_dut.u_dvfs_seq.ack_legal),

@@ -281,10 +281,13 @@ module tb_formal;
 
   logic                   seq_boundary;
   logic                   seq_auto_mode;
+  logic                   seq_cfg_written;
+  logic                   seq_auto_mode_seen;
   logic   [15:0]          seq_reg_timeout;
   logic   [15:0]          seq_clk_timeout;
   logic                   seq_reg_fault;
   ratio_t [NumCores-1:0]  seq_sw_target;
+  ratio_t [NumCores-1:0]  seq_sw_target_seen;
   target_set_t            seq_auto_target;
   logic                   seq_auto_target_valid;
   logic                   seq_shadow_write;
@@ -305,6 +308,7 @@ module tb_formal;
       .rst_ni             (rst_n),
       .boundary_i         (seq_boundary),
       .auto_mode_i        (seq_auto_mode),
+      .cfg_written_i      (seq_cfg_written),
       .reg_timeout_i      (seq_reg_timeout),
       .clk_timeout_i      (seq_clk_timeout),
       .reg_fault_i        (seq_reg_fault),
@@ -399,10 +403,13 @@ module tb_formal;
     top_ratio_stale_code  = {NumCores{6'd40}};
     seq_boundary          = 1'b0;
     seq_auto_mode         = 1'b0;
+    seq_auto_mode_seen    = 1'b0;
+    seq_cfg_written       = 1'b0;
     seq_reg_timeout       = 16'd40;
     seq_clk_timeout       = 16'd30;
     seq_reg_fault         = 1'b0;
     seq_sw_target         = {NumCores{BootRatio}};
+    seq_sw_target_seen    = {NumCores{BootRatio}};
     seq_auto_target       = '0;
     seq_auto_target_valid = 1'b0;
     seq_shadow_write      = 1'b0;
@@ -539,6 +546,13 @@ module tb_formal;
           seq_ratio_ack[core] = respond(u_dvfs_seq.ratio_req[core], seq_ratio_ack[core], 35);
         end
       end
+
+      // The write strobe marks every cycle that shows a new CORE_REQ or CTRL
+      // value, and a write of an unchanged value every 16 cycles
+      seq_cfg_written = (seq_sw_target != seq_sw_target_seen)
+          || (seq_auto_mode != seq_auto_mode_seen) || (cycle % 16 == 5);
+      seq_sw_target_seen = seq_sw_target;
+      seq_auto_mode_seen = seq_auto_mode;
 
       // Exercise counts
       @(posedge clk);

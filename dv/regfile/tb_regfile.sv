@@ -32,6 +32,7 @@ module tb_regfile;
   pcu_cfg_t cfg;
   core_cfg_t [NUM_CORES-1:0] core_cfg;
   logic [NUM_CORES-1:0] droop_written;
+  logic dvfs_written;
   vf_group_t vf_shadow;
   vf_group_t vf_active;
   logic vf_pending;
@@ -75,6 +76,7 @@ module tb_regfile;
       .cfg_o             (cfg),
       .core_cfg_o        (core_cfg),
       .droop_written_o   (droop_written),
+      .dvfs_written_o    (dvfs_written),
       .vf_shadow_o       (vf_shadow),
       .vf_active_o       (vf_active),
       .vf_pending_o      (vf_pending),
@@ -234,6 +236,9 @@ module tb_regfile;
   logic [NUM_CORES-1:0] prev_droop_write;
   int unsigned droop_strobes;
   int unsigned droop_refusals;
+  logic prev_dvfs_write;
+  int unsigned dvfs_strobes;
+  int unsigned dvfs_refusals;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -276,6 +281,24 @@ module tb_regfile;
         prev_droop_write[c] <= droop_access && !apb_pslverr;
         if (droop_access && !apb_pslverr) droop_strobes++;
         if (droop_access && apb_pslverr) droop_refusals++;
+      end
+
+      // Sequencer strobe in the cycle after an accepted CTRL or CORE_REQ
+      // write of any core, and in the first cycle after reset
+      begin
+        logic exp_written;
+        logic dvfs_access;
+        exp_written = !mon_valid || prev_dvfs_write;
+        chk(dvfs_written == exp_written, $sformatf(
+            "cycle %0d: dvfs_written_o %b, expected %b", cyc, dvfs_written, exp_written));
+        dvfs_access = apb_paddr == addr_t'(ACtrl);
+        for (int c = 0; c < int'(NUM_CORES); c++) begin
+          dvfs_access |= apb_paddr == addr_t'(core_addr(c, OCoreReq));
+        end
+        dvfs_access &= apb_psel && apb_penable && apb_pwrite && apb_pready;
+        prev_dvfs_write <= dvfs_access && !apb_pslverr;
+        if (dvfs_access && !apb_pslverr) dvfs_strobes++;
+        if (dvfs_access && apb_pslverr) dvfs_refusals++;
       end
 
       if (mon_valid) begin
@@ -1331,6 +1354,8 @@ module tb_regfile;
     checks = 0;
     droop_strobes = 0;
     droop_refusals = 0;
+    dvfs_strobes = 0;
+    dvfs_refusals = 0;
     m = new();
     held_read = 0;
     // Reset falls after time zero, so the asynchronous reset sees an edge
@@ -1379,6 +1404,9 @@ module tb_regfile;
     chk(droop_strobes > 0 && droop_refusals > 0, $sformatf(
         "droop strobe seen for %0d accepted and %0d refused writes", droop_strobes,
         droop_refusals));
+    chk(dvfs_strobes > 0 && dvfs_refusals > 0, $sformatf(
+        "sequencer strobe seen for %0d accepted and %0d refused writes", dvfs_strobes,
+        dvfs_refusals));
     errors += m.errors;
     checks += m.checks;
     $display("tb_regfile: %0d checks, %0d errors, %0d cycles", checks, errors, cyc);

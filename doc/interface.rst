@@ -646,15 +646,21 @@ acknowledge is seen in that cycle. A write that raises REG_TIMEOUT extends the
 wait to the new value. Writing 0 stops the timeout of a waiting request, and
 a later nonzero write counts every cycle it has waited.
 
-A ratio request counts the ticks since its rise, and times out at the first
-tick at which that count has reached the number of whole ticks in
-``CLK_TIMEOUT - 1`` cycles, rounded up, with P and the tick count of the
-present CLK_TIMEOUT. A write that lowers CLK_TIMEOUT to or below the time a
-request has already waited therefore sets TIMED_OUT at the next tick, which
-for P = 1 is the cycle after the access cycle, and a write that raises
-CLK_TIMEOUT extends the wait. For a write that keeps P, the bound on L above
-holds for the new value. Ticks stop while CLK_TIMEOUT is 0, so a ratio
-request does not count the time it waits with the timeout disabled.
+A ratio request counts the ticks since its rise. At each tick it times out if
+the ticks it counted before that tick have reached the number of whole ticks
+in ``CLK_TIMEOUT - 1`` cycles, rounded up, with P and the tick count of the
+present CLK_TIMEOUT. A write that raises CLK_TIMEOUT and keeps P therefore
+extends the wait of a request that has not timed out. For a write that keeps P
+at 1, a request whose wait has reached the new CLK_TIMEOUT times out in the
+cycle after the access cycle, as a rail request does. For a write that keeps a
+larger P, a request that has waited the new CLK_TIMEOUT by the access cycle
+times out at the first or the second tick after the access cycle. For a write
+that keeps P and comes before the request has timed out or waited the new
+CLK_TIMEOUT, the bound on L above holds for the new value. A write that
+changes P keeps the ticks already counted at the old P and compares them with
+the new tick count, so a raise from below 128 to 128 or more can end the wait
+at the next tick. Ticks stop while CLK_TIMEOUT is 0, so the wait of a ratio
+request leaves out the time it waits with the timeout disabled.
 
 A handshake is outstanding while its request or its acknowledge is high.
 

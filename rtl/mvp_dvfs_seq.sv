@@ -301,12 +301,13 @@ module mvp_dvfs_seq
   // Clock timeouts
   // ==========================================================================
   // One prescaler serves every core. It runs while any core counts, and each
-  // core counts its own ticks down from the number of whole ticks in
-  // CLK_TIMEOUT - 1 cycles. The request times out at the tick after that,
-  // the first at which it has been up for CLK_TIMEOUT cycles whatever the
-  // tick phase was at its rise, so the timeout is seen up to two ticks late.
-  // The prescaler starts on a tick, so a lone request is less than one tick
-  // late.
+  // core counts the ticks since its rise. The request times out at the first
+  // tick at which that count has reached the whole ticks in CLK_TIMEOUT - 1
+  // cycles, the first at which it has been up for CLK_TIMEOUT cycles whatever
+  // the tick phase was at its rise, so the timeout is seen up to two ticks
+  // late. The prescaler starts on a tick, so a lone request is less than one
+  // tick late. The limit follows the present CLK_TIMEOUT, so a write applies
+  // to a request that is already waiting.
   tick_shift_t tick_shift;
   prescale_t   tick_mask;
   tick_count_t tick_limit;
@@ -361,7 +362,7 @@ module mvp_dvfs_seq
 
     assign issue                = core_boot_issue[core] || core_lower[core] || core_raise[core];
     assign core_counting[core]  = ratio_req_q[core] && !ratio_ack_i[core] && !timed_out_q[core];
-    assign core_expired[core]   = core_counting[core] && tick && (ticks_q == '0);
+    assign core_expired[core]   = core_counting[core] && tick && (ticks_q >= tick_limit);
     assign core_boot_done[core] = (boot_q == BootCountDone);
     assign core_en              = issue || core_acked[core] || (core_counting[core] && tick);
 
@@ -385,7 +386,7 @@ module mvp_dvfs_seq
         if (issue) begin
           pending_q <= 1'b1;
           request_q <= core_boot_issue[core] ? BootRatio : goal_q[core];
-          ticks_q   <= tick_limit;
+          ticks_q   <= '0;
         end
 
         // Acknowledge, or a tick while waiting
@@ -399,7 +400,7 @@ module mvp_dvfs_seq
         end else if (core_expired[core]) begin
           expired_q <= 1'b1;
         end else if (core_counting[core] && tick) begin
-          ticks_q <= ticks_q - tick_count_t'(1);
+          ticks_q <= ticks_q + tick_count_t'(1);
         end
       end
     end
@@ -587,7 +588,10 @@ module mvp_dvfs_seq
   // Assertions
   // ==========================================================================
 `ifndef SYNTHESIS
-  localparam int unsigned NeedW = VcodeW + 1;
+  // verilog_format: off
+  localparam int unsigned NeedW        = VcodeW + 1;
+  localparam int unsigned MaxTickLimit = 2 ** (TicksPerTimeoutW + 1);
+  // verilog_format: on
 
   typedef logic [NeedW-1:0] need_t;
 
@@ -612,6 +616,9 @@ module mvp_dvfs_seq
     // Frequency and voltage invariant
     `MVP_ASSERT(a_freq_legal, boot_done |-> (frequency_need <= need_t'(rail_voltage)), clk_i,
                 rst_ni)
+
+    // A tick count stops at its limit, which is at most 128, so it never wraps
+    `MVP_ASSERT(a_ticks_bounded, g_core[core].ticks_q <= tick_count_t'(MaxTickLimit), clk_i, rst_ni)
 
     // Four-phase handshake
     `MVP_ASSERT(

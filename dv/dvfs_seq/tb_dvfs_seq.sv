@@ -1471,6 +1471,143 @@ module tb_dvfs_seq #(
     clk_timeout = 16'h0400;
   endtask
 
+  // A rail request rises with rail_hang set and REG_TIMEOUT at its first
+  // value, and DVFS_TIMEOUT is written at given cycles after the rise. A
+  // value set at a falling edge is seen from that cycle, which is the cycle
+  // after the access cycle of a register write. The expected cycle of the
+  // timeout pulse, counted from the rise, follows from Timeouts and faults:
+  // the request times out in the first cycle in which its wait has reached
+  // the present REG_TIMEOUT, and the pulse is out one cycle later.
+  task automatic rail_timeout_case(input string what, input int unsigned first_timeout,
+                                   input int unsigned write_at, input int unsigned write_value,
+                                   input int unsigned rewrite_at,
+                                   input int unsigned rewrite_value,
+                                   input int unsigned expected);
+    longint rise;
+    longint pulse;
+    set_latency(0, 4);
+    set_all_targets(20);
+    reg_timeout = 16'h2000;
+    settle({what, " setup"});
+
+    reg_timeout  = 16'(first_timeout);
+    rail_hang    = 1'b1;
+    sw_target[0] = 6'd40;
+    wait_for("rail request", rail_req, 100);
+    rise  = run_cycles;
+    pulse = 0;
+    while ((pulse == 0) && (run_cycles <= rise + expected + 20)) begin
+      if (reg_timeout_pulse) pulse = run_cycles;
+      if (run_cycles == rise + write_at) reg_timeout = 16'(write_value);
+      if ((rewrite_at != 0) && (run_cycles == rise + rewrite_at)) reg_timeout = 16'(rewrite_value);
+      @(negedge clk);
+    end
+    if (pulse != rise + expected) begin
+      fail($sformatf(
+           "%s: regulator timeout pulse %0d cycles after the rise, expected %0d",
+           what,
+           (pulse == 0) ? -1 : pulse - rise,
+           expected
+           ));
+    end
+
+    rail_hang   = 1'b0;
+    reg_timeout = 16'h2000;
+    if (reg_fault) clear_fault();
+    settle(what);
+  endtask
+
+  // A ratio request of core 0 rises with its acknowledge held back, and
+  // DVFS_TIMEOUT is written at given cycles after the rise. The cycle in
+  // which TIMED_OUT first shows, counted from the rise, must lie in the
+  // window that Timeouts and faults gives: the request times out at the
+  // first tick at which the ticks before it have reached the tick count of
+  // the present CLK_TIMEOUT, and TIMED_OUT shows from the next cycle.
+  task automatic clock_timeout_case(input string what, input int unsigned first_timeout,
+                                    input int unsigned write_at, input int unsigned write_value,
+                                    input int unsigned rewrite_at,
+                                    input int unsigned rewrite_value,
+                                    input int unsigned earliest, input int unsigned latest);
+    longint rise;
+    longint shown;
+    int unsigned waited;
+    set_latency(0, 4);
+    set_all_targets(35);
+    clk_timeout = 16'h0400;
+    settle({what, " setup"});
+
+    clk_timeout  = 16'(first_timeout);
+    clk_hang[0]  = 1'b1;
+    sw_target[0] = 6'd30;
+    waited       = 0;
+    while (!ratio_req[0] && (waited < 100)) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (!ratio_req[0]) fail($sformatf("%s: core 0 never requested", what));
+    rise  = run_cycles;
+    shown = 0;
+    while ((shown == 0) && (run_cycles <= rise + latest + 20)) begin
+      if (core_status[0].timed_out) begin
+        shown = run_cycles;
+        if (!clk_timeout_pulse) fail($sformatf("%s: TIMED_OUT without the timeout pulse", what));
+      end
+      if (run_cycles == rise + write_at) clk_timeout = 16'(write_value);
+      if ((rewrite_at != 0) && (run_cycles == rise + rewrite_at)) clk_timeout = 16'(rewrite_value);
+      @(negedge clk);
+    end
+    if ((shown < rise + earliest) || (shown > rise + latest)) begin
+      fail($sformatf(
+           "%s: TIMED_OUT %0d cycles after the rise, expected %0d to %0d",
+           what,
+           (shown == 0) ? -1 : shown - rise,
+           earliest,
+           latest
+           ));
+    end
+
+    clk_hang[0] = 1'b0;
+    clk_timeout = 16'h0400;
+    settle(what);
+  endtask
+
+  task automatic test_timeout_writes();
+    $display("test_timeout_writes");
+
+    // Lowered below the wait: out in the cycle after the write
+    rail_timeout_case("REG_TIMEOUT lowered below the wait", 16'h2000, 40, 20, 0, 0, 41);
+    rail_timeout_case("REG_TIMEOUT lowered to the wait", 16'h2000, 40, 41, 0, 0, 41);
+    rail_timeout_case("REG_TIMEOUT lowered above the wait", 16'h2000, 40, 42, 0, 0, 42);
+
+    // Raised: the wait runs to the new value
+    rail_timeout_case("REG_TIMEOUT raised", 30, 10, 80, 0, 0, 80);
+
+    // Zero stops the timeout, and every cycle waited counts after it
+    rail_timeout_case("REG_TIMEOUT zero, then below the wait", 30, 10, 0, 100, 60, 101);
+    rail_timeout_case("REG_TIMEOUT zero, then above the wait", 30, 5, 0, 20, 200, 200);
+
+    // P = 1: lowered to or below the wait, out in the cycle after the write
+    clock_timeout_case("CLK_TIMEOUT lowered below the wait", 100, 50, 20, 0, 0, 51, 51);
+    clock_timeout_case("CLK_TIMEOUT lowered to the wait", 100, 30, 31, 0, 0, 31, 31);
+    clock_timeout_case("CLK_TIMEOUT lowered above the wait", 100, 30, 32, 0, 0, 32, 32);
+    clock_timeout_case("CLK_TIMEOUT raised", 40, 10, 90, 0, 0, 90, 90);
+
+    // Ticks stop at zero: 10 ticks before it, 19 more for a limit of 29
+    clock_timeout_case("CLK_TIMEOUT zero, then above the ticks", 40, 10, 0, 60, 30, 80, 80);
+    clock_timeout_case("CLK_TIMEOUT zero, then below the ticks", 40, 10, 0, 60, 8, 61, 61);
+
+    // P = 8 kept: the first or second tick after the write, or the bound
+    // 600 to 1014 on L for a write before the new value is reached
+    clock_timeout_case("CLK_TIMEOUT lowered below the wait, P 8", 1000, 700, 600, 0, 0, 701, 716);
+    clock_timeout_case("CLK_TIMEOUT raised, P 8", 600, 300, 1000, 0, 0, 1000, 1014);
+
+    // P changed: 50 ticks of 8 cycles, then ticks of one cycle up to 99
+    clock_timeout_case("CLK_TIMEOUT lowered, P 8 to 1", 1000, 400, 100, 0, 0, 450, 450);
+
+    // P changed: 100 ticks of one cycle reach the 100 ticks of 200 cycles
+    clock_timeout_case("CLK_TIMEOUT raised, P 1 to 2", 120, 100, 200, 0, 0, 101, 102);
+  endtask
+
   task automatic test_reset_mid_transition();
     $display("test_reset_mid_transition");
     for (int round = 0; round < 6; round++) begin
@@ -1659,6 +1796,7 @@ module tb_dvfs_seq #(
     test_rail_never_acks();
     test_clock_never_acks();
     test_clock_timeout_window();
+    test_timeout_writes();
     test_table_during_transition();
     test_adoption_caps();
     test_mode_switch();

@@ -57,7 +57,8 @@ Budget allocator     ``mvp_budget_alloc``   control period ``mvp_alloc_cores``,
                                                            ``mvp_alloc_cost``,
                                                            ``mvp_alloc_share``,
                                                            ``mvp_alloc_leak``
-DVFS sequencer       ``mvp_dvfs_seq``       event          ``mvp_dvfs_table``
+DVFS sequencer       ``mvp_dvfs_seq``       event          ``mvp_dvfs_table``,
+                                                           ``mvp_dvfs_targets``
 ==================== ====================== ============== =====================
 
 The shared modules are the package ``mvp_pkg`` with every type and constant
@@ -206,8 +207,48 @@ requested and target ratios with these results in the cycle of the
 decision, and a ratio increase is blocked in the cycle in which the rail is
 lowered. The rail target is the code of the highest target, looked up once.
 Pipeline valid bits replace the fixed hold of the first release, so a
-decision can never rest on a result found for another table or code. The
-clock timeouts share one prescaler.
+decision can never rest on a result found for another table or code.
+
+The clock timeouts share one prescaler. Each core counts the ticks since its
+request rose and compares the count at every tick with the tick count of the
+present CLK_TIMEOUT, so a write to DVFS_TIMEOUT also applies to a request that
+is already waiting. The count stops at its limit, which is at most 128 ticks,
+so eight bits hold it without saturation. The rail timeout counts cycles and
+compares them with the present REG_TIMEOUT in the same way.
+
+The target stages are in ``mvp_dvfs_targets``: the clamped target, the goal
+one cycle later, the highest goal over a tree of four-input maxima and the
+rail target, which is its code from the table. ``mvp_dvfs_seq`` keeps the
+table search, the stage valid bits, the rules, the handshakes with their
+timeouts, the resynchronization and the adoption. Each stage is clocked
+through ``mvp_clock_gate`` and loads only in the first cycle that shows a
+change of something it reads, so it holds exactly what a register loaded in
+every cycle would hold and the timing at the ports is that of such a
+register. The table below gives the conditions. A one-bit flag marks the
+first cycle that shows each change, and the load of one stage, delayed by a
+flag, is a load condition of the next.
+
+=============== ================================================================
+Stage           Loads in the cycle that shows
+=============== ================================================================
+Target          The register file strobe, a new allocator target set, RMAX or
+                the cap found, ADOPTING changed
+Goal            The target loaded
+Highest ratio   The goal loaded, ADOPTING changed, an acknowledged ratio
+                changed while adopting
+Rail target     The highest ratio loaded, RMAX or the cap found, ADOPTING
+                changed, and every cycle of the cap search
+=============== ================================================================
+
+The register file strobe is high in the first cycle that shows an accepted
+write to CTRL or to any core's CORE_REQ, and in the first cycle after reset.
+The end of an adoption also changes the active group, which the clamp and the
+rail code read. The rail code reads the probe of the cap search, which borrows
+the shadow lookup port. The stage valid bits, the boot state and the searches
+at the rail codes are not load conditions, because no stage reads them. At 16
+cores the four stages hold 206 bits, and the conditions take seven flags. A
+proof invariant (``stages_current``) requires every stage that does not load
+to hold its next value already.
 
 Every handshake is four-phase and never withdrawn except by reset. After
 reset the sequencer completes two handshakes on every interface and trusts
@@ -265,24 +306,23 @@ value has reached the end of their delay lines. Each group is gated, and the
 strobe and its delayed copies load only while a pulse passes, so the write
 timing at the ports is that of registers loaded in every cycle.
 
-The sequencer's target, goal, highest ratio and rail target follow
-configuration that reaches it without a write strobe, and they load in every
-cycle. One-cycle flags, such as the timeouts, the counter clears and the
-budget valid, are plain registers.
+The sequencer's target, goal, highest ratio and rail target load on the
+conditions listed under *DVFS Sequencer*, one of which is a strobe from the
+register file for CTRL and CORE_REQ. One-cycle flags, such as the timeouts,
+the counter clears and the budget valid, are plain registers.
 
 In steady state with no trips, the droop path's stage and output registers,
-its software side path, the snapshot engine's per-core state and ready
-flags, the sequencer's registers that follow configuration and the timebase
-cycle counter load every cycle, and the estimator's snapshot datapath loads on about
-two cycles in three. Enable activity is counted on the Yosys netlist before
-technology mapping at 16 cores with both options. A flop counts as enabled in
-a cycle when its clock edge passes its clock gate and its own enable, if it
-has one, is asserted, so a flop without an enable pin counts in every cycle
-that reaches it. Clock-gate latches are not counted. The run is in automatic
-mode with limits above the demand, no APB traffic and every snapshot answered,
-over eight control periods after six periods of warm-up. The result below is
-printed by ``make activity``, which also lists each unit's flop bits, the bits
-loaded in every cycle and the enabled bits per cycle.
+its software side path, the snapshot engine's per-core state and ready flags
+and the timebase cycle counter load every cycle, and the estimator's snapshot
+datapath loads on about two cycles in three. Enable activity is counted on the
+Yosys netlist before technology mapping at 16 cores with both options. A flop
+counts as enabled in a cycle when its clock edge passes its clock gate and its
+own enable, if it has one, is asserted, so a flop without an enable pin counts
+in every cycle that reaches it. Clock-gate latches are not counted. The run is
+in automatic mode with limits above the demand, no APB traffic and every
+snapshot answered, over eight control periods after six periods of warm-up.
+The result below is printed by ``make activity``, which also lists each unit's
+flop bits, the bits loaded in every cycle and the enabled bits per cycle.
 
 ======================================= =====================
 Quantity                                Value
@@ -405,8 +445,7 @@ and the register file with its per-core blocks and shadow groups is 28,757.
 The registers loaded in every cycle in steady state are the droop path's
 stage registers and its software side path, the throttle arbiter's cause
 and output registers, the snapshot engine's per-core state and ready flags,
-the sequencer's targets, goals, highest ratio and rail target, and the
-timebase counter (see *Low Power*).
+and the timebase counter (see *Low Power*).
 
 Layout
 ======

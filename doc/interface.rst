@@ -673,16 +673,20 @@ A ratio request numbers the ticks from its rise. The first tick at or after
 the rise is tick 0, and each later tick adds one. The request times out at
 the first tick whose number has reached K, the number of whole ticks in
 ``CLK_TIMEOUT - 1`` cycles rounded up, with P and K taken from CLK_TIMEOUT as
-it is at that tick. A write that lowers CLK_TIMEOUT to or below the time a
-request has already waited therefore sets TIMED_OUT at the next tick, which
-for P = 1 is the cycle after the access cycle, and a write that raises
-CLK_TIMEOUT extends the wait. For a write that keeps P, the bound on L above
-holds for the new value. A write that changes P keeps the number reached,
-and the later ticks come every P cycles of the new value, the first of them
-in one of the first P cycles in which the new value applies. The same holds
-for the first tick after a time at 0. Ticks stop while
-CLK_TIMEOUT is 0, and the number reached is kept, so a ratio request does not
-count the time it waits with the timeout disabled.
+it is at that tick. A write that raises CLK_TIMEOUT and keeps P therefore
+extends the wait of a request that has not timed out. For a write that keeps
+P at 1, a request whose wait has reached the new CLK_TIMEOUT times out in the
+cycle after the access cycle, as a rail request does. For a write that keeps
+a larger P, a request that has waited the new CLK_TIMEOUT by the access cycle
+times out at the first or the second tick after the access cycle. For a
+write that keeps P and comes before the request has timed out or waited the
+new CLK_TIMEOUT, the bound on L above holds for the new value. A write that
+changes P keeps the number reached, so a raise from below 128 to 128 or more
+can end the wait at the next tick, and the later ticks come every P cycles of
+the new value, the first of them in one of the first P cycles in which the
+new value applies. The same holds for the first tick after a time at 0. Ticks
+stop while CLK_TIMEOUT is 0, and the number reached is kept, so a ratio
+request does not count the time it waits with the timeout disabled.
 
 A handshake is outstanding while its request or its acknowledge is high.
 

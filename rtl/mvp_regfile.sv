@@ -36,6 +36,7 @@ module mvp_regfile
     output pcu_cfg_t                     cfg_o,
     output core_cfg_t    [NUM_CORES-1:0] core_cfg_o,
     output logic         [NUM_CORES-1:0] droop_written_o,
+    output logic                         dvfs_written_o,
     output vf_group_t                    vf_shadow_o,
     output vf_group_t                    vf_active_o,
     output logic                         vf_pending_o,
@@ -364,20 +365,34 @@ module mvp_regfile
       .cfg_o  (cfg_q)
   );
 
-  assign cfg_o         = cfg_q;
+  assign cfg_o = cfg_q;
+
+  // Sequencer strobe, high in the first cycle that shows an accepted write to
+  // CTRL or to a CORE_REQ, and in the first cycle after reset
+  logic dvfs_written_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dvfs_written_q <= 1'b1;
+    end else begin
+      dvfs_written_q <= wr_ok && ((addr_q == RegCtrl) || (core_mapped && (core_offset == CoreReq)));
+    end
+  end
+
+  assign dvfs_written_o = dvfs_written_q;
 
   // ==========================================================================
   // Commit and adoption
   // ==========================================================================
-  assign commit_we     = wr_ok && addr_q == RegCommit;
-  assign commit_set    = commit_we ? group_set_t'(apb_pwdata_i) & ~pending_q : '0;
-  assign vf_ok         = vf_table_ok_q && vf_pair_ok;
-  assign vf_refuse     = commit_set[GroupVf] && !vf_ok;
+  assign commit_we      = wr_ok && addr_q == RegCommit;
+  assign commit_set     = commit_we ? group_set_t'(apb_pwdata_i) & ~pending_q : '0;
+  assign vf_ok          = vf_table_ok_q && vf_pair_ok;
+  assign vf_refuse      = commit_set[GroupVf] && !vf_ok;
 
   // A commit in a boundary cycle sets pending only at the end of that cycle,
   // so adoption waits for the next boundary
-  assign adopt_weights = boundary_i && pending_q[GroupWeights];
-  assign adopt_limits  = boundary_i && pending_q[GroupLimits];
+  assign adopt_weights  = boundary_i && pending_q[GroupWeights];
+  assign adopt_limits   = boundary_i && pending_q[GroupLimits];
 
   always_comb begin
     pending_d          = pending_q | commit_set;

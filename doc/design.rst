@@ -275,8 +275,9 @@ whose test enable is tied low because the block has no scan chain. The
 register file gates each configuration register, shadow word and active
 copy, the per-core droop counters share one gate per core, and each residency
 counter has its own. The interval and control units gate their per-core
-results, factors, trims and state between runs. The droop path's stage and
-output registers are not gated.
+results, factors, trims and state between runs. The function evaluator
+gates the data registers of each stage by the accept or valid that loads
+them. The droop path's stage and output registers are not gated.
 
 The droop path's bit positions, level enables, release time and throttle delay
 line follow DROOP_CFG and DROOP_CAL. They load on a per-core strobe from the

@@ -100,6 +100,7 @@ module mvp_func_eval
   func_e  s1_func_q;
   entry_t s1_entry_q;
   low_t   s1_low_q;
+  logic   s1_clk;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -109,13 +110,18 @@ module mvp_func_eval
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (accept) begin
-      s1_meta_q  <= '{client: winner, tag: request.tag};
-      s1_func_q  <= request.func;
-      s1_entry_q <= lookup_entry;
-      s1_low_q   <= lookup_low;
-    end
+  mvp_clock_gate u_s1_gate (
+      .clk_i    (clk_i),
+      .en_i     (accept),
+      .test_en_i(1'b0),
+      .clk_o    (s1_clk)
+  );
+
+  always_ff @(posedge s1_clk) begin
+    s1_meta_q  <= '{client: winner, tag: request.tag};
+    s1_func_q  <= request.func;
+    s1_entry_q <= lookup_entry;
+    s1_low_q   <= lookup_low;
   end
 
   // --------------------------------------------------------------------------
@@ -158,6 +164,7 @@ module mvp_func_eval
   logic  s2_valid_q;
   meta_t s2_meta_q;
   csa_t  s2_rows_q;
+  logic  s2_clk;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -167,11 +174,16 @@ module mvp_func_eval
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (s1_valid_q) begin
-      s2_meta_q <= s1_meta_q;
-      s2_rows_q <= level5;
-    end
+  mvp_clock_gate u_s2_gate (
+      .clk_i    (clk_i),
+      .en_i     (s1_valid_q),
+      .test_en_i(1'b0),
+      .clk_o    (s2_clk)
+  );
+
+  always_ff @(posedge s2_clk) begin
+    s2_meta_q <= s1_meta_q;
+    s2_rows_q <= level5;
   end
 
   // --------------------------------------------------------------------------
@@ -181,6 +193,7 @@ module mvp_func_eval
   result_t   result;
   logic      rsp_valid_q;
   eval_rsp_t rsp_q;
+  logic      rsp_clk;
 
   assign result = result_t'((s2_rows_q.sum + s2_rows_q.carry) >> SumFracW);
 
@@ -192,10 +205,15 @@ module mvp_func_eval
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (s2_valid_q) begin
-      rsp_q <= '{client: s2_meta_q.client, tag: s2_meta_q.tag, result: result};
-    end
+  mvp_clock_gate u_rsp_gate (
+      .clk_i    (clk_i),
+      .en_i     (s2_valid_q),
+      .test_en_i(1'b0),
+      .clk_o    (rsp_clk)
+  );
+
+  always_ff @(posedge rsp_clk) begin
+    rsp_q <= '{client: s2_meta_q.client, tag: s2_meta_q.tag, result: result};
   end
 
   assign rsp_valid_o = rsp_valid_q;

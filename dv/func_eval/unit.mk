@@ -5,6 +5,7 @@
 FUNC_EVAL_BUILD := $(BUILD)/func_eval
 FUNC_EVAL_SRCS  := $(MVP_ROOT)/rtl/mvp_pkg.sv \
                    $(MVP_ROOT)/rtl/mvp_func_eval_table.sv \
+                   $(MVP_ROOT)/rtl/mvp_clock_gate.sv \
                    $(MVP_ROOT)/rtl/mvp_func_eval.sv \
                    $(MVP_ROOT)/dv/func_eval/tb_func_eval.sv
 

@@ -25,6 +25,7 @@ module mvp_timebase
   logic   [ 7:0] period_index_q;
   logic   [15:0] interval_count_q;
   logic          last_cycle;
+  logic          interval_clk;
 
   assign last_cycle = (cycle_q == LastCycle);
 
@@ -40,11 +41,18 @@ module mvp_timebase
   end
 
   // Interval within the control period
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  mvp_clock_gate u_interval_gate (
+      .clk_i    (clk_i),
+      .en_i     (last_cycle),
+      .test_en_i(1'b0),
+      .clk_o    (interval_clk)
+  );
+
+  always_ff @(posedge interval_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       period_index_q   <= '0;
       interval_count_q <= '0;
-    end else if (last_cycle) begin
+    end else begin
       interval_count_q <= interval_count_q + 16'd1;
       if (period_index_q >= period_m1_i) begin
         period_index_q <= '0;

@@ -278,8 +278,9 @@ counter has its own. The interval and control units gate their per-core
 results, factors, trims and state between runs. The function evaluator
 gates the data registers of each stage by the accept or valid that loads
 them. The timebase gates its interval count and control-period index by the
-last cycle of the interval. The droop path's stage and output registers are
-not gated.
+last cycle of the interval. The snapshot engine gates its first-beat flags
+by any core presenting a beat, because no flag changes in a cycle without
+one. The droop path's stage and output registers are not gated.
 
 The droop path's bit positions, level enables, release time and throttle delay
 line follow DROOP_CFG and DROOP_CAL. They load on a per-core strobe from the

@@ -142,6 +142,7 @@ module mvp_snap_engine
   core_mask_t                  abandon;
   core_mask_t                  leave;
   core_mask_t                  first_pending_q;
+  logic                        pending_clk;
 
   logic                        drain_active_q;
   logic                        drain_active_d;
@@ -334,8 +335,16 @@ module mvp_snap_engine
   // taken, and the frame stays open while the beat is withdrawn. Showing it
   // again later must not start the snapshot of a later interval. Ready is
   // high whenever the frame count is not zero, so a beat left untaken is
-  // always a first beat and the frame count needs no decode here.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  // always a first beat and the frame count needs no decode here. A beat is
+  // taken only while presented, so the flags hold in every cycle without one.
+  mvp_clock_gate u_pending_gate (
+      .clk_i    (clk_i),
+      .en_i     (|snap_valid_i),
+      .test_en_i(1'b0),
+      .clk_o    (pending_clk)
+  );
+
+  always_ff @(posedge pending_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       first_pending_q <= '0;
     end else begin

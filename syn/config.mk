@@ -67,15 +67,16 @@ export BC_LIB_FILES       = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export CORE_UTILIZATION   = $(or $(UTILIZATION_$(MVP_TOP)),45)
 export CORE_ASPECT_RATIO  = 1
 export CORE_MARGIN        = 2
-export PLACE_DENSITY      = 0.60
+export PLACE_DENSITY      = $(or $(PLACE_DENSITY_$(MVP_TOP)),0.60)
 
 # The held set and the register file have more ports than cells to spare, so
 # their die is sized for the pins along its edge rather than for the cells.
-# At 20% the register file's 3,839 pins left about two and a half M4 tracks
-# per pin along the edge, and detailed routing kept thousands of violations
-# at the pins.
-UTILIZATION_mvp_held_set  = 10
-UTILIZATION_mvp_regfile   = 12
+# Detailed routing of the register file kept thousands of violations at 20%
+# and at 12% utilization although global routing had no overflow, so its
+# cells are also placed at a lower density.
+UTILIZATION_mvp_held_set   = 10
+UTILIZATION_mvp_regfile    = 12
+PLACE_DENSITY_mvp_regfile  = 0.30
 
 # ----------------------------------------------------------------------------
 # Timing repair

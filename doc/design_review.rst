@@ -13,8 +13,8 @@ part in it and read only the requirements and the plan. Each finding below
 is a case that failed on the plan as written, with its severity, the fix now
 in the design or the specification, and the test or run that covers it. A
 second and a third reading of the plan found more cases, and reviews of the
-RTL of the first release, of the full design and of the release candidate
-found more. Test names are make targets, and a
+RTL of the first release, of the full design and two of the release
+candidate found more. Test names are make targets, and a
 name after a colon is a test within that target (``dv/top`` tests, marked
 top, run in ``test-top-default`` and ``test-top-minimal``).
 
@@ -237,3 +237,71 @@ C8   The allocator's phase decode reaches 432 Medium   Phase kept one-hot and sl
      period before placement                           every select reads flops                 ``make pnr`` (``mvp_budget_alloc``): WC
                                                                                                 setup +58.3 ps after routing
 ==== ======================================== ======== ======================================== ============================================
+
+Second Review of the Release Candidate
+======================================
+
+The release candidate was read again, and its tests were checked against the
+requirements' units and corner cases. The findings are these.
+
+==== ======================================== ======== ======================================== ============================================
+No.  Failing case                             Severity Fix                                      Test or run
+==== ======================================== ======== ======================================== ============================================
+D1   The interval checker accepts either of   Medium   The interface datasheet fixes the        top: power_rail_ack_cycle_zero,
+     two operating points for an interval              acknowledged values by cycle, and both   power_ratio_ack_cycle_zero (acknowledge in
+     whose cycle 0 falls next to a rail or             checkers expect exactly one operating    cycle 574, 0 and 1),
+     ratio acknowledge, and the control                point                                    power_reset_first_intervals, the ``control_*``
+     checker any of several rail codes within                                                   tests
+     three cycles
+D2   The power tests assume                   Minor    The model follows the datasheet          top: power_current_level_reset (THROTTLE_CFG
+     THROTTLE_CFG.CURRENT_LEVEL resets to 0,                                                    never written)
+     while the datasheet gives 4
+D3   The datasheet does not say what a write  Medium   Both timeouts read in every cycle, the   top: dvfs_reg_timeout_written,
+     to DVFS_TIMEOUT does to a request that            clock timeout counts ticks up against    dvfs_clk_timeout_written, dvfs_reg_fault,
+     is already waiting, and the clock                 the present value, fault read cycles     dvfs_clk_fault; ``test-dvfs-seq``:
+     timeout ignores it                                stated                                   test_timeout_writes
+D4   The allocator arm that waits for a busy  Minor    Shown unreachable, since the leakage     assertions a_weights_post_free and
+     evaluator with the weight reciprocal is           unit never requests in two cycles        a_req_spaced in every test; ``test-alloc``:
+     neither covered nor excluded                      running, and removed                     abandon case with 16 restarts behind a
+                                                                                                refused request
+D5   The saturation of DROOP_COUNT and the    Medium   Counters deposited near their ends from  top: counters_droop_saturate,
+     residency counters and the energy wrap            the testbench, no RTL change             counters_residency_saturate,
+     are never exercised, and four cover                                                        counters_energy_wrap; ``make coverage``
+     points are excluded                                                                        (four points reinstated)
+D6   The allocator, register file, leakage    Minor    Split into mvp_alloc_seq,                ``make lint``, ``make elab``, the unit and
+     unit and sequencer are past about 600             mvp_alloc_table, mvp_regfile_config,     top-level tests; leakage split proved
+     lines of logic                                    mvp_regfile_status, mvp_leak_eval,       equivalent with eqy
+                                                       mvp_leak_package and mvp_dvfs_targets,
+                                                       mutant rows following their lines
+D7   The sequencer's targets, goals, highest  Medium   Configuration strobe from the register   ``make activity``; ``test-dvfs-seq``; proof
+     ratio and rail target (214 bits at 16             file, stages loaded on their events      invariant stages_current in ``make formal``
+     cores) load in every cycle, and the               through clock gates, gates on the other
+     evaluator stages, the timebase's                  groups
+     interval counters and the snapshot
+     engine's first-beat flags hold without a
+     clock gate
+D8   No top-level test compares               Medium   Merge and dwell model with a per-cycle   top: throttle_merge (both builds)
+     ``throttle_o`` with the merge of two or           checker
+     more active sources, and
+     THROTTLE_STATUS.CAUSE is checked only
+     through the residency counts
+D9   The no-lost-trip check runs only in the  Medium   Droop checker in the harness, so every   ``test-top-default``, ``test-top-minimal``
+     droop tests                                       top-level test checks ``stretch_o`` and
+                                                       ``throttle_o``
+D10  The latency of ``irq_o`` behind STATUS   Minor    Both stated in the interface datasheet,  top: regs_irq_sources, regs_winmin_edges
+     and the cycle WINMIN changes are not              slack removed from the model
+     given, so the model leaves them open by
+     several cycles
+D11  A regulator or clock generator reset on  Medium   Both stated in the interface datasheet   top: telem_wrapper_reset_request,
+     its own, and a wrapper reset spanning                                                      telem_beat_after_wrapper_reset,
+     the request cycle, are not specified or                                                    telem_thermal_cycle0
+     tested
+D12  Findings 1 and 4 are covered at the top  Minor    Worst first beats with stalls at the     top: telem_first_beat_and_stalls,
+     level only in part                                limit and one core past it, and an       regs_vf_uncommitted
+                                                       uncommitted V/F group across a boundary
+D13  Detailed routing of the register file    Serious  Cells placed at a density of 0.30        ``make pnr`` (``mvp_regfile``)
+     keeps thousands of violations at 20% and
+     at 12% utilization with no global-route
+     overflow
+==== ======================================== ======== ======================================== ============================================
+

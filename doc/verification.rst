@@ -42,16 +42,20 @@ Target             Unit                   What it checks
                                           during a rise, targets moving in every cycle of a rail
                                           decrease, the clock-timeout window for CLK_TIMEOUT from 1 to
                                           4,000, reset in mid-transition with acknowledges in flight,
-                                          the guard-band case and the late acknowledge after reset. 2, 4
-                                          and 16 cores.
+                                          the guard-band case and the late acknowledge after reset,
+                                          DVFS_TIMEOUT written while a request waits
+                                          (test_timeout_writes), and the configuration strobe cycle by
+                                          cycle. 2, 4 and 16 cores.
 ``test-func-eval`` ``mvp_func_eval``      All 65,536 inputs of 2^x and 1/x against double precision,
                                           fixed latency, order and tags, with both clients colliding.
 ``test-alloc``     ``mvp_budget_alloc``   Every output against the control model with the real
                    with the evaluator     evaluator: floors of 5 with weights 99 to 1, weight sum 3,
                                           ratio 30 held over periods, the top-code case, steep leakage,
-                                          a floor conflict, a run cut off by the next start, and random
-                                          runs, with the granted sum at or below the budget in every
-                                          run. 2, 4 and 16 cores, two seeds.
+                                          a floor conflict, a run cut off by the next start, 16 restarts
+                                          behind an evaluator request still waiting, and random runs,
+                                          with the granted sum at or below the budget in every run. The
+                                          leakage client never requests in two cycles running, as the
+                                          leakage unit does. 2, 4 and 16 cores, two seeds.
 ================== ====================== ==============================================================
 
 Top-Level Harness
@@ -470,6 +474,8 @@ Invariant                   Held in              Meaning
 ``adopt_consistent``        ``mvp_dvfs_seq``     Adoption starts only after BOOT_DONE and raises the rail
                                                  only
 ``target_floor``            ``mvp_dvfs_seq``     The rail target is never below the need of ratio 0
+``stages_current``          ``mvp_dvfs_targets`` A target stage that does not load already holds its
+                                                 next value
 ``a_active_legal`` and      wrappers             The active group passes the commit check, a pending
 ``a_pending_legal``                              shadow passed it against the active group
 ``a_boot_table``            wrappers             The reset group stays active until BOOT_DONE
@@ -611,7 +617,7 @@ saturation                                                       of 120 to the s
 ``mvp_dvfs_seq.sv``, else arm   dvfs_reg_timer_saturates         REG_TIMEOUT at 0 and a rail
 of the regulator timer                                           request unacknowledged for
                                                                  more than 65,536 cycles
-``mvp_leak_current.sv``,        power_current_rail_zero          An interval with the rail
+``mvp_leak_package.sv``,        power_current_rail_zero          An interval with the rail
 package current at rail code 0  (default build)                  acknowledged at code 0
 =============================== ================================ ===============================
 

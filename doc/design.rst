@@ -366,9 +366,9 @@ flop bits, the bits loaded in every cycle and the enabled bits per cycle.
 ======================================= =====================
 Quantity                                Value
 ======================================= =====================
-Flop bits                               18,180
-Enabled flop bits per cycle, average    1,489.7
-Share                                   8.19% (target 15%)
+Flop bits                               18,188
+Enabled flop bits per cycle, average    1,302.9
+Share                                   7.16% (target 15%)
 ======================================= =====================
 
 The same run gives each unit's flop bits, the bits it loads in every cycle
@@ -379,16 +379,16 @@ and the droop path's rows are summed over the cores.
 Unit                      Flop bits  Every cycle  Enabled/cycle
 ========================= ========= ============ ==============
 ``mvp_sensor_fe``             1,328          720          720.3
-``mvp_dvfs_seq``                809          214          214.0
 ``mvp_throttle_arb``          3,520          144          144.0
 ``mvp_power_est``             1,443            7          129.4
-``mvp_telemetry_in``            732           84           90.5
 ``mvp_budget_alloc``          2,858           42           97.7
+``mvp_telemetry_in``            732           68           85.7
 ``mvp_leak_current``          1,246           12           33.4
 ``mvp_droop_det``               528           32           32.0
+``mvp_regfile``               3,460           24           24.0
+``mvp_dvfs_seq``                816           15           15.1
 ``mvp_timebase``                 34           10           10.0
 ``mvp_func_eval``               131            3            7.1
-``mvp_regfile``               3,459            7            7.0
 ``mvp_cap_ctrl``                429            2            2.2
 ``mvp_pcu`` (top level)           1            1            1.0
 ``mvp_window_mon``              322            0            0.7
@@ -484,7 +484,9 @@ and the register file with its per-core blocks and shadow groups is 28,757.
 The registers loaded in every cycle in steady state are the droop path's
 stage registers and its software side path, the throttle arbiter's cause
 and output registers, the snapshot engine's per-core state and ready flags,
-and the timebase counter (see *Low Power*).
+the timebase cycle counter, and one-bit strobes and flags of the register
+file and the sequencer (24 and 15 bits at 16 cores), as the activity table
+under *Low Power* gives per unit.
 
 Layout
 ======

@@ -307,7 +307,7 @@ written otherwise.
 Register            Bits    Field                   Reset Meaning
 =================== ======= ======================= ===== ====================
 ID                  31:16   MAGIC                   4D56  Constant
-ID                  15:12   VERSION                 1     Constant
+ID                  15:12   VERSION                 1     Release, 1 for 1.0
 ID                  9       RESIDENCY_EN            par   Build option
 ID                  8       CURRENT_LIMIT_EN        par   Build option
 ID                  4:0     NUM_CORES               par   Core count

@@ -400,21 +400,21 @@ Size and Timing
 
 The reference flow is ASAP7 at 575 MHz (1,739 ps). The full design at 16
 cores is synthesized and timed at the slow corner before placement by
-``make synth``, with the port delays of ``syn/constraint.sdc``. It has 122,723
-cells and a worst setup slack of +85.6 ps, with no timing exception. Every
+``make synth``, with the port delays of ``syn/constraint.sdc``. It has 122,870
+cells and a worst setup slack of +53.1 ps, with no timing exception. Every
 endpoint within 10% of the period (174 ps) is listed, one per line with its
 start point, in ``synth_timing_near.rpt`` beside the timing report. There are
-152 of them, between +85.6 ps and +173.4 ps, in these groups:
+133 of them, between +53.1 ps and +173.4 ps, in these groups:
 
-* the capping controller's step register to its trim registers (79) and its
-  product register to its step register (19),
-* the allocator (30): the step-down core index of the final check to the
-  granted sum, the floor and the cost issue tag (17), single multiply stages
-  of its share and leakage pipelines (8), the cost shifter to the freed and
-  cost sums (3) and the trial code to the leakage exponent (2),
+* the allocator (64): its phase and context registers to the floor maximum,
+  the granted sum, the leakage sum and the cost issue tag (53), and its
+  leakage sum, share multiplicand and cost shifter into single multiply
+  stages (11),
+* the capping controller's step register to its trim registers (37) and its
+  product register to its step register (11),
 * ``temp_code_i`` through the filter add to the thermal filter registers
-  ``u_telemetry_in.u_thermal.g_core[*].temp_q`` (14),
-* single multiply stages of the estimator (7) and the leakage unit (3).
+  ``u_telemetry_in.u_thermal.g_core[*].temp_q`` (17),
+* the timebase cycle counter (3) and the window monitor's long average (1).
 
 The allocator had 432 endpoints in this band while its phase register was
 decoded in front of every per-core write select. Its phase is now also kept
@@ -442,22 +442,22 @@ optimized across a unit boundary and its total is above the flat netlist of
 ===================== ========= ============= ============
 Unit                  Instances Generic gates Mapped cells
 ===================== ========= ============= ============
-``mvp_regfile``       1         28,757        22,270
+``mvp_regfile``       1         28,851        22,270
 ``mvp_sensor_fe``     16        23,424        22,784
-``mvp_budget_alloc``  1         19,335        23,320
+``mvp_budget_alloc``  1         19,278        23,320
 ``mvp_throttle_arb``  16        19,296        19,268
-``mvp_telemetry_in``  1         14,960        12,248
-``mvp_dvfs_seq``      1         10,833        10,020
-``mvp_cap_ctrl``      1         7,311         6,033
-``mvp_leak_current``  1         6,424         6,746
+``mvp_telemetry_in``  1         14,978        12,248
+``mvp_dvfs_seq``      1         11,159        10,020
+``mvp_cap_ctrl``      1         7,276         6,033
+``mvp_leak_current``  1         6,433         6,746
 ``mvp_power_est``     1         4,965         6,989
 ``mvp_droop_det``     16        4,016         4,016
 ``mvp_window_mon``    1         2,641         3,006
-``mvp_func_eval``     1         2,180         2,522
+``mvp_func_eval``     1         2,189         2,522
 ``mvp_held_set``      1         1,383         4,043
-``mvp_timebase``      1         212           209
+``mvp_timebase``      1         215           209
 ``mvp_pcu`` own logic 1         47            18
-Total                           145,784       143,492
+Total                           146,151       143,492
 ===================== ========= ============= ============
 
 Units that decide once per control period or once per handshake share their
@@ -480,7 +480,7 @@ Most of the size is state that is read or counted on every cycle or on any
 APB access, which sharing over time does not reduce. The per-core units of
 the droop path (sensor front end, droop detector, throttle arbiter with its
 six 32-bit event and residency counters) are 46,736 generic gates together,
-and the register file with its per-core blocks and shadow groups is 28,757.
+and the register file with its per-core blocks and shadow groups is 28,851.
 The registers loaded in every cycle in steady state are the droop path's
 stage registers and its software side path, the throttle arbiter's cause
 and output registers, the snapshot engine's per-core state and ready flags,

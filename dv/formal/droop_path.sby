@@ -27,8 +27,11 @@ proc
 opt_expr -keepdc -mux_bool -mux_undef
 opt_clean
 
-# Clock-gate latches to clock enables, so one global clock remains
-opt -keepdc -fast
+# Clock-gate latches to clock enables, so one global clock remains. The
+# flops are kept free of synchronous resets and enables until then, because
+# declockgate would otherwise let a synchronous reset act through a closed
+# gate.
+opt -keepdc -fast -nosdff -nodffe
 formalff -declockgate
 opt_clean
 select -assert-none t:$dlatch t:$adlatch t:$sr %u %u

@@ -7,7 +7,7 @@ FORMAL_DIR     := $(MVP_ROOT)/dv/formal
 FORMAL_RTL_F   := $(FORMAL_BUILD)/rtl_formal.f
 SBY            ?= sby
 # Seconds per run; a run cut off by the limit fails
-FORMAL_TIMEOUT ?= 600
+FORMAL_TIMEOUT ?= 1200
 
 # Proof runs as sby file and task. The top-level invariant and the two
 # sequencer covers have a target of their own, because each takes longer than
@@ -28,7 +28,7 @@ formal: $(addprefix formal-,$(FORMAL_RUNS))
 
 formal-extra: $(addprefix formal-,$(FORMAL_EXTRA_RUNS))
 
-# The top-level invariant alone takes about eight minutes
+# The top-level invariant alone takes about fifteen minutes
 $(addprefix formal-,$(FORMAL_EXTRA_RUNS)): FORMAL_TIMEOUT := 1800
 
 # The proofs read the clock-gate cell model in place of rtl/mvp_clock_gate.sv

@@ -580,29 +580,28 @@ The results of ``make coverage`` on seed 1 are below.
 ======================= ======================= =====================
 Measure                 Covered                 Share
 ======================= ======================= =====================
-Lines                   1,306 of 1,306          100%
-Branches                821 of 831              98.8%
-Total                   2,127 of 2,137          99.5% (target 90%)
-Cover points            109 of 109              100% (4 more excluded)
+Lines                   1,311 of 1,313          99.8%
+Branches                827 of 838              98.7%
+Total                   2,138 of 2,151          99.4% (target 90%)
+Cover points            113 of 113              100%, none excluded
 ======================= ======================= =====================
 
-Every line is covered. Of the 10 branches not covered, nine are if arms that
-end in ``return`` inside a function, which Verilator 5.052 never counts
-although the tests reach them (the counts of the enclosing function show
-it). The other one is listed below with what is known of its stimulus.
+Of the 11 branches not covered, nine are if arms that end in ``return``
+inside a function, which Verilator 5.052 never counts although the tests
+reach them (the counts of the enclosing function show it). The two other
+branches and the two lines not covered are in the allocator's sequencer and
+are listed below. Their stimulus has not been analysed, and none of them is
+excluded.
 
 =============================== ============================================================
-Point                           Stimulus
+Point                           Logic
 =============================== ============================================================
-``mvp_budget_alloc.sv``, else   The weight reciprocal waiting for a busy evaluator. The
-arm of the weight reciprocal    allocator starts in cycle 1 of an interval and posts its
-post                            first request NUM_CORES + 4 cycles later. Its request
-                                register is empty then, because it posts nothing before,
-                                and the leakage unit requests the evaluator at most every
-                                other cycle at the start of an interval, so a request left
-                                from the run before is accepted within one cycle. No
-                                stimulus is known, and the arm is not excluded because the
-                                reason rests on the leakage unit's request spacing.
+``mvp_alloc_seq.sv``, lines     The end of the setup contexts holding for the weight
+238 and 239                     reciprocal's result
+``mvp_alloc_seq.sv``, if arm at The pool reciprocal holding for a busy evaluator
+line 296
+``mvp_alloc_seq.sv``, else arm  The last turn of the reciprocal phase ending while the cost
+at line 366                     pipeline is busy
 =============================== ============================================================
 
 Three points are reached by one test alone. They are listed below.

@@ -442,22 +442,22 @@ optimized across a unit boundary and its total is above the flat netlist of
 ===================== ========= ============= ============
 Unit                  Instances Generic gates Mapped cells
 ===================== ========= ============= ============
-``mvp_regfile``       1         28,851        22,270
-``mvp_sensor_fe``     16        23,424        22,784
-``mvp_budget_alloc``  1         19,278        23,320
-``mvp_throttle_arb``  16        19,296        19,268
-``mvp_telemetry_in``  1         14,978        12,248
-``mvp_dvfs_seq``      1         11,159        10,020
-``mvp_cap_ctrl``      1         7,276         6,033
-``mvp_leak_current``  1         6,433         6,746
-``mvp_power_est``     1         4,965         6,989
+``mvp_regfile``       1         28,851        23,176
+``mvp_sensor_fe``     16        23,424        22,848
+``mvp_budget_alloc``  1         19,278        23,397
+``mvp_throttle_arb``  16        19,296        19,308
+``mvp_telemetry_in``  1         14,978        12,534
+``mvp_dvfs_seq``      1         11,159        10,675
+``mvp_cap_ctrl``      1         7,276         6,021
+``mvp_leak_current``  1         6,433         6,846
+``mvp_power_est``     1         4,965         6,930
 ``mvp_droop_det``     16        4,016         4,016
-``mvp_window_mon``    1         2,641         3,006
-``mvp_func_eval``     1         2,189         2,522
+``mvp_window_mon``    1         2,641         3,075
+``mvp_func_eval``     1         2,189         2,314
 ``mvp_held_set``      1         1,383         4,043
-``mvp_timebase``      1         215           209
+``mvp_timebase``      1         215           184
 ``mvp_pcu`` own logic 1         47            18
-Total                           146,151       143,492
+Total                           146,151       145,385
 ===================== ========= ============= ============
 
 Units that decide once per control period or once per handshake share their
@@ -525,7 +525,8 @@ move every port budget by that difference at one corner or the other. Every run 
 setup to 10 ps, because the routed parasitics differ from the global-route
 estimate that the last repair uses. The register file and the held set have
 far more ports than their cells need edge for, so their die is sized for the
-pins, at 20% and 10% utilization against 45% for the other units.
+pins, at 12% and 10% utilization against 45% for the other units, and the
+register file's cells are placed at a density of 0.30 against 0.60.
 
 After layout, ``make pnr`` reads each routed unit in OpenROAD with its
 parasitics at both corners (``syn/pnr_signoff.tcl``). A unit passes with
@@ -543,26 +544,40 @@ Unit                    Cells  Util  WC setup WC hold BC setup BC hold DRC Resul
 ``mvp_cap_ctrl``        6,169  47.8% +142.3   +33.3   +922.6   +35.0   0   pass
 ``mvp_leak_current``    6,100  49.8% +353.1   +37.7   +882.8   +26.3   0   pass
 ``mvp_power_est``       5,013  51.8% +203.2   +28.1   +711.6   +31.5   0   pass
-``mvp_telemetry_in``                                                       not routed
+``mvp_telemetry_in``    3,604  49.7% +423.9   +23.0   +732.3   +26.7   0   pass
 ``mvp_window_mon``      3,478  50.6% +781.7   +25.3   +1,076.7 +27.6   0   pass
 ``mvp_func_eval``       2,421  46.0% +673.4   +60.6   +1,112.7 +35.1   0   pass
 ``mvp_held_set``        3,771  14.0% +386.5   +24.0   +480.0   +27.5   0   pass
 ``mvp_sensor_fe``       1,585  49.4% +526.3   +44.6   +801.5   +34.8   0   pass
 ``mvp_throttle_arb``    1,598  55.1% +866.3   +30.1   +1,120.5 +27.8   0   pass
 ``mvp_droop_det``       305    52.9% +974.3   +24.7   +1,111.0 +24.2   0   pass
-``mvp_timebase``        288    57.6% +327.7   +35.8   +498.7   +29.0   0   pass
+``mvp_timebase``        277    59.0% +367.2   +51.1   +525.3   +34.0   0   pass
 ======================= ====== ===== ======== ======= ======== ======= === ==========
 
 Cells are the standard cells of the routed unit without the well taps, and
-utilization is the cell area over the core area. The allocator, capping
-controller and leakage unit were laid out with the port budgets of the
-netlist before the droop configuration strobe was added, and the evaluator
-with those of the first budget file. Their RTL is logically the present one
-(the later changes to these files are cover points only), but their results
-are not yet from the present ``syn/unit_budgets.tcl``. The register file
-and the telemetry input each had one run, which was stopped before a routed
-result: the register file in detailed routing with 4,299 violations left at
-9.1 GB, and the telemetry input in global placement.
+utilization is the cell area over the core area. The rows come from runs on
+three states of the design, and only the timebase row is from the present
+RTL and the present ``syn/unit_budgets.tcl``. The telemetry input was routed
+on the RTL before its first-beat flags were put behind a clock gate, with the
+previous budget file. The other passing rows are from the RTL before the
+allocator, register file, leakage unit and sequencer were split into
+smaller modules, before the sequencer's target stages and the evaluator's
+stage registers were given load conditions and clock gates, and with earlier
+budget files. The leakage split was proved equivalent with eqy, and the
+sequencer's new load conditions were checked cycle by cycle against the
+earlier sequencer in its testbench, but their layouts have not been run
+again to the end.
+
+The register file has not been routed. Its first run, at 20% utilization,
+was stopped in detailed routing with 4,299 violations left. Its second, at
+12% utilization, had 7,200 violations after the first pass of detailed
+routing (42 minutes at 10 GB) and was stopped in the second pass, with
+global routing showing no overflow on any layer. Its third, on the present
+RTL at 12% utilization and a placement density of 0.30, had 4,233 violations
+at 80% of the first pass of detailed routing after 39 minutes at 10 GB, and
+was stopped there. The allocator and the evaluator were started again on the
+present RTL and budgets beside it, and were stopped in the second pass of
+detailed routing with 3,755 and 540 violations left after the first pass.
 
 The layout flow was first run on the whole first-release design, before the
 interval and control paths were added. Every net was routed with no router

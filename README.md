@@ -3,8 +3,10 @@
 Murnavo-PCU is the droop-response and power-capping controller of a compute
 tile of up to 16 cores on one shared voltage rail. It is written in
 SystemVerilog for one clock at 575 MHz, with a C++ Verilator testbench. This
-is release 1.0, whose ID register reads VERSION 1. Every feature of the
-requirements is in the RTL and tested at the top level in both builds. The droop path
+is the candidate for release 1.0, whose ID register reads VERSION 1. Every
+feature of the requirements is in the RTL and tested at the top level in both
+builds, and the release waits for the register file's layout and a CI time
+measured on an idle machine, which Known Issues lists. The droop path
 takes each core from a sensor trip to a clock stretch in three cycles, the
 interval path estimates every core's power each microsecond from 24
 activity counts, and the control path holds package power over two windows

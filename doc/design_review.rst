@@ -250,8 +250,8 @@ No.  Failing case                             Severity Fix                      
 D1   The interval checker accepts either of   Medium   The interface datasheet fixes the        top: power_rail_ack_cycle_zero,
      two operating points for an interval              acknowledged values by cycle, and both   power_ratio_ack_cycle_zero (acknowledge in
      whose cycle 0 falls next to a rail or             checkers expect exactly one operating    cycle 574, 0 and 1),
-     ratio acknowledge, and the control                point                                    power_reset_first_intervals, the ``control_*``
-     checker any of several rail codes within                                                   tests
+     ratio acknowledge, and the control                point                                    power_reset_first_intervals, the
+     checker any of several rail codes within                                                   ``control_*`` tests
      three cycles
 D2   The power tests assume                   Minor    The model follows the datasheet          top: power_current_level_reset (THROTTLE_CFG
      THROTTLE_CFG.CURRENT_LEVEL resets to 0,                                                    never written)
@@ -273,9 +273,9 @@ D6   The allocator, register file, leakage    Minor    Split into mvp_alloc_seq,
      lines of logic                                    mvp_regfile_status, mvp_leak_eval,       equivalent with eqy
                                                        mvp_leak_package and mvp_dvfs_targets,
                                                        mutant rows following their lines
-D7   The sequencer's targets, goals, highest  Medium   Configuration strobe from the register   ``make activity``; ``test-dvfs-seq``; proof
-     ratio and rail target (214 bits at 16             file, stages loaded on their events      invariant stages_current in ``make formal``
-     cores) load in every cycle, and the               through clock gates, gates on the other
+D7   The sequencer's targets, goals, highest  Medium   Configuration strobe from the register   ``make activity``: 7.16% of flop bits
+     ratio and rail target (214 bits at 16             file, stages loaded on their events      enabled per cycle; ``test-dvfs-seq``; proof
+     cores) load in every cycle, and the               through clock gates, gates on the other  invariant stages_current in ``make formal``
      evaluator stages, the timebase's                  groups
      interval counters and the snapshot
      engine's first-beat flags hold without a
@@ -299,9 +299,8 @@ D11  A regulator or clock generator reset on  Medium   Both stated in the interf
 D12  Findings 1 and 4 are covered at the top  Minor    Worst first beats with stalls at the     top: telem_first_beat_and_stalls,
      level only in part                                limit and one core past it, and an       regs_vf_uncommitted
                                                        uncommitted V/F group across a boundary
-D13  Detailed routing of the register file    Serious  Cells placed at a density of 0.30        ``make pnr`` (``mvp_regfile``)
-     keeps thousands of violations at 20% and
-     at 12% utilization with no global-route
+D13  Detailed routing of the register file    Serious  Die at 12% utilization and cells placed  ``make pnr`` (``mvp_regfile``): 4,233
+     keeps thousands of violations at 20% and          at a density of 0.30; not yet routed     violations at 80% of the first
+     at 12% utilization with no global-route                                                    detailed-routing pass, stopped
      overflow
 ==== ======================================== ======== ======================================== ============================================
-

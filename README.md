@@ -152,7 +152,7 @@ cores in the default build and at 4 cores with both options left out.
 | Layout, unit by unit at 4 cores, WC and BC corners | every net routed, no router DRC violation, no negative setup or hold slack | 13 of 14 units routed clean at both corners in their last runs, worst setup +58.3 ps (allocator, WC), worst hold +23.0 ps (telemetry input, WC); only the timebase's run is on the present RTL and budgets; the register file not routed after three attempts, best 4,233 violations at 80% of the first detailed-routing pass (design datasheet, *Layout*) | `make pnr` |
 | 4-core netlist from unknown state in Icarus | every control output known after reset | every control output known in all 9,265 samples over two control periods | `make gls` |
 | 4-core netlist under the top-level harness | one top-level test passes | `dvfs_targets` and `droop_rail` pass, droop latency 3 cycles over 315 trips | `make gls-top` |
-| CI: lint, test, elab, formal, coverage and mutants on 8 cores | 30 minutes | not measured to the end for this release: a run on a clean clone with an empty HOME passed lint, test, elab and formal in 24 min 17 s while layout flows and synthesis shared the machine, and was still in `make coverage` after 43 minutes when this table was written (see Known Issues) | `.ci/run` |
+| CI: lint, test, elab, formal, coverage and mutants on 8 cores | 30 minutes | not measured to the end for this release: a run on a clean clone with an empty HOME passed lint, test, elab and formal in 24 min 17 s and coverage after about 48 minutes while layout flows and synthesis shared the machine for its first part, and was running the mutants when this table was written (see Known Issues) | `.ci/run` |
 
 Sizes per unit (`make gates`, `make synth-hier`) and the layout of each unit
 are in the design datasheet.
@@ -224,8 +224,8 @@ These are open. Each line gives the reason.
 - CI time: the full time of `.ci/run` for this release has not been measured.
   The one run made on a clean clone with an empty HOME shared the machine
   with two layout flows, synthesis and a coverage run for its first 24
-  minutes, passed lint, test, elab and formal in 24 min 17 s, and was still
-  in `make coverage` (the default build's top-level tests with coverage, 38 of
-  96 done) after 43 minutes. The top-level tests with coverage are the
-  longest part, and the 16-core coverage build took 20 minutes to compile on
-  the loaded machine.
+  minutes, passed lint, test, elab and formal in 24 min 17 s and
+  `make coverage` after about 48 minutes, and was running `make mutants`
+  when this was written. The top-level tests with coverage are the longest
+  part, and the 16-core coverage build took 20 minutes to compile on the
+  loaded machine.

@@ -12,7 +12,7 @@ Murnavo-PCU is the power control unit of a compute tile of up to 16 cores on
 one shared rail. It runs from one clock at 575 MHz on the always-on island
 and has one asynchronous active-low reset. Every port is synchronous to the
 clock, because the core wrappers do all clock-domain crossing. The ports and
-registers are specified in the interface datasheet (``interface.rst``).
+registers are specified in the interface datasheet.
 
 Paths
 =====
@@ -311,7 +311,7 @@ The evaluator computes 2^x and 1/x with 16 fraction bits by table lookup and
 linear interpolation with secant slopes. The intercept, the partial products
 of the slope and the rounding constant are merged in one carry-save tree
 before one carry-propagate add. Its widths and measured accuracy are given in
-``func_eval.rst``. The leakage unit is its first client and the allocator its
+the function evaluator datasheet. The leakage unit is its first client and the allocator its
 second.
 
 Low Power

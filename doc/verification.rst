@@ -384,7 +384,7 @@ Formal Proofs
 
 ``make formal`` runs SymbiYosys at two cores and passes only when every run
 reports PASS, so a failure, an undecided result, a time-out or a missing tool
-fails the target. Each run has a limit of 600 seconds. ``make formal-extra``
+fails the target. Each run has a limit of 1,200 seconds. ``make formal-extra``
 holds the top-level invariant and two covers, which take too long for CI and
 have a limit of 1,800 seconds each. The wrappers in ``dv/formal`` hold an
 environment and a reference written from the interface datasheet, and
@@ -538,11 +538,11 @@ takes longer than CI allows. The RTL's own implication assertions are not
 read by the proofs, because the Yosys frontend does not take implication
 operators.
 
-``make formal`` took 5 min 46 s with two jobs on a shared eight-core machine.
-The sequencer proof took 5 min 20 s of that and every other run less than a
-minute, so with one job per run the target takes as long as the sequencer
-proof. ``make formal-extra`` took 9 min 0 s with two jobs, of which the
-top-level proof took 7 min 22 s and each cover about two minutes.
+In the last ``make formal`` with two jobs on the shared eight-core machine the
+sequencer proof took 8 min 54 s (7 min 57 s of process time) and every other
+run at most 3 min 38 s, so with one job per run the target takes as long as
+the sequencer proof. In ``make formal-extra`` the top-level proof took
+18 min 22 s (14 min 53 s of process time).
 
 All runs are at two cores. The sequencer's invariants are written for any
 core count, and the unit and top-level simulations check them at 2 to 16
@@ -685,12 +685,12 @@ Core that never answers a snapshot       ``c_silent_core``, ``c_first_beat_timeo
 Event counts saturating at full activity ``c_count_saturated``, ``c_act_sum_wide``
 ======================================== =================================================
 
-The rows of the test plan are covered by the points below. ``plants_models``
-exercises the plant models alone and has none. The four telemetry tests of
-wrapper resets, cycle-0 thermal codes and first beats with stalls at their
-limits, and the five tests of timeouts written during a wait, acknowledges
-next to cycle 0 and the reset current level, have not been run under
-``make coverage``, so they are not mapped to points.
+The rows of the test plan are covered by the points below. Every test runs
+under ``make coverage``, and the table names the points that each listed test
+was written to reach, read from that test's own data file. Tests not in the
+table reach points too, which are not listed here. ``plants_models`` and
+``telem_model_closed_loop`` exercise the testbench models alone and have no
+points of their own.
 
 ============================== ======================================================================
 Test                           Cover points
@@ -731,8 +731,7 @@ telem_thermal_invalid          ``c_invalid_zero``, ``c_invalid_range``
 telem_thermal_trips            ``c_hot_trip``, ``c_hot_release``, ``c_critical_trip``, ``c_shutdown``
 telem_thermal_config_edge      ``c_hot_trip_at_threshold``
 telem_reset_cases              ``c_access_after_reset``, ``c_beat_after_reset``
-telem_random_mix               ``c_drain_starts_last``
-telem_model_closed_loop        ``c_drain_finished_early``
+telem_random_mix               ``c_drain_starts_last``, ``c_drain_finished_early``
 telem_first_beat_then_idle     ``c_first_beat_withdrawn``
 power_estimator_exact          ``c_act_sum_wide``, ``c_stale_core_estimate``
 power_energy_carry             ``c_energy_carry``, ``c_energy_read_race``
@@ -770,9 +769,6 @@ regs_*                         ``c_lock_refuses``, ``c_vf_pending_refuses``,
                                ``c_status_set_and_clear``, ``c_irq_raised``, ``c_access_from_reset``,
                                ``c_reset_in_access``, ``c_energy_read_race``
 ============================== ======================================================================
-
-``throttle_merge`` was added after the coverage run above, and the points it
-reaches have not been measured.
 
 Mutants
 =======

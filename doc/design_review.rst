@@ -63,7 +63,7 @@ No.  Failing case                             Severity Fix                      
      release position                                                                           zero); top: droop_codes
 14   A cut waits behind a rise                Minor    Rules act on the latest targets          ``test-dvfs-seq``: test_targets_during_rise;
                                                                                                 top: dvfs_random
-15   Narrow groups count as always enabled on Minor    Activity counted before mapping, where   ``make activity``: 8.19% of flop bits
+15   Narrow groups count as always enabled on Minor    Activity counted before mapping, where   ``make activity``: 7.16% of flop bits
      the mapped netlist                                enables are flop pins, and groups of     enabled per cycle, target 15%
                                                        eight bits or more are clock-gated
 16   Energy wraps in 104 days, long average   Minor    Power and current with 8 fraction bits,  top: power_estimator_exact (averages with
@@ -143,7 +143,7 @@ The RTL of the first release was read, and synthesized hierarchically with
 ==== ======================================== ======== ======================================== ============================================
 No.  Failing case                             Severity Fix                                      Test or run
 ==== ======================================== ======== ======================================== ============================================
-L1   The sequencer is 32,787 of 118,107       Serious  One shared search port per table, per-   ``make gates``: 11,070 generic gates; every
+L1   The sequencer is 32,787 of 118,107       Serious  One shared search port per table, per-   ``make gates``: 11,159 generic gates; every
      generic gates at 16 cores, mostly per-            core six-bit compares, valid chain in    ``test-dvfs-seq`` and top dvfs test
      core table lookups, legality compares             place of the fixed hold, one clock-
      and timers                                        timeout prescaler
@@ -154,7 +154,7 @@ L2   ``apb_pready_o`` and ``apb_pslverr_o``   Serious  Address decoded in the se
 L3   With no ratio fitting both tables under  Serious  Such a V/F group is refused at commit    ``test-regfile``: test_vf_pair; top:
      the lower VMAX, adoption raises the rail          with VF_TABLE_ERR                        dvfs_vf_pair_refused; assertion that the
      to ratio 0's need above that VMAX                                                          rail never passes VMAX
-L4   No clock gate is instantiated            Medium   Clock gates on register groups of eight  ``make activity``: 8.19%, target 15%
+L4   No clock gate is instantiated            Medium   Clock gates on register groups of eight  ``make activity``: 7.16%, target 15%
                                                        bits or more that hold outside their
                                                        work, test enable tied low
 L5   Mutant M04 sits in the sensor front      Minor    Draws take only synthesized lines, M17   ``make mutants`` (M15 proved by eqy in the
@@ -174,13 +174,13 @@ findings are these.
 ==== ======================================== ======== ======================================== ============================================
 No.  Failing case                             Severity Fix                                      Test or run
 ==== ======================================== ======== ======================================== ============================================
-F1   The allocator is 31,502 of 168,692       Serious  Two-level table search, one read port    ``make gates``: 18,489 generic gates;
+F1   The allocator is 31,502 of 168,692       Serious  Two-level table search, one read port    ``make gates``: 19,278 generic gates;
      generic gates at 16 cores although it             per per-core field, multipliers shared   ``test-alloc`` and top control tests exact
      works once per control period, mostly 64          between phases                           against the model
      parallel table compares, per-core
      16-to-1 reads and a multiplier per
      product
-F2   Each core's four residency counters      Medium   One saturating incrementer per core for  ``make gates``: 1,217 per core against
+F2   Each core's four residency counters      Medium   One saturating incrementer per core for  ``make gates``: 1,206 per core against
      carry an incrementer each, although only          the four                                 1,747; top: regs_residency_sources
      the registered cause counts in a cycle
 F3   A first beat presented and withdrawn     Serious  A presented first beat starts its frame  top: telem_first_beat_then_idle
@@ -222,7 +222,7 @@ C4   Verible's default formatting flattens    Minor    ``make format`` runs Veri
 C5   The top keeps its own cycle-0 copy of    Minor    The held set takes the code sampled by   top: power_estimator_exact (held set
      the rail code beside the estimator's and          the leakage unit                         bit-exact)
      the leakage unit's
-C6   About twenty registers load only when    Medium   Compare enables removed. Groups that     ``make activity``: 8.19% of flop bits
+C6   About twenty registers load only when    Medium   Compare enables removed. Groups that     ``make activity``: 7.16% of flop bits
      their next value differs from the                 hold load on the condition that loads    enabled per cycle, target 15%; top:
      present one, which adds a comparator and          them, behind a clock gate from eight     droop_apb; ``test-regfile``
      a multiplexer per flop and lets ``make            bits. The droop path's positions and     (configuration strobe every cycle)
@@ -232,8 +232,8 @@ C7   The package-current path of the leakage  Serious  Pipeline stage in the cur
      unit misses setup by 241.8 ps after               and in the shared multiplier's add,      setup +353.1 ps after routing
      global routing                                    package results still final before
                                                        cycle 558
-C8   The allocator's phase decode reaches 432 Medium   Phase kept one-hot and slot compares     ``make synth``: 152 endpoints within 10%
-     of 528 endpoints within 10% of the                registered beside the slot counter, so   of the period, 30 in the allocator;
+C8   The allocator's phase decode reaches 432 Medium   Phase kept one-hot and slot compares     ``make synth``: 133 endpoints within 10%
+     of 528 endpoints within 10% of the                registered beside the slot counter, so   of the period, 64 in the allocator;
      period before placement                           every select reads flops                 ``make pnr`` (``mvp_budget_alloc``): WC
                                                                                                 setup +58.3 ps after routing
 ==== ======================================== ======== ======================================== ============================================
@@ -274,7 +274,7 @@ D6   The allocator, register file, leakage    Minor    Split into mvp_alloc_seq,
                                                        mvp_leak_package and mvp_dvfs_targets,
                                                        mutant rows following their lines
 D7   The sequencer's targets, goals, highest  Medium   Configuration strobe from the register   ``make activity``: 7.16% of flop bits
-     ratio and rail target (214 bits at 16             file, stages loaded on their events      enabled per cycle; ``test-dvfs-seq``; proof
+     ratio and rail target (206 bits at 16             file, stages loaded on their events      enabled per cycle; ``test-dvfs-seq``; proof
      cores) load in every cycle, and the               through clock gates, gates on the other  invariant stages_current in ``make formal``
      evaluator stages, the timebase's                  groups
      interval counters and the snapshot

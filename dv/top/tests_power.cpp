@@ -15,11 +15,14 @@
 #include <string>
 #include <vector>
 
+#include "Vmvp_pcu.h"
 #include "harness.h"
 #include "plants.h"
 #include "ref_interval.h"
 #include "ref_model.h"
 #include "snap_model.h"
+#include "verilated.h"
+#include "verilated_syms.h"
 
 namespace {
 
@@ -125,6 +128,9 @@ class PowerBench {
 
   uint64_t checked() const { return checked_; }
   uint64_t held_boundaries() const { return held_boundaries_; }
+
+  // Sum of PKG_POWER restarted from a deposited ENERGY
+  void energy_deposited(uint64_t value) { observed_energy_ = value; }
 
   // Operating point and estimate of an interval that has been predicted and
   // not yet dropped (dropped when the interval after it closes)
@@ -807,56 +813,123 @@ MVP_TEST(power_estimator_exact) {
 // ============================================================================
 // Energy counter across a carry into the high half
 // ============================================================================
+// deposit.vlt marks the window monitor's energy_q public_flat_rw, so it is
+// listed in Verilator's scope table and can be written between two edges
+uint64_t* energy_register(Harness& h) {
+  std::vector<VerilatedVar*>   found;
+  const VerilatedScopeNameMap* scopes = h.dut().contextp()->scopeNameMap();
+  if (scopes) {
+    for (const auto& entry : *scopes) {
+      VerilatedVarNameMap* vars = entry.second->varsp();
+      if (!vars) continue;
+      auto it = vars->find("energy_q");
+      if (it != vars->end()) found.push_back(&it->second);
+    }
+  }
+  if (found.size() != 1) {
+    h.fail("deposit: %zu energy_q registers found, expected 1; deposit.vlt must be in the build", found.size());
+    return nullptr;
+  }
+  VerilatedVar* var = found.front();
+  if (var->vltype() != VLVT_UINT64 || var->entBits() != 64 || var->udims() != 0) {
+    h.fail("deposit: energy_q is %u bits of type %d, expected 64 packed bits", var->entBits(),
+           static_cast<int>(var->vltype()));
+    return nullptr;
+  }
+  return static_cast<uint64_t*>(var->datap());
+}
+
 // Leakage is driven to saturation on every core (COEF_V at its maximum and
-// V0 at zero), so the package power is 2^20 - 1 and the low half carries
-// after 4,097 intervals. Two carries are run. A read takes three cycles, so
-// at each carry ENERGY_LO and ENERGY_HI pairs start every six cycles from
-// 548, offset by one cycle at the second carry, and the low-half reads
-// cover cycles 560 and 561.
+// V0 at zero), so the package power is 2^20 - 1. Counting from zero would
+// take 4,097 intervals per carry, so each of the two carries is reached from
+// a value deposited in cycle 100 of an interval. After 200 intervals the
+// counter stands 0x1000 below the next high half at the first carry and
+// 2^20 - 1 below it at the second, which carries to a low half of zero. A
+// read takes three cycles, so at each carry ENERGY_LO and ENERGY_HI pairs
+// start every six cycles from 548, offset by one cycle at the second carry,
+// and the low-half reads cover cycles 560 and 561.
 MVP_TEST(power_energy_carry) {
   PowerBench::Options options;
   options.read_cores = false;
   PowerBench b(h, options);
   if (!b.ready()) return;
-  const int kCarries = 2;
-  h.set_watchdog(static_cast<uint64_t>(kCarries * 4100 + 40) * kInterval);
+  const int      kCarries         = 2;
+  const uint64_t kRun             = 200;  // intervals from a deposit to its carry
+  const uint64_t kDepositCycle    = 100;
+  const uint64_t kBelow[kCarries] = {0x1000, kPowerMax};
+  h.set_watchdog(static_cast<uint64_t>(kCarries * (kRun + 10) + 40) * kInterval);
   force_temps(h, 40.0, 60.0);
+  uint64_t* energy_q = energy_register(h);
+  if (!energy_q) return;
 
   b.to_quiet();
   b.commit_limits(open_limits());
   b.write(MVP_LEAK_REF, leak_ref(0x41, 0));
   b.write(MVP_LEAK_COEF, leak_coef(0, 0x7FFF));
+  b.run(1);
 
   uint64_t                     sum       = 0;
+  uint64_t                     offset    = 0;  // deposited value less the model's own sum
   uint64_t                     saturated = 0;
   std::map<uint64_t, uint64_t> energy_after;  // interval, energy after it
   std::set<uint64_t>           lo_cycles;
+  auto energy = [&] { return b.model().energy() + offset; };
   b.on_close = [&](uint64_t interval, uint32_t pkg, uint32_t) {
     sum += pkg & MVP_POWER_MASK;
     energy_after[interval] = sum;
     if (pkg == kPowerMax) ++saturated;
   };
 
+  // Deposit after the last interval's results are read, then read it back.
+  // The window monitor asserts that the counter holds between updates
+  // (a_energy_hold), which a deposit breaks by design, so assertions are off
+  // for the one edge that samples it.
+  VerilatedContext* context  = h.dut().contextp();
+  int               deposits = 0;
+  auto deposit = [&](uint64_t value) {
+    while (b.phase() != kDepositCycle) b.step();
+    *energy_q = value;
+    context->assertOn(false);
+    h.step();
+    context->assertOn(true);
+    ++deposits;
+    offset = value - b.model().energy();
+    sum    = value;
+    b.energy_deposited(value);
+
+    ApbResult lo  = h.read(MVP_ENERGY_LO);
+    ApbResult hi  = h.read(MVP_ENERGY_HI);
+    uint64_t  got = static_cast<uint64_t>(hi.data) << 32 | lo.data;
+    if (got != value) h.fail("deposit: ENERGY 0x%016" PRIx64 " right after it, expected 0x%016" PRIx64, got, value);
+  };
+
   uint64_t pairs = 0, carries = 0;
   for (int carry = 0; carry < kCarries; ++carry) {
+    uint64_t high = (energy() >> 32) + 1;
+    deposit((high << 32) - kRun * kPowerMax - kBelow[carry]);
+    const uint64_t deposit_interval = b.interval();
+
     // Run to the interval whose update carries, predicted from the model
-    uint64_t high = (b.model().energy() >> 32) + 1;
-    uint64_t limit = b.interval() + 4200;
+    uint64_t limit = b.interval() + kRun + 10;
     while (b.interval() < limit) {
-      uint64_t remaining = (high << 32) - b.model().energy();
+      uint64_t remaining = (high << 32) - energy();
       if (remaining <= kPowerMax && b.phase() < 540 && b.phase() > kLastRead) break;
       b.step();
     }
-    uint64_t remaining = (high << 32) - b.model().energy();
+    uint64_t remaining = (high << 32) - energy();
     if (remaining > kPowerMax) {
       h.fail("carry %d not reached within the run: 0x%016" PRIx64 " short", carry, remaining);
       break;
     }
+    if (b.interval() != deposit_interval + kRun || remaining != kBelow[carry])
+      h.fail("carry %d: interval %" PRIu64 " starts 0x%05" PRIx64 " below 0x%016" PRIx64 ", expected interval %" PRIu64
+             " and 0x%05" PRIx64 " after %" PRIu64 " intervals at saturation",
+             carry, b.interval(), remaining, high << 32, deposit_interval + kRun, kBelow[carry], kRun);
 
     // Pairs around the update of the carry interval, checked once the
     // interval is closed
     const uint64_t race_interval = b.interval();
-    const uint64_t before        = b.model().energy();
+    const uint64_t before        = energy();
     const uint64_t first_access  = 548 + static_cast<uint64_t>(carry % 6);
     std::vector<std::pair<uint64_t, uint64_t>> reads;  // cycle of the ENERGY_LO read, pair value
     for (uint64_t start = first_access; start <= 573; start += 6) {
@@ -887,12 +960,13 @@ MVP_TEST(power_energy_carry) {
   b.run(2);
   h.info("energy: %" PRIu64 " intervals at saturation, %" PRIu64 " carries into ENERGY_HI, %" PRIu64
          " read pairs around the update, energy 0x%016" PRIx64,
-         saturated, carries, pairs, b.model().energy());
+         saturated, carries, pairs, energy());
+  h.info("energy: %d deposits, assertions off for the edge after each", deposits);
   if (carries != static_cast<uint64_t>(kCarries)) h.fail("%" PRIu64 " carries reached, %d intended", carries, kCarries);
   if (!lo_cycles.count(kUpdateCycle) || !lo_cycles.count(kUpdateCycle + 1))
     h.fail("no ENERGY_LO read in cycle %" PRIu64 " or %" PRIu64 " of a carry interval", kUpdateCycle,
            kUpdateCycle + 1);
-  b.finish("energy", 4000);
+  b.finish("energy", kCarries * kRun);
 }
 
 // ============================================================================

@@ -257,7 +257,8 @@ power_estimator_exact          Every interval result register bit-exact at PERIO
                                activity steps, stale and saturated cores, 33-bit sums and window
                                shifts past 20
 power_energy_carry             ENERGY equal to the sum of PKG_POWER every interval through two low-
-                               half carries, with read pairs racing the update
+                               half carries, each reached from a value deposited 200 saturated
+                               intervals short of it, with read pairs racing the update
 power_current_throttle         ``throttle_o`` every cycle against the current source at, above,
                                inside and below the hysteresis band, removed fields reading zero in
                                the minimal build

@@ -345,7 +345,8 @@ Counter deposits
 The ends of the 32-bit counters and of the 64-bit energy counter would take
 2^32 cycles or more to reach, so counters_droop_saturate,
 counters_residency_saturate and counters_energy_wrap place each counter near
-its end by deposit. Both top-level builds read the testbench's own Verilator
+its end by deposit, and power_energy_carry places the energy counter 200
+intervals of saturated package power below each of its two carries. Both top-level builds read the testbench's own Verilator
 configuration file ``dv/top/deposit.vlt``, which marks ``droop_count_q`` and
 ``residency_q`` of ``mvp_throttle_arb`` and ``energy_q`` of ``mvp_window_mon``
 ``public_flat_rw``. A test finds each register in Verilator's scope table and
@@ -359,7 +360,9 @@ cycle the source shows at ``stretch_o`` or ``throttle_o``.
 
 The window monitor asserts that the energy counter holds between updates,
 which a deposit breaks, so assertions are switched off for the one edge after
-each energy deposit. The build without the residency counters has no
+each energy deposit. Energy deposits are made in cycle 100 of an interval,
+after the previous update's results have been read and away from the update
+in cycle 560. The build without the residency counters has no
 ``residency_q`` to deposit, and there counters_residency_saturate checks that
 every RES_* register reads zero while each source is active.
 

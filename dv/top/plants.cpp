@@ -38,7 +38,42 @@ unsigned Regulator::real_code(bool req, unsigned code) const {
   return real;
 }
 
+void Regulator::hold_reset(int cycles) {
+  reset_left = std::max(reset_left, cycles);
+  ++resets;
+}
+
+bool Regulator::reset_tick(bool req) {
+  if (reset_left <= 0) return false;
+  --reset_left;
+  busy       = false;
+  ack        = false;
+  wait       = -1;
+  slew_count = 0;
+  present    = acked;
+  target     = acked;
+  lost       = req;
+  released   = reset_left == 0;
+  return true;
+}
+
 void Regulator::tick(bool req, unsigned code, std::mt19937_64& rng) {
+  if (reset_tick(req)) return;
+  const bool first = released;
+  released         = false;
+  if (!req) lost = false;
+
+  // Lost request answered as the reset ends
+  if (first && lost && reset_answer == ResetAnswer::kAtOnce) {
+    present = code;
+    target  = code;
+    acked   = code;
+    ack     = true;
+    lost    = false;
+    ++handshakes;
+    return;
+  }
+
   // Slew toward the latched code
   if (busy && present != target) {
     if (++slew_count >= slew_cycles) {
@@ -55,19 +90,21 @@ void Regulator::tick(bool req, unsigned code, std::mt19937_64& rng) {
   if (!busy && !ack) {
     // A request is taken only when idle, so a request raised while an older
     // one is still served waits behind it
-    if (req) {
+    if (req && !(lost && reset_answer == ResetAnswer::kIgnore)) {
       target     = code;
       busy       = true;
       slew_count = 0;
       wait       = -1;
+      lost       = false;
     }
   } else if (busy) {
     if (present == target && mode != AckMode::kNever) {
       if (wait < 0) wait = mode == AckMode::kLate ? late_delay : draw(rng, ack_delay_min, ack_delay_max);
       if (wait == 0) {
-        ack  = true;
-        busy = false;
-        wait = -1;
+        ack   = true;
+        busy  = false;
+        wait  = -1;
+        acked = target;
         ++handshakes;
       } else {
         --wait;
@@ -94,12 +131,45 @@ unsigned ClockGen::real_ratio(bool req, unsigned ratio) const {
   return real;
 }
 
+void ClockGen::hold_reset(int cycles) {
+  reset_left = std::max(reset_left, cycles);
+  ++resets;
+}
+
+bool ClockGen::reset_tick(bool req) {
+  if (reset_left <= 0) return false;
+  --reset_left;
+  busy     = false;
+  ack      = false;
+  wait     = -1;
+  target   = present;
+  lost     = req;
+  released = reset_left == 0;
+  return true;
+}
+
 void ClockGen::tick(bool req, unsigned ratio, std::mt19937_64& rng) {
+  if (reset_tick(req)) return;
+  const bool first = released;
+  released         = false;
+  if (!req) lost = false;
+
+  // Lost request answered as the reset ends
+  if (first && lost && reset_answer == ResetAnswer::kAtOnce) {
+    present = ratio;
+    target  = ratio;
+    ack     = true;
+    lost    = false;
+    ++handshakes;
+    return;
+  }
+
   if (!busy && !ack) {
-    if (req) {
+    if (req && !(lost && reset_answer == ResetAnswer::kIgnore)) {
       target = ratio;
       busy   = true;
       wait   = -1;
+      lost   = false;
     }
   } else if (busy) {
     if (mode != AckMode::kNever) {

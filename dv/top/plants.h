@@ -21,6 +21,13 @@ enum class AckMode {
   kLate,    // acknowledge after late_delay extra cycles
 };
 
+// Answer to a request that is up when a reset of the plant's own ends
+enum class ResetAnswer {
+  kRetake,  // taken as a new request
+  kIgnore,  // not taken until it has fallen, so it stays lost
+  kAtOnce,  // acknowledged at its code in the first cycle after the reset
+};
+
 // Voltage regulator. The present code is the real rail and slews toward the
 // latched request by slew_codes every slew_cycles cycles.
 struct Regulator {
@@ -47,6 +54,21 @@ struct Regulator {
   unsigned real_code(bool req, unsigned code) const;
   void     tick(bool req, unsigned code, std::mt19937_64& rng);
   bool     idle() const { return !busy && !ack; }
+
+  // Reset on its own over the next `cycles` cycles: the acknowledge is low,
+  // a request in them is not seen and the one being served is lost. The rail
+  // goes back to the last acknowledged code and holds there.
+  ResetAnswer reset_answer = ResetAnswer::kRetake;
+  unsigned    acked        = 120;    // code of the last acknowledge
+  int         reset_left   = 0;
+  bool        released     = false;  // first cycle after a reset is next
+  bool        lost         = false;  // a request up at the end of a reset, not taken
+  int         resets       = 0;
+  void        hold_reset(int cycles);
+  bool        in_reset() const { return reset_left > 0; }
+
+ private:
+  bool reset_tick(bool req);
 };
 
 // Clock generator of one core. The present ratio changes when the
@@ -71,6 +93,19 @@ struct ClockGen {
   unsigned real_ratio(bool req, unsigned ratio) const;
   void     tick(bool req, unsigned ratio, std::mt19937_64& rng);
   bool     idle() const { return !busy && !ack; }
+
+  // Reset on its own, as for the regulator. The present ratio is the last
+  // acknowledged one and holds.
+  ResetAnswer reset_answer = ResetAnswer::kRetake;
+  int         reset_left   = 0;
+  bool        released     = false;
+  bool        lost         = false;
+  int         resets       = 0;
+  void        hold_reset(int cycles);
+  bool        in_reset() const { return reset_left > 0; }
+
+ private:
+  bool reset_tick(bool req);
 };
 
 // ----------------------------------------------------------------------------

@@ -1505,4 +1505,124 @@ MVP_TEST(plants_models) {
   }
 }
 
+// Regulator and clock generator reset on their own, without the block: the
+// acknowledge low and requests unseen in the reset, the acknowledged point
+// held, and each answer to a request that is still up as the reset ends
+MVP_TEST(plants_reset_alone) {
+  Plants    p(2, h.seed());
+  PlantView view;
+  view.ratio_req.assign(2, false);
+  view.ratio.assign(2, kBootRatio);
+  view.snap_req.assign(2, false);
+  view.snap_ready.assign(2, false);
+  PlantDrive drive;
+  p.regulator.slew_codes  = 1;
+  p.regulator.slew_cycles = 2;
+  p.clocks[1].latency_min = 30;
+  p.clocks[1].latency_max = 40;
+
+  // One handshake type at a time: the rail, or the clock of core 1
+  struct Port {
+    const char*                         name;
+    std::function<void(bool, unsigned)> set;
+    std::function<bool()>               ack;
+    std::function<unsigned()>           present;
+    std::function<unsigned()>           acked;
+    std::function<void(int)>            hold;
+    std::function<void(ResetAnswer)>    answer;
+    std::function<bool()>               busy;
+    unsigned                            home;
+    unsigned                            rise;
+    unsigned                            fall;
+  };
+  const Port ports[] = {
+      {"regulator", [&](bool req, unsigned code) {
+         view.rail_req   = req;
+         view.rail_vcode = code;
+       },
+       [&] { return drive.rail_ack; }, [&] { return p.regulator.present; }, [&] { return p.regulator.acked; },
+       [&](int cycles) { p.regulator.hold_reset(cycles); },
+       [&](ResetAnswer answer) { p.regulator.reset_answer = answer; }, [&] { return p.regulator.busy; }, 150, 180,
+       130},
+      {"clock", [&](bool req, unsigned ratio) {
+         view.ratio_req[1] = req;
+         view.ratio[1]     = ratio;
+       },
+       [&] { return static_cast<bool>(drive.ratio_ack[1]); }, [&] { return p.clocks[1].present; },
+       [&] { return p.clocks[1].present; }, [&](int cycles) { p.clocks[1].hold_reset(cycles); },
+       [&](ResetAnswer answer) { p.clocks[1].reset_answer = answer; }, [&] { return p.clocks[1].busy; }, 20, 40, 10},
+  };
+
+  for (const Port& port : ports) {
+    // Full handshake to a code, request dropped after the acknowledge
+    auto handshake = [&](unsigned code) {
+      port.set(true, code);
+      int cycles = 0;
+      while (!port.ack() && cycles++ < 400) p.tick(view, drive);
+      const bool ok = port.ack() && port.present() == code && port.acked() == code;
+      port.set(false, code);
+      for (int i = 0; i < 10; ++i) p.tick(view, drive);
+      if (!ok) h.fail("%s: handshake to %u not completed", port.name, code);
+      if (port.ack()) h.fail("%s: acknowledge held after the request fell", port.name);
+      return ok;
+    };
+    if (!handshake(port.home)) continue;
+
+    // Idle reset: nothing changes, the next request is answered
+    port.hold(5);
+    for (int i = 0; i < 5; ++i) {
+      p.tick(view, drive);
+      if (port.ack() || port.present() != port.home) h.fail("%s: idle reset moved the plant", port.name);
+    }
+    handshake(port.rise);
+    handshake(port.home);
+
+    // A request lost in mid-handshake, each answer, rising and falling
+    for (ResetAnswer answer : {ResetAnswer::kIgnore, ResetAnswer::kRetake, ResetAnswer::kAtOnce}) {
+      for (unsigned code : {port.rise, port.fall}) {
+        port.answer(answer);
+        port.set(true, code);
+        for (int i = 0; i < 6; ++i) p.tick(view, drive);
+        if (!port.busy() || port.ack()) h.fail("%s: request to %u not in mid-handshake", port.name, code);
+        port.hold(20);
+        for (int i = 0; i < 20; ++i) {
+          p.tick(view, drive);
+          if (port.ack()) h.fail("%s: acknowledge high in its reset", port.name);
+          if (port.present() != port.home) h.fail("%s: %u in its reset, acknowledged %u", port.name, port.present(), port.home);
+        }
+        p.tick(view, drive);
+        int extra = 0;
+        if (answer == ResetAnswer::kAtOnce) {
+          if (!port.ack() || port.present() != code)
+            h.fail("%s: no acknowledge at %u in the first cycle after the reset", port.name, code);
+        } else {
+          while (!port.ack() && extra++ < 400) p.tick(view, drive);
+          if (answer == ResetAnswer::kRetake && (!port.ack() || port.present() != code))
+            h.fail("%s: request to %u still up after the reset not taken again", port.name, code);
+          if (answer == ResetAnswer::kIgnore && port.ack())
+            h.fail("%s: request to %u still up after the reset answered", port.name, code);
+        }
+        port.set(false, code);
+        for (int i = 0; i < 10; ++i) p.tick(view, drive);
+        port.answer(ResetAnswer::kRetake);
+        handshake(port.home);
+      }
+    }
+
+    // A request raised in the reset is not seen, and once it has fallen the
+    // next one is answered
+    port.answer(ResetAnswer::kIgnore);
+    port.hold(10);
+    p.tick(view, drive);
+    port.set(true, port.rise);
+    for (int i = 0; i < 400; ++i) p.tick(view, drive);
+    if (port.ack() || port.present() != port.home) h.fail("%s: request raised in the reset was served", port.name);
+    port.set(false, port.rise);
+    p.tick(view, drive);
+    handshake(port.rise);
+    port.answer(ResetAnswer::kRetake);
+    handshake(port.home);
+  }
+}
+
 }  // namespace

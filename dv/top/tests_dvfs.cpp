@@ -1318,6 +1318,391 @@ MVP_TEST(dvfs_clk_timeout_written) {
   timeouts_written(h, TimeoutPort::kRatio, cases);
 }
 
+// ============================================================================
+// Regulator and clock generator reset on their own
+// ============================================================================
+// The block sees such a reset only at the acknowledge. On the rail, core 0
+// moves the rail between the boot ratio and ratio 30. On a clock, core 1
+// moves between ratios 10 and 20 under the rail that core 2 holds.
+struct AloneBench {
+  TimeoutPort port    = TimeoutPort::kRail;
+  int         core    = 0;
+  unsigned    low     = 0;
+  unsigned    high    = 0;
+  unsigned    at      = 0;
+  unsigned    timeout = 0;
+  uint64_t    to      = 0;  // timeout cycle, counted from the rise
+  uint32_t    fault   = 0;
+  std::shared_ptr<IrqWatch> irq;
+  int rounds = 0;
+  int reads  = 0;
+};
+
+// First cycle in which the acknowledge and its request are both high while
+// the watch is armed
+struct AckWatch {
+  bool     armed    = false;
+  uint64_t first    = UINT64_MAX;
+  bool     req_prev = false;
+
+  void arm() {
+    armed = true;
+    first = UINT64_MAX;
+  }
+};
+
+std::shared_ptr<AckWatch> watch_ack(Harness& h, TimeoutPort port, int core) {
+  auto watch = std::make_shared<AckWatch>();
+  h.add_checker([watch, port, core](Harness& hh) {
+    const bool rail = port == TimeoutPort::kRail;
+    const bool ack  = rail ? hh.rail_ack() : hh.ratio_ack(core);
+    if (watch->armed && watch->first == UINT64_MAX && watch->req_prev && ack && hh.cycles_since_reset() > 0)
+      watch->first = hh.cycles_since_reset() - 1;
+    watch->req_prev = rail ? hh.rail_req() : hh.ratio_req(core);
+  });
+  return watch;
+}
+
+// How a round that loses its request ends
+enum class LostEnd {
+  kAckAt,       // served again, the status register read in the acknowledge cycle
+  kAckAfter,    // served again, read in the cycle after the acknowledge
+  kBlockReset,  // reset of the block
+};
+
+struct AloneCase {
+  const char* what;
+  ResetAnswer answer;      // kIgnore loses the request, kAtOnce answers it at release
+  bool        before;      // plant reset starts before the request is written
+  uint64_t    reset_from;  // first cycle of the plant's reset, from the rise
+  uint64_t    length;      // cycles of the plant's reset
+  std::vector<std::pair<uint64_t, uint32_t>> reads;  // first access cycle from the rise, register
+  LostEnd     end = LostEnd::kAckAt;
+};
+
+uint32_t alone_status_reg(const AloneBench& b) {
+  return b.port == TimeoutPort::kRail ? kRegRailStatus : core_reg(b.core, kDvfsStatus);
+}
+
+const char* alone_reg_name(const AloneBench& b, uint32_t addr) {
+  if (addr == kRegStatus) return "STATUS";
+  return b.port == TimeoutPort::kRail ? "RAIL_STATUS" : "DVFS_STATUS";
+}
+
+void alone_plant_reset(Harness& h, const AloneBench& b, uint64_t length) {
+  Plants& p = h.plants();
+  if (b.port == TimeoutPort::kRail) p.regulator.hold_reset(static_cast<int>(length));
+  else p.clocks[b.core].hold_reset(static_cast<int>(length));
+}
+
+void alone_answer(Harness& h, const AloneBench& b, ResetAnswer answer) {
+  Plants& p = h.plants();
+  if (b.port == TimeoutPort::kRail) p.regulator.reset_answer = answer;
+  else p.clocks[b.core].reset_answer = answer;
+}
+
+bool alone_plant_in_reset(Harness& h, const AloneBench& b) {
+  Plants& p = h.plants();
+  return b.port == TimeoutPort::kRail ? p.regulator.in_reset() : p.clocks[b.core].in_reset();
+}
+
+bool alone_req(Harness& h, const AloneBench& b) {
+  return b.port == TimeoutPort::kRail ? h.rail_req() : h.ratio_req(b.core);
+}
+
+// Timeouts, interrupt enable and the starting point, also after a reset of
+// the block
+void alone_setup(Harness& h, AloneBench& b) {
+  Plants&    p    = h.plants();
+  const bool rail = b.port == TimeoutPort::kRail;
+  h.write(kRegDvfsTimeout, rail ? timeouts(b.timeout, kClkReset) : timeouts(kRegReset, b.timeout));
+  h.write(kRegIrqEn, b.fault);
+  p.regulator.slew_codes  = 1;
+  p.regulator.slew_cycles = 2;
+  if (!rail) request(h, 2, 30);
+  b.at = b.low;
+  request(h, b.core, b.at);
+  settle(h);
+}
+
+// Bits that a read in cycle t must show, for a request that rose in r and
+// whose acknowledge is first seen in cycle ack (UINT64_MAX for none). The
+// acknowledged field takes the request in the cycle after the acknowledge,
+// and PENDING holds up to it. TIMED_OUT is judged only before it, because
+// the datasheet does not give the cycle in which it clears.
+std::pair<uint32_t, uint32_t> alone_expect(const AloneBench& b, uint32_t addr, uint64_t t, uint64_t r, uint64_t ack,
+                                           unsigned old_ack, unsigned new_ack) {
+  const uint64_t timeout   = r + b.to;
+  const bool     timed_out = ack > timeout;
+  if (addr == kRegStatus) return {b.fault, timed_out && t >= set_from(kRegStatus, timeout) ? b.fault : 0u};
+  const unsigned value = t > ack ? new_ack : old_ack;
+  if (b.port == TimeoutPort::kRail) {
+    uint32_t mask = MVP_RAIL_STATUS_ACK_CODE_MASK | kBootDoneBit;
+    uint32_t want = MVP_FIELD_PUT(MVP_RAIL_STATUS_ACK_CODE, value) | kBootDoneBit;
+    if (t <= ack) {
+      mask |= MVP_RAIL_STATUS_PENDING_MASK;
+      want |= MVP_RAIL_STATUS_PENDING_MASK;
+    }
+    return {mask, want};
+  }
+  uint32_t mask = MVP_DVFS_STATUS_ACK_RATIO_MASK;
+  uint32_t want = MVP_FIELD_PUT(MVP_DVFS_STATUS_ACK_RATIO, value);
+  if (t <= ack) {
+    mask |= kPendingBit;
+    want |= kPendingBit;
+  }
+  if (t < ack) {
+    mask |= kTimedOutBit;
+    if (timed_out && t >= set_from(addr, timeout)) want |= kTimedOutBit;
+  }
+  return {mask, want};
+}
+
+void alone_compare(Harness& h, AloneBench& b, const char* what, const std::vector<TimedAccess>& reads, uint64_t r,
+                   uint64_t ack, unsigned old_ack, unsigned new_ack) {
+  for (const TimedAccess& read : reads) {
+    const auto [mask, want] = alone_expect(b, read.addr, read.first, r, ack, old_ack, new_ack);
+    ++b.reads;
+    if ((read.data & mask) == want) continue;
+    const std::string acked = ack == UINT64_MAX ? std::string("none") : from_rise(ack, r);
+    h.fail("%s: %s 0x%08x in %s, expected 0x%08x under mask 0x%08x (r = %llu, timeout in %s, acknowledge %s)", what,
+           alone_reg_name(b, read.addr), read.data, from_rise(read.first, r).c_str(), want, mask,
+           static_cast<unsigned long long>(r), from_rise(r + b.to, r).c_str(), acked.c_str());
+  }
+}
+
+// The plant takes a lost request again and acknowledges it in a planned
+// cycle, with the status register read in that cycle or the one after
+void alone_late_ack(Harness& h, AloneBench& b, AckWatch& acks, const char* what, uint64_t r, unsigned old_ack,
+                    unsigned new_ack, bool read_after) {
+  Plants&    p     = h.plants();
+  const bool rail  = b.port == TimeoutPort::kRail;
+  ClockGen&  clock = p.clocks[b.core];
+  if (rail) p.regulator.mode = AckMode::kNever;
+  else clock.mode = AckMode::kNever;
+  alone_answer(h, b, ResetAnswer::kRetake);
+  auto taken = [rail, &clock](Harness& hh) {
+    const Regulator& regulator = hh.plants().regulator;
+    return rail ? regulator.busy && regulator.present == regulator.target : clock.busy;
+  };
+  if (!h.wait_until(taken, 1000, "the plant to take the lost request again")) return;
+
+  const uint64_t           ack   = now(h) + 3;
+  std::vector<TimedAccess> reads = {{read_after ? ack + 1 : ack, false, alone_status_reg(b), 0}};
+  const bool               ran   = run_timed(h, reads, ack, [&]() {
+    if (rail) {
+      p.regulator.ack_delay_min = 0;
+      p.regulator.ack_delay_max = 0;
+      p.regulator.mode          = AckMode::kNormal;
+    } else {
+      clock.latency_min = 0;
+      clock.latency_max = 0;
+      clock.mode        = AckMode::kNormal;
+    }
+  });
+  p.regulator.ack_delay_min = 1;
+  p.regulator.ack_delay_max = 3;
+  clock.latency_min         = 2;
+  clock.latency_max         = 8;
+  if (!ran) return;
+  if (acks.first != ack)
+    return h.fail("%s: late acknowledge planned in %s, seen in %s", what, from_rise(ack, r).c_str(),
+                  acks.first == UINT64_MAX ? "none" : from_rise(acks.first, r).c_str());
+  alone_compare(h, b, what, reads, r, ack, old_ack, new_ack);
+}
+
+// One request with the plant reset as the case gives, the reads on their
+// cycles and irq_o, then the end of the request and the targets settled
+void alone_round(Harness& h, AloneBench& b, AckWatch& acks, const AloneCase& one) {
+  Plants&    p     = h.plants();
+  const bool rail  = b.port == TimeoutPort::kRail;
+  ClockGen&  clock = p.clocks[b.core];
+  const unsigned old_ack = rail ? p.regulator.present : clock.present;
+  alone_answer(h, b, one.answer);
+
+  // Clock latency long enough for a reset in mid-handshake
+  if (!rail) clock.latency_min = clock.latency_max = 60;
+  if (one.before) alone_plant_reset(h, b, one.length);
+  b.at = b.at == b.low ? b.high : b.low;
+  request(h, b.core, b.at);
+  if (!h.wait_until([&b](Harness& hh) { return alone_req(hh, b); }, 300, "the request")) return;
+  b.irq->arm(h);
+  acks.arm();
+  const uint64_t r       = now(h);
+  const unsigned new_ack = rail ? h.rail_vcode() : h.ratio(b.core);
+  if (one.before && !alone_plant_in_reset(h, b)) h.fail("%s: request rose after the plant's reset", one.what);
+
+  // Plant reset, reads, and the acknowledge at release for kAtOnce
+  std::vector<TimedAccess> reads;
+  for (const auto& [offset, addr] : one.reads) reads.push_back({r + offset, false, addr, 0});
+  const bool ran = one.before ? run_timed(h, reads, UINT64_MAX, [] {})
+                              : run_timed(h, reads, r + one.reset_from, [&]() { alone_plant_reset(h, b, one.length); });
+  if (!rail) {
+    clock.latency_min = 2;
+    clock.latency_max = 8;
+  }
+  if (!ran) return;
+  ++b.rounds;
+  while (now(h) <= r + b.to + 4) h.step();
+  b.irq->armed = false;
+
+  const bool     at_once = one.answer == ResetAnswer::kAtOnce;
+  const uint64_t ack     = at_once ? r + one.reset_from + one.length : UINT64_MAX;
+  if (acks.first != ack) {
+    h.fail("%s: acknowledge planned in %s, seen in %s", one.what,
+           ack == UINT64_MAX ? "none" : from_rise(ack, r).c_str(),
+           acks.first == UINT64_MAX ? "none" : from_rise(acks.first, r).c_str());
+  }
+  alone_compare(h, b, one.what, reads, r, ack, old_ack, new_ack);
+
+  // irq_o, with only this fault enabled, follows STATUS by one cycle
+  const bool     timed_out = ack > r + b.to;
+  const uint64_t irq_want  = timed_out ? set_from(kRegStatus, r + b.to) + 1 : UINT64_MAX;
+  if (b.irq->first != irq_want) {
+    h.fail("%s: irq_o first high %s, expected %s", one.what,
+           b.irq->first == UINT64_MAX ? "never" : from_rise(b.irq->first, r).c_str(),
+           irq_want == UINT64_MAX ? "never" : from_rise(irq_want, r).c_str());
+  }
+
+  // End of the request. A reset of the block waits for the plant's own to
+  // end, so that the resynchronization is answered.
+  if (!at_once && one.end == LostEnd::kBlockReset) {
+    acks.armed = false;
+    h.wait_until([&b](Harness& hh) { return !alone_plant_in_reset(hh, b); }, 2000, "the plant's reset to end");
+    h.reset(4);
+    if (!wait_boot(h)) return;
+    alone_answer(h, b, ResetAnswer::kRetake);
+    alone_setup(h, b);
+    return;
+  }
+  if (!at_once) {
+    alone_late_ack(h, b, acks, one.what, r, old_ack, new_ack, one.end == LostEnd::kAckAfter);
+    h.step(4);
+  }
+  acks.armed = false;
+  alone_answer(h, b, ResetAnswer::kRetake);
+  const uint32_t status = h.read(kRegStatus).data;
+  if (((status & b.fault) != 0) != timed_out)
+    h.fail("%s: STATUS 0x%03x after the acknowledge, fault bit expected %d", one.what, status, timed_out);
+  h.write(kRegStatus, b.fault);
+  if (!h.wait_until([](Harness& hh) { return handshakes_idle(hh); }, 2000, "the handshake to end")) return;
+  settle(h);
+  if (!rail && (h.read(core_reg(b.core, kDvfsStatus)).data & kTimedOutBit))
+    h.fail("%s: TIMED_OUT set after the acknowledge", one.what);
+}
+
+// Resets of the plant while every handshake is idle: nothing happens at the
+// ports, and the next request is answered as usual
+void alone_idle(Harness& h, AloneBench& b) {
+  Plants& p = h.plants();
+  for (int k = 0; k < 2; ++k) {
+    const int length = p.uniform(1, 300);
+    alone_plant_reset(h, b, static_cast<uint64_t>(length));
+    for (int i = 0; i < length + 20; ++i) {
+      h.step();
+      if (alone_req(h, b)) {
+        h.fail("request raised by an idle block during a plant reset of %d cycles", length);
+        break;
+      }
+    }
+    const uint32_t status = h.read(kRegStatus).data;
+    if (status & b.fault) h.fail("STATUS 0x%03x after a plant reset while idle", status);
+    const RefModel& m    = h.model();
+    const uint32_t  seen = h.read(alone_status_reg(b)).data;
+    const uint32_t  want = b.port == TimeoutPort::kRail ? m.rail_status_settled() : m.dvfs_status_settled(b.core);
+    if (seen != want)
+      h.fail("%s 0x%08x after a plant reset while idle, settled 0x%08x", alone_reg_name(b, alone_status_reg(b)), seen,
+             want);
+    b.at = b.at == b.low ? b.high : b.low;
+    request(h, b.core, b.at);
+    settle(h);
+  }
+}
+
+void reset_alone(Harness& h, TimeoutPort port) {
+  Plants&    p    = h.plants();
+  const bool rail = port == TimeoutPort::kRail;
+  if (h.build().num_cores < 3) return h.fail("needs three cores");
+  AloneBench b;
+  b.port    = port;
+  b.core    = rail ? 0 : 1;
+  b.low     = rail ? kBootRatio : 10;
+  b.high    = rail ? 30 : 20;
+  b.timeout = rail ? 300 : 100;
+  b.fault   = rail ? kStRegFault : kStClkFault;
+  const auto window = rail ? RefModel::reg_timeout(0, b.timeout, {}, 10 * b.timeout)
+                           : RefModel::clk_timeout(0, b.timeout, {}, 10 * b.timeout);
+  if (!window || window->earliest != window->latest) return h.fail("no exact model timeout for %u", b.timeout);
+  b.to     = window->latest;
+  b.irq    = watch_irq(h);
+  auto ack = watch_ack(h, port, b.core);
+  wait_boot(h);
+  alone_setup(h, b);
+  alone_idle(h, b);
+
+  // Plant reset placement: in mid-handshake, and the first cycle after it
+  // before the timeout
+  const uint64_t to   = b.to;
+  const uint32_t own  = alone_status_reg(b);
+  auto           from = [&]() { return static_cast<uint64_t>(p.uniform(1, rail ? 40 : 20)); };
+  auto           span = [&](uint64_t lo, uint64_t hi) { return static_cast<uint64_t>(p.uniform(static_cast<int>(lo), static_cast<int>(hi))); };
+  std::vector<AloneCase> cases;
+  const uint64_t f1 = from(), f2 = from(), f3 = from(), f4 = from(), f5 = from(), f6 = from(), f7 = from();
+  const uint64_t early1 = span(f4 + 1, to - 12);
+  const uint64_t early2 = span(f5 + 1, to - 12);
+  if (rail) {
+    cases = {
+        {"lost in mid-slew, REG_FAULT read in its last clear cycle", ResetAnswer::kIgnore, false, f1, span(1, 200),
+         {{to + 1, kRegStatus}, {to + 4, kRegStatus}}, LostEnd::kAckAfter},
+        {"lost in mid-slew, REG_FAULT read in its first set cycle", ResetAnswer::kIgnore, false, f2, span(1, 200),
+         {{to - 30, own}, {to + 2, kRegStatus}}, LostEnd::kAckAt},
+        {"lost, plant reset across the timeout", ResetAnswer::kIgnore, false, f3, to + 20,
+         {{to + 2, kRegStatus}, {to + 5, own}}, LostEnd::kAckAfter},
+        {"raised while the plant is in reset, lost", ResetAnswer::kIgnore, true, 0, 150,
+         {{to + 2, kRegStatus}, {to + 5, own}}, LostEnd::kBlockReset},
+    };
+  } else {
+    cases = {
+        {"lost, TIMED_OUT read in its last clear cycle", ResetAnswer::kIgnore, false, f1, span(1, 60),
+         {{to, own}, {to + 3, kRegStatus}}, LostEnd::kAckAfter},
+        {"lost, TIMED_OUT read in its first set cycle", ResetAnswer::kIgnore, false, f2, span(1, 60),
+         {{to + 1, own}, {to + 4, kRegStatus}}, LostEnd::kAckAt},
+        {"lost, CLK_FAULT read in its last clear cycle", ResetAnswer::kIgnore, false, f3, to + 20,
+         {{to + 1, kRegStatus}, {to + 4, own}}, LostEnd::kBlockReset},
+        {"raised while the plant is in reset, lost, CLK_FAULT read in its first set cycle", ResetAnswer::kIgnore,
+         true, 0, 60, {{to + 2, kRegStatus}}, LostEnd::kAckAfter},
+    };
+  }
+  const std::vector<AloneCase> at_release = {
+      {"acknowledge in the first cycle after the plant's reset, read in that cycle", ResetAnswer::kAtOnce, false, f4,
+       early1 - f4, {{early1, own}, {to + 2, kRegStatus}}},
+      {"acknowledge in the first cycle after the plant's reset, read in the cycle after", ResetAnswer::kAtOnce, false,
+       f5, early2 - f5, {{early2 + 1, own}, {to + 2, kRegStatus}}},
+      {"acknowledge in the first cycle after the plant's reset, in the timeout cycle", ResetAnswer::kAtOnce, false, f6,
+       to - f6, {{to + 2, kRegStatus}, {to + 5, own}}},
+      {"acknowledge in the first cycle after the plant's reset, one cycle past the timeout", ResetAnswer::kAtOnce,
+       false, f7, to + 1 - f7, {{to + 2, kRegStatus}, {to + 5, own}}},
+  };
+  cases.insert(cases.end(), at_release.begin(), at_release.end());
+
+  for (const AloneCase& one : cases) {
+    const int before = h.failures();
+    alone_round(h, b, *ack, one);
+    h.info("%s: %s", one.what, h.failures() == before ? "as the datasheet gives" : "differs");
+  }
+  h.info("%s reset alone: %d rounds, %d register reads compared, timeout in r+%llu", rail ? "regulator" : "clock",
+         b.rounds, b.reads, static_cast<unsigned long long>(b.to));
+  if (b.rounds != static_cast<int>(cases.size())) h.fail("only %d of %zu rounds ran", b.rounds, cases.size());
+}
+
+// The regulator reset on its own: idle, in mid-slew losing a request up to
+// REG_FAULT, with the request raised during the reset, and answering in the
+// first cycle after the reset before, in and after the timeout cycle
+MVP_TEST(dvfs_reg_reset_alone) { reset_alone(h, TimeoutPort::kRail); }
+
+// The same for the clock generator of one core, with TIMED_OUT and CLK_FAULT
+MVP_TEST(dvfs_clk_reset_alone) { reset_alone(h, TimeoutPort::kRatio); }
+
 // Plant models on their own, without the block: handshakes, slew, the rail
 // droop, the sensor code and the snapshot responders
 MVP_TEST(plants_models) {

@@ -203,6 +203,19 @@ dvfs_clk_timeout_written       The same writes to CLK_TIMEOUT with P = 1, where 
                                and 0 written while P is 2. DVFS_STATUS.TIMED_OUT reads set from
                                the cycle after the timeout, STATUS.CLK_FAULT from the cycle after
                                that, and ``irq_o`` rises one cycle later
+dvfs_reg_reset_alone           The regulator reset on its own (*Reset*). Twice while idle, with
+                               nothing at the ports and the next request answered. In mid-slew
+                               with the rail back at the acknowledged code, and with the request
+                               raised during the reset, the request lost: REG_FAULT read in its
+                               last clear and first set cycle and ``irq_o`` one cycle after, then
+                               the request served again with ACK_CODE read in the acknowledge
+                               cycle and the cycle after, or ended by a reset of the block. An
+                               acknowledge in the first cycle after the reset, before, in and one
+                               past the timeout cycle, with ACK_CODE, REG_FAULT and ``irq_o``
+                               against *Handshakes* and *Timeouts and faults*
+dvfs_clk_reset_alone           The same for the clock generator of one core at CLK_TIMEOUT 100
+                               (P = 1), with TIMED_OUT and CLK_FAULT each read in its last clear
+                               and first set cycle and ACK_RATIO in place of ACK_CODE
 telem_silent_core              A core that never answers is stale every interval, and no other core
                                is
 telem_first_beat_edge          A first beat at cycle 1 + FIRST_BEAT_TIMEOUT is taken, one cycle later
@@ -331,6 +344,10 @@ counters_energy_wrap           ENERGY deposited and read back at once, ENERGY_HI
                                to zero and past zero with PKG_POWER at 2^20 - 1, pairs whose
                                ENERGY_LO is read in cycle 559, 560 or 561
 plants_models                  Plant models on their own
+plants_reset_alone             Regulator and clock generator reset on their own, without the block:
+                               acknowledge low and requests unseen in the reset, the acknowledged
+                               point held, and a request still up at the end taken again, ignored
+                               or acknowledged in the first cycle after
 regs_*                         Reset values, access types, PSLVERR cases, lock, commit timing,
                                pending refusal, V/F refusal, setup and access on an adopting
                                boundary, status and interrupt, counter clear, droop status timing,

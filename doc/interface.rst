@@ -110,7 +110,7 @@ raises its fault as any missing acknowledge does, and a later acknowledge of
 that request is still taken. The frequency and voltage invariant rests on the
 acknowledged state, so a regulator must hold the rail at or above its last
 acknowledged code, and a clock generator its clock at or below its last
-acknowledged ratio, while it is in reset. Software can restore a lost
+acknowledged ratio, and hold its acknowledge low while it is in reset. Software can restore a lost
 handshake only by a reset of the block.
 
 Timebase
@@ -613,7 +613,8 @@ acknowledge has fallen. A request is never withdrawn except by reset. The
 acknowledged state is updated when the acknowledge rises. RAIL_STATUS.ACK_CODE
 and DVFS_STATUS.ACK_RATIO take the requested code in the cycle after the first
 cycle in which the acknowledge is high with its request high, also during the
-resynchronization after reset.
+resynchronization after reset. RAIL_STATUS.PENDING and DVFS_STATUS.PENDING
+read the request output, so they clear in that same cycle.
 
 Rules
 -----
@@ -657,7 +658,7 @@ for L consecutive cycles, where
 ``CLK_TIMEOUT <= L <= CLK_TIMEOUT + 2P - 2``, so it is exact below 128. The
 bound holds for a request during which CLK_TIMEOUT is not written.
 STATUS.CLK_FAULT reads set from the cycle after TIMED_OUT. TIMED_OUT
-clears when the acknowledge arrives. While any core is TIMED_OUT, the rail is
+reads clear from the cycle in which ACK_RATIO takes the acknowledged ratio. While any core is TIMED_OUT, the rail is
 not lowered.
 
 Both timeouts are read in every cycle, so a write to DVFS_TIMEOUT applies from

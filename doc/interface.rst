@@ -108,10 +108,10 @@ A regulator or clock generator that is reset on its own is seen by the block
 only through its acknowledge. A request that it loses stays up, times out and
 raises its fault as any missing acknowledge does, and a later acknowledge of
 that request is still taken. The frequency and voltage invariant rests on the
-acknowledged state, so a regulator must hold the rail at or above its last
-acknowledged code, and a clock generator its clock at or below its last
-acknowledged ratio, and hold its acknowledge low while it is in reset. Software can restore a lost
-handshake only by a reset of the block.
+acknowledged state, so while it is in reset a regulator must hold the rail at
+or above its last acknowledged code, and a clock generator its clock at or
+below its last acknowledged ratio. Either holds its acknowledge low while in
+reset. Software can restore a lost handshake only by a reset of the block.
 
 Timebase
 ========

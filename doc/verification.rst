@@ -65,8 +65,10 @@ The harness in ``dv/top`` drives ``mvp_pcu`` through an APB4 master and
 runs these plant models, which keep running through reset:
 
 * a regulator that slews toward the requested code and acknowledges when it
-  arrives, with delay, never and late modes,
+  arrives, with delay, never and late modes, and a reset of its own for a set
+  number of cycles that loses a request,
 * a clock generator per core with acknowledge latency, never and late modes,
+  and the same reset of its own,
 * core power from activity, voltage and frequency, and a thermal RC per core,
 * the rail's second-order droop response to current steps, which drives every
   core's 63-bit sensor code, with bubbles, all-ones and all-zeros injected,

@@ -116,9 +116,35 @@ class ControlBench {
 
   Harness& h;
 
+  // Block reset: the timebase, the register histories and the capping model
+  // start again, and the records of earlier periods are kept
+  void reset(int cycles) {
+    h.reset(cycles);
+    cap_.reset();
+    vf_active_      = VfGroup::reset_values();
+    vf_shadow_      = VfGroup::reset_values();
+    vf_next_        = VfGroup{};
+    vf_in_flight_   = false;
+    limit_shadow_   = limit_words_;
+    limit_history_  = {{0, LimitGroup::from_words(limit_words_)}};
+    acked_          = {{0, kBootCode}};
+    both_prev_      = false;
+    rail_req_prev_  = h.rail_req();
+    rail_code_prev_ = h.rail_vcode();
+    period_history_ = Timeline{};
+    window_         = Timeline{};
+    leak_coef_      = Timeline{};
+    for (auto& history : core_req_) history = Timeline{};
+    index_          = 0;
+    last_short_     = 0;
+    last_long_      = 0;
+    on_boundary(0);
+  }
+
   int      cores() const { return n_; }
   uint64_t now() const { return h.cycles_since_reset(); }
   const AllocModel&          model() const { return model_; }
+  const CapModel&            cap_model() const { return cap_; }
   const std::vector<Period>& periods() const { return periods_; }
   const std::vector<std::pair<uint64_t, uint32_t>>& short_avgs() const { return short_avgs_; }
   unsigned period_m1() const { return period_m1_in(now()); }
@@ -255,10 +281,12 @@ class ControlBench {
     uint64_t cycle = now();
     uint64_t phase = cycle % kInterval;
 
-    // Scheduled reads, each started in its setup cycle
+    // Scheduled reads, each started in its setup cycle. The held set is read
+    // late when a test has taken the first cycles after a reset for reads of
+    // its own, which it can because the set holds for the whole period.
     if (cycle == last_boundary_ && vf_read_pending_) {
       read_commit();
-    } else if (cycle == last_boundary_ + kHeldRead && held_pending_) {
+    } else if (cycle >= last_boundary_ + kHeldRead && held_pending_) {
       read_held();
     } else if (phase == kAverageRead) {
       uint32_t value = h.read(MVP_SHORT_AVG).data & MVP_POWER_MASK;

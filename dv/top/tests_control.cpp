@@ -1179,3 +1179,306 @@ MVP_TEST(control_table_shapes) {
   }
   b.finish("control_table_shapes", 40);
 }
+
+// ============================================================================
+// Reset in the middle of a control run
+// ============================================================================
+// Each round first lets the short loop set the budget between MF and
+// BUDGET_MAX and then holds the budget at MF under a short limit of 1 W, so
+// that the cap level rises in every run. The short loop has no proportional
+// gain, so its budget is the limit plus its trim, and a trim that survived a
+// reset would show in the first run under that loop. Floors at ratio 63 cost
+// more than BUDGET_MAX, so every run has a floor conflict.
+//
+// The interface datasheet gives only the latest cycles of MF and of the
+// publication, so the reset points are placed from the run before. The cap
+// level change on throttle_o follows the budget, and irq_o rises one cycle
+// after STATUS.FLOOR_CONFLICT shows the publication.
+namespace {
+
+enum class ResetPoint { kMinFeasible, kCapping, kTrims, kSearch, kFinalCheck, kPublication, kBoundary };
+
+struct ResetCase {
+  const char* name;
+  ResetPoint  point;
+};
+
+constexpr unsigned kTopFloor   = 63;
+constexpr unsigned kBootRatio  = 8;
+constexpr uint32_t kTightLimit = 0x100;
+
+}  // namespace
+
+MVP_TEST(control_reset_mid_run) {
+  ControlBench b(h);
+  Plants&   p = h.plants();
+  const int n = b.cores();
+  steady_plants(h, 60.0);
+
+  // throttle_o of core 0 and irq_o, cycles of change since the last reset
+  std::vector<uint64_t> level_changes, irq_rises;
+  unsigned last_level = 0;
+  bool     last_irq   = false;
+  h.add_cycle_observer([&](Harness& hh, const PortCycle&) {
+    if (hh.in_reset()) return;
+    uint64_t cycle = hh.cycles_since_reset();
+    unsigned level = hh.throttle(0);
+    bool     irq   = hh.irq();
+    if (cycle > 0 && level != last_level) level_changes.push_back(cycle);
+    if (cycle > 0 && irq && !last_irq) irq_rises.push_back(cycle);
+    last_level = level;
+    last_irq   = irq;
+  });
+  auto first_after = [](const std::vector<uint64_t>& cycles, uint64_t from, uint64_t to) -> int64_t {
+    for (uint64_t cycle : cycles) {
+      if (cycle > from && cycle <= to) return static_cast<int64_t>(cycle);
+    }
+    return -1;
+  };
+
+  // Short loop between MF and BUDGET_MAX, three runs checked
+  std::array<uint32_t, MVP_LIMIT_WORDS> active{};
+  auto arm_active = [&]() {
+    p.set_activity_all(p.uniform_real(0.6, 1.0));
+    b.set_period_m1(2);
+    b.write(MVP_WINDOW_CFG, (MVP_WINDOW_CFG_RESET & ~MVP_WINDOW_CFG_SHORT_SHIFT_MASK) | 2);
+    start_auto(b, 16);
+    for (int c = 0; c < n; ++c) b.write(MVP_CORE_REG(c, MVP_CORE_REQ), core_req(63, kTopFloor, 1 + c % 4));
+    b.write(MVP_IRQ_EN, kStFloor);
+    b.run_periods(2);
+    b.to_quiet();
+
+    const auto& last       = b.periods().back();
+    uint32_t    mf         = last.min_feasible;
+    uint32_t    floors     = b.cost_everywhere(last, kTopFloor, AllocModel::need(last.in, kTopFloor));
+    uint32_t    budget_max = mf + (floors - mf) / 2;
+    uint32_t    limit      = mf + (budget_max - mf) / 2;
+    active                       = quiet_limits(budget_max);
+    active[MVP_LIM_SHORT_LIMIT]  = limit;
+    active[MVP_LIM_SHORT_MARGIN] = limit / 64;
+    active[MVP_LIM_SHORT_GAIN]   = gain(0, 0x4000);
+    h.info("MF 0x%05x, floors at ratio %u cost 0x%05x, BUDGET_MAX 0x%05x, short limit 0x%05x", mf, kTopFloor, floors,
+           budget_max, limit);
+    b.commit_limits(active);
+    for (int k = 0; k < 4; ++k) b.run_until(b.next_boundary());
+  };
+
+  // The same group at 1 W: two runs at MF checked, then to the next boundary
+  auto arm_tight = [&]() {
+    auto tight                  = active;
+    tight[MVP_LIM_SHORT_LIMIT]  = kTightLimit;
+    tight[MVP_LIM_SHORT_MARGIN] = 0x10;
+    b.commit_limits(tight);
+    for (int k = 0; k < 3; ++k) b.run_until(b.next_boundary());
+  };
+
+  // A block that kept its trims through the reset: the budget and the
+  // limiting loop of every run since, with the trims the model had then
+  int  visible_trims = 0;
+  auto replay_kept   = [&](const char* what, CapModel kept, size_t from) {
+    const auto& periods = b.periods();
+    for (size_t k = from; k < periods.size(); ++k) {
+      const auto& period = periods[k];
+      CapResult   result = kept.run(period.held, period.limits, period.want.alloc.min_feasible);
+      if (result.budget != period.want.cap.budget || result.limiting_loop != period.want.cap.limiting_loop) {
+        h.info("%s: with the trims kept, the run at boundary %" PRIu64 " would read BUDGET 0x%05x LIMITING_LOOP %u, "
+               "the model gives 0x%05x and %u",
+               what, period.boundary, result.budget, result.limiting_loop, period.want.cap.budget,
+               period.want.cap.limiting_loop);
+        ++visible_trims;
+        return;
+      }
+    }
+    h.info("%s: trims kept through the reset would not have shown in %zu runs", what, periods.size() - from);
+  };
+
+  // Expected reset values
+  auto expect = [&](const char* what, ApbResult result, uint32_t mask, uint32_t want, const char* name, int core) {
+    uint32_t value = result.data & mask;
+    if (result.slverr) h.fail("%s: %s read with PSLVERR", what, name);
+    if (value == want) return;
+    if (core < 0) {
+      h.fail("%s: %s reads 0x%08x, reset value 0x%08x", what, name, value, want);
+    } else {
+      h.fail("%s: %s of core %d reads 0x%08x, reset value 0x%08x", what, name, core, value, want);
+    }
+  };
+
+  // Ports in cycle 0, registers from the first cycle on, the first run
+  auto after_reset = [&](const char* what) {
+    if (b.now() != 0) h.fail("%s: checks start in cycle %" PRIu64 " after reset", what, b.now());
+    for (int c = 0; c < n; ++c) {
+      if (h.throttle(c) != 0 || h.ratio(c) != kBootRatio || h.ratio_req(c) || h.stretch(c))
+        h.fail("%s: core %d in cycle 0 shows throttle_o %u, ratio_o %u, ratio_req_o %d, stretch_o %d", what, c,
+               h.throttle(c), h.ratio(c), h.ratio_req(c), h.stretch(c));
+    }
+    if (h.rail_vcode() != kBootCode || h.rail_req() || h.irq())
+      h.fail("%s: cycle 0 shows rail_vcode_o %u, rail_req_o %d, irq_o %d", what, h.rail_vcode(), h.rail_req(), h.irq());
+
+    // The first run's budget appears in cycle 9 at the earliest, and its
+    // target set after that
+    expect(what, h.read(MVP_BUDGET), 0xFFFFFFFFu, 0, "BUDGET", -1);
+    expect(what, h.read(MVP_CAP_STATUS), 0xFFFFFFFFu, MVP_CAP_STATUS_RESET, "CAP_STATUS", -1);
+    for (int c = 0; c < n; ++c)
+      expect(what, h.read(MVP_CORE_REG(c, MVP_ALLOC_STATUS)), 0xFFFFFFFFu, MVP_ALLOC_STATUS_RESET, "ALLOC_STATUS", c);
+    uint64_t early = b.now();
+
+    // The first run's MF and granted sum are zero too
+    expect(what, h.read(MVP_GRANTED_SUM), 0xFFFFFFFFu, 0, "GRANTED_SUM", -1);
+    expect(what, h.read(MVP_MIN_FEASIBLE), 0xFFFFFFFFu, 0, "MIN_FEASIBLE", -1);
+    expect(what, h.read(MVP_STATUS), kStFloor | kStCap, 0, "STATUS.FLOOR_CONFLICT and CAP", -1);
+    expect(what, h.read(MVP_TIME), 0xFFFFFFFFu, MVP_TIME_RESET, "TIME", -1);
+
+    // First run against the model, which was reset with the block
+    size_t before = b.periods().size();
+    b.to_quiet();
+    if (b.periods().size() != before + 1 || b.periods().back().boundary != 0) {
+      h.fail("%s: the run of the boundary in cycle 0 was not checked", what);
+      return;
+    }
+    const auto& first = b.periods().back();
+    uint64_t    held  = 0;
+    for (int c = 0; c < n; ++c) held |= first.in.act_sum[c] | first.in.leak[c];
+    if (held != 0 || first.dyn_sum != 0) h.fail("%s: held set of the first boundary not zero", what);
+    h.info("%s: reset values read up to cycle %" PRIu64 ", first run BUDGET 0x%05x CAP_STATUS 0x%03x, model 0x%05x "
+           "with loop %u",
+           what, early, first.budget, first.cap_status, first.want.cap.budget, first.want.cap.limiting_loop);
+
+    // Settings written before the reset
+    expect(what, b.read(MVP_CTRL), 0xFFFFFFFFu, MVP_CTRL_RESET, "CTRL", -1);
+    expect(what, b.read(MVP_COMMIT), 0xFFFFFFFFu, MVP_COMMIT_RESET, "COMMIT", -1);
+    expect(what, b.read(MVP_PERIOD), 0xFFFFFFFFu, MVP_PERIOD_RESET, "PERIOD", -1);
+    expect(what, b.read(MVP_IRQ_EN), 0xFFFFFFFFu, MVP_IRQ_EN_RESET, "IRQ_EN", -1);
+    expect(what, b.read(MVP_WINDOW_CFG), 0xFFFFFFFFu, MVP_WINDOW_CFG_RESET, "WINDOW_CFG", -1);
+    const std::array<uint32_t, MVP_LIMIT_WORDS> resets = {
+        MVP_LIM_SHORT_LIMIT_RESET, MVP_LIM_LONG_LIMIT_RESET,  MVP_LIM_THERMAL_LIMIT_RESET,
+        MVP_LIM_PEAK_CURRENT_RESET, MVP_LIM_CURRENT_HYST_RESET, MVP_LIM_BUDGET_MAX_RESET,
+        MVP_LIM_SHORT_GAIN_RESET,  MVP_LIM_LONG_GAIN_RESET,   MVP_LIM_THERMAL_GAIN_RESET,
+        MVP_LIM_SHORT_MARGIN_RESET, MVP_LIM_LONG_MARGIN_RESET, MVP_LIM_THERMAL_MARGIN_RESET};
+    for (unsigned w = 0; w < MVP_LIMIT_WORDS; ++w) {
+      bool     removed = !h.build().current_limit_en && (w == MVP_LIM_PEAK_CURRENT || w == MVP_LIM_CURRENT_HYST);
+      uint32_t reset   = removed ? 0 : resets[w];
+      char     name[32];
+      snprintf(name, sizeof(name), "LIMIT_SHADOW[%u]", w);
+      expect(what, b.read(MVP_LIMIT_SHADOW(w)), 0xFFFFFFFFu, reset, name, -1);
+      snprintf(name, sizeof(name), "LIMIT_ACTIVE[%u]", w);
+      expect(what, b.read(MVP_LIMIT_ACTIVE(w)), 0xFFFFFFFFu, reset, name, -1);
+    }
+    for (int c = 0; c < n; ++c)
+      expect(what, b.read(MVP_CORE_REG(c, MVP_CORE_REQ)), 0xFFFFFFFFu, kCoreReqReset, "CORE_REQ", c);
+
+    // Software mode after reset, so every target is CORE_REQ.RATIO at reset
+    const unsigned request = MVP_FIELD_GET(kCoreReqReset, MVP_CORE_REQ_RATIO);
+    b.wait_for([](Harness& hh) { return hh.boot_done(); }, 20000, "boot");
+    for (int c = 0; c < n; ++c) {
+      unsigned target = MVP_FIELD_GET(b.read(MVP_CORE_REG(c, MVP_DVFS_STATUS)).data, MVP_DVFS_STATUS_TARGET);
+      if (target != request)
+        h.fail("%s: DVFS_STATUS.TARGET of core %d is %u after the resynchronization, %u in software mode", what, c,
+               target, request);
+    }
+  };
+
+  const std::vector<ResetCase> cases = {
+      {"minimum feasible budget", ResetPoint::kMinFeasible},
+      {"capping run", ResetPoint::kCapping},
+      {"budget out, trims pending", ResetPoint::kTrims},
+      {"rail code search", ResetPoint::kSearch},
+      {"final check", ResetPoint::kFinalCheck},
+      {"publication cycle", ResetPoint::kPublication},
+      {"boundary with a limit commit pending", ResetPoint::kBoundary},
+  };
+  int         rounds = 0;
+  CapModel    kept;
+  size_t      kept_from = 0;
+  std::string kept_what;
+  for (size_t r = 0; r < cases.size(); ++r) {
+    const ResetCase& item = cases[r];
+    arm_active();
+    if (r > 0) replay_kept(kept_what.c_str(), kept, kept_from);
+    arm_tight();
+
+    // Marks of the run before, which was checked against the model
+    const uint64_t boundary = b.now();
+    const uint64_t before   = b.periods().back().boundary;
+    if (before + 3 * kInterval != boundary || b.cap_model().cap_level() == 0) {
+      h.fail("%s: run before the reset not checked at boundary %" PRIu64 ", or no cap level to reset", item.name,
+             boundary - 3 * kInterval);
+      continue;
+    }
+    int64_t change = first_after(level_changes, before, before + kResultRead);
+    int64_t rise   = first_after(irq_rises, before, before + kResultRead);
+    if (change < 0 || rise < 0) {
+      h.fail("%s: the run at boundary %" PRIu64 " showed no cap level change or no floor-conflict interrupt",
+             item.name, before);
+      continue;
+    }
+    uint64_t change_at = static_cast<uint64_t>(change) - before;
+    uint64_t rise_at   = static_cast<uint64_t>(rise) - before;
+
+    // Reset cycle after the boundary
+    uint64_t offset = 0;
+    switch (item.point) {
+      case ResetPoint::kMinFeasible: offset = 2; break;
+      case ResetPoint::kCapping: offset = change_at - 4; break;
+      case ResetPoint::kTrims: offset = change_at + 1; break;
+      case ResetPoint::kSearch: offset = (change_at + rise_at) / 2; break;
+      case ResetPoint::kFinalCheck: offset = rise_at - 5; break;
+      case ResetPoint::kPublication: offset = rise_at - 2; break;
+      case ResetPoint::kBoundary: offset = 3 * kInterval; break;
+    }
+    if (item.point == ResetPoint::kBoundary) {
+      b.commit_limits(active);
+      b.run_until(b.next_boundary());
+      if (b.now() != boundary + offset) h.fail("%s: next boundary in cycle %" PRIu64, item.name, b.now());
+    } else {
+      while (b.now() < boundary + offset) h.step();
+    }
+
+    // Where the reset fell, from the ports of this run
+    uint64_t at        = b.now();
+    bool     changed   = first_after(level_changes, boundary, at) >= 0;
+    bool     published = first_after(irq_rises, boundary, at) >= 0 || h.irq();
+    bool     placed    = true;
+    switch (item.point) {
+      case ResetPoint::kMinFeasible:
+      case ResetPoint::kCapping: placed = !changed; break;
+      case ResetPoint::kTrims:
+      case ResetPoint::kSearch:
+      case ResetPoint::kFinalCheck:
+      case ResetPoint::kPublication: placed = changed && !published; break;
+      case ResetPoint::kBoundary: placed = true; break;
+    }
+    if (!placed)
+      h.fail("%s: reset in cycle %" PRIu64 " after the boundary found the cap level %s and the target set %s",
+             item.name, offset, changed ? "changed" : "unchanged", published ? "published" : "not published");
+
+    unsigned level  = h.throttle(0);
+    int      length = r % 2 == 0 ? 1 : p.uniform(2, 6);
+    kept            = b.cap_model();
+    h.info("%s: run before changed the cap level in cycle %" PRIu64 " and raised irq_o in cycle %" PRIu64
+           " after its boundary; reset of %d cycles in cycle %" PRIu64 " after the boundary, throttle_o %u, model "
+           "trims %" PRId64 " %" PRId64 " %" PRId64,
+           item.name, change_at, rise_at, length, offset, level, kept.trim(0), kept.trim(1), kept.trim(2));
+    if (level == 0) h.fail("%s: throttle_o already 0 before the reset", item.name);
+
+    b.reset(length);
+    level_changes.clear();
+    irq_rises.clear();
+    last_level = 0;
+    last_irq   = false;
+    kept_from  = b.periods().size();
+    kept_what  = std::string("reset in the ") + item.name;
+    after_reset(kept_what.c_str());
+    ++rounds;
+  }
+
+  // The runs after the last reset under the short loop
+  arm_active();
+  replay_kept(kept_what.c_str(), kept, kept_from);
+
+  h.info("%d of %zu resets checked, %d of them with trims that would show in a later run if kept", rounds, cases.size(),
+         visible_trims);
+  if (visible_trims < rounds)
+    h.fail("%d resets left trims that no checked run after them would show", rounds - visible_trims);
+  b.finish("control_reset_mid_run", 8 * static_cast<int>(cases.size()));
+}

@@ -142,7 +142,18 @@ cycle 0 of the last interval of the period, rebuilt from the first cycle of
 each rail handshake with both the request and the acknowledge high. MAX_TEMP
 is that of the boundary cycle in the telemetry model. The V/F group is the
 old one unless a read of COMMIT in the run's first cycle shows COMMIT.VF
-clear after a commit.
+clear after a commit. After a reset of the block the model starts again with
+zero trims, cap level 0, the reset limit group and V/F group and a zero held
+set at the boundary in cycle 0.
+
+The interface datasheet gives only the latest cycle of MF and of the
+publication, so control_reset_mid_run places its resets from the run before.
+The cap level change on ``throttle_o`` of that run follows its budget, and the
+rise of ``irq_o`` with IRQ_EN.FLOOR_CONFLICT follows its publication. The test
+fails when the ports show a reset on the wrong side of either mark. The stages
+between the budget and the publication are not seen at the ports, so a reset
+in the rail code search is placed midway between the two marks and a reset in
+the final check three cycles before the publication.
 
 The evaluator model rebuilds both tables from the steps of the evaluator
 datasheet (Table Contents) in double precision and evaluates the datasheet's
@@ -305,6 +316,15 @@ control_table_shapes           V/F tables with flat runs, one step at the top, o
 control_zero_leak_search       LEAK_L0 at 0 and LEAK_COEF.V at 0x7FFF, searches from a held code of
                                120 that reach 75 codes or more above it, every control result and
                                the sequencer targets against the model
+control_reset_mid_run          Reset during the minimum feasible budget, the capping run, the
+                               cycles between the budget and the trims, the rail code search, the
+                               final check and the publication cycle, and in a boundary cycle with
+                               a limit commit pending, with the budget at MF, a floor conflict and
+                               the cap level rising. Ports at their reset values in cycle 0,
+                               BUDGET, CAP_STATUS and ALLOC_STATUS from a read set up in cycle 0,
+                               the limit group, CORE_REQ and the other control registers after it,
+                               and the first run and every later run against the control model
+                               reset with the block, under a short loop whose budget shows its trim
 regs_residency_sources         Every residency counter of every core against a cycle model of the
                                cause, each source alone and overlapping, clear while counting,
                                counters absent in the minimal build
@@ -771,8 +791,8 @@ regs_*                         ``c_lock_refuses``, ``c_vf_pending_refuses``,
                                ``c_reset_in_access``, ``c_energy_read_race``
 ============================== ======================================================================
 
-``throttle_merge`` was added after the coverage run above, and the points it
-reaches have not been measured.
+``throttle_merge`` and ``control_reset_mid_run`` were added after the coverage
+run above, and the points they reach have not been measured.
 
 Mutants
 =======

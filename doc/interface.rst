@@ -364,7 +364,13 @@ LEAK_REF            15:8    V0                      B4    Voltage code
 WINDOW_CFG          4:0     SHORT_SHIFT             08    2^n intervals
 WINDOW_CFG          12:8    LONG_SHIFT              0E    2^n intervals
 WINDOW_CFG          31:16   POWER_SCALE             0100  Estimator scale
+PKG_POWER           19:0    POWER                   00000 Power format
+PKG_CURRENT         19:0    CURRENT                 00000 Current format
+SHORT_AVG, LONG_AVG 19:0    AVERAGE                 00000 Power format
 ENERGY_LO/HI        31:0    ENERGY                  0     Energy counter
+BUDGET              19:0    BUDGET                  00000 Power format
+GRANTED_SUM         19:0    SUM                     00000 Power format
+MIN_FEASIBLE        19:0    MF                      00000 Power format
 CAP_STATUS          2:0     CAP_LEVEL               0     Cap throttle level
 CAP_STATUS          5:4     LIMITING_LOOP           0     0 none, 1 short,
                                                           2 long, 3 thermal

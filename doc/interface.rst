@@ -961,7 +961,9 @@ dynamic power, leakage, stale flag and ratio, the package power and current,
 both averages, and the rail code of that interval, together with MAX_TEMP of
 the boundary cycle. The control path reads only the held set. The per-core
 registers ACT_SUM_LO, ACT_SUM_HI, DYN_POWER and LEAK_POWER read the held set,
-so with ``PERIOD_M1 = 0`` they show the results of every interval.
+so with ``PERIOD_M1 = 0`` they show the results of every interval. The
+boundary in the first cycle after reset copies the reset values of the
+interval results, so these registers read zero until the next boundary.
 
 Control Path
 ============

@@ -585,7 +585,9 @@ In the last ``make formal`` with two jobs on the shared eight-core machine the
 sequencer proof took 8 min 54 s (7 min 57 s of process time) and every other
 run at most 3 min 38 s, so with one job per run the target takes as long as
 the sequencer proof. In ``make formal-extra`` the top-level proof took
-18 min 22 s (14 min 53 s of process time).
+18 min 22 s (14 min 53 s of process time), and the two covers, run on the
+present scripts on a machine loaded with two layout flows, 11 min 16 s and
+11 min 53 s.
 
 All runs are at two cores. The sequencer's invariants are written for any
 core count, and the unit and top-level simulations check them at 2 to 16

@@ -533,6 +533,16 @@ applied in the next cycle. A target below it is applied once the present
 level has been on ``throttle_o`` for at least ``DWELL + 1`` cycles, and it
 goes straight to the target.
 
+DWELL, CURRENT_LEVEL and HOT_THROTTLE reach the arbiters in the cycle after
+the access cycle of the write that sets them. After a write whose access
+cycle is A, cycle A+1 is the first that the arbiters decide with the new
+values, so ``throttle_o`` and CAUSE can first follow them in cycle A+2. The
+cycles that the present level has been on ``throttle_o`` are counted
+independently of DWELL, and a new DWELL therefore also applies to the level
+already applied. For example, a level that has been on ``throttle_o`` since
+cycle A-1 or earlier, with a lower target held back by DWELL = 16, falls in
+cycle A+2 after a write of DWELL = 1.
+
 THROTTLE_STATUS.CAUSE names the first source, in the order droop, current,
 thermal, cap, that is active. Droop is active while either level's state is
 set, and another source while its request is non-zero. The cause is zero when

@@ -946,11 +946,16 @@ and LONG_AVG read ``A >> 20``. The energy counter adds P_PKG, wrapping at
 2^64, and both halves change in the same cycle. PKG_POWER, PKG_CURRENT, the
 averages, ENERGY and INTERVAL_STATUS read the new values from cycle 561.
 
-The peak-current throttle turns on when I is above PEAK_CURRENT and off when
-I is below ``PEAK_CURRENT - CURRENT_HYST`` (zero when the hysteresis is
-larger). While it is on, the current source of every core's throttle arbiter
-requests THROTTLE_CFG.CURRENT_LEVEL from cycle 561, and CAP_STATUS.CURRENT_THROTTLE
-is set. STATUS.CURRENT is set when it turns on.
+The peak-current throttle is updated in cycle 560 with the other results. It
+turns on when I is above PEAK_CURRENT, turns off when I is below
+``PEAK_CURRENT - CURRENT_HYST`` (zero when the hysteresis is larger), and
+otherwise keeps its state. The new state holds from cycle 561 of the interval
+to cycle 560 of the next. While it is on, the current source of every core's
+throttle arbiter requests THROTTLE_CFG.CURRENT_LEVEL, and
+CAP_STATUS.CURRENT_THROTTLE is set. A read of CAP_STATUS whose first access
+cycle is 560 therefore shows the state before the update, and one whose
+first access cycle is 561 shows the new state. STATUS.CURRENT is set when the
+throttle turns on and reads set from cycle 561.
 
 INTERVAL_STATUS.BUSY_END is the cycle of the interval in which the package
 power and current became final.

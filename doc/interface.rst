@@ -1282,6 +1282,25 @@ A run that raises the level sets STATUS.CAP.
 Timing and reset
 ~~~~~~~~~~~~~~~~
 
+The run of a control period whose boundary is cycle b starts in cycle
+t = b + D. D depends only on N and on whether every CORE_REQ.WEIGHT is zero,
+as the allocator samples them in cycle b + 1. It is given in the table below.
+
+=========================== == == == == == == == == == == == == == == ==
+N                           2  3  4  5  6  7  8  9  10 11 12 13 14 15 16
+=========================== == == == == == == == == == == == == == == ==
+D, some weight above zero   21 21 24 25 28 29 31 34 35 38 39 42 43 46 47
+D, every weight zero        20 21 23 25 27 29 31 33 35 37 39 41 43 45 47
+=========================== == == == == == == == == == == == == == == ==
+
+D is the same with and without ``CURRENT_LIMIT_EN``, in the first period
+after reset, and in a period that abandons the previous allocation run. The
+allocator's evaluator requests before MF wait only for the leakage unit,
+whose requests follow the same schedule in every interval, so D does not
+depend on data or APB traffic. The weights matter because the allocator asks
+the evaluator for the weight reciprocal only when their sum is not zero.
+MIN_FEASIBLE shows the MF of the run from cycle t.
+
 Every run takes the same number of cycles. For a run that starts in cycle t,
 the results appear in the cycles listed below.
 
@@ -1290,9 +1309,16 @@ Result                                       First cycle
 ============================================ ===========================
 BUDGET, CAP_STATUS.LIMITING_LOOP, CAP_LEVEL  t + 8
 Budget to the allocator (one cycle)          t + 8
-Cap level rise (one cycle, sets STATUS.CAP)  t + 8
+Cap throttle source at every arbiter         t + 8
+STATUS.CAP after a rise                      t + 9
 Trims                                        t + 12
 ============================================ ===========================
+
+The cap throttle source changes only in cycle t + 8, and it requests the
+level that CAP_STATUS.CAP_LEVEL shows in the same cycle. When the new level
+raises a core's target above its applied level, the target is on
+``throttle_o`` from cycle t + 9. A target that falls is applied under the
+DWELL rule (see *Throttle arbitration*).
 
 The held set and the active limit group must not change from cycle t to
 cycle t + 11, and the next run must not start before cycle t + 12. After

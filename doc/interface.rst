@@ -539,6 +539,16 @@ applied in the next cycle. A target below it is applied once the present
 level has been on ``throttle_o`` for at least ``DWELL + 1`` cycles, and it
 goes straight to the target.
 
+DWELL, CURRENT_LEVEL and HOT_THROTTLE reach the arbiters in the cycle after
+the access cycle of the write that sets them. After a write whose access
+cycle is A, cycle A+1 is the first that the arbiters decide with the new
+values, so ``throttle_o`` and CAUSE can first follow them in cycle A+2. The
+cycles that the present level has been on ``throttle_o`` are counted
+independently of DWELL, and a new DWELL therefore also applies to the level
+already applied. For example, a level that has been on ``throttle_o`` since
+cycle A-1 or earlier, with a lower target held back by DWELL = 16, falls in
+cycle A+2 after a write of DWELL = 1.
+
 THROTTLE_STATUS.CAUSE names the first source, in the order droop, current,
 thermal, cap, that is active. Droop is active while either level's state is
 set, and another source while its request is non-zero. The cause is zero when
@@ -943,11 +953,16 @@ and LONG_AVG read ``A >> 20``. The energy counter adds P_PKG, wrapping at
 2^64, and both halves change in the same cycle. PKG_POWER, PKG_CURRENT, the
 averages, ENERGY and INTERVAL_STATUS read the new values from cycle 561.
 
-The peak-current throttle turns on when I is above PEAK_CURRENT and off when
-I is below ``PEAK_CURRENT - CURRENT_HYST`` (zero when the hysteresis is
-larger). While it is on, the current source of every core's throttle arbiter
-requests THROTTLE_CFG.CURRENT_LEVEL from cycle 561, and CAP_STATUS.CURRENT_THROTTLE
-is set. STATUS.CURRENT is set when it turns on.
+The peak-current throttle is updated in cycle 560 with the other results. It
+turns on when I is above PEAK_CURRENT, turns off when I is below
+``PEAK_CURRENT - CURRENT_HYST`` (zero when the hysteresis is larger), and
+otherwise keeps its state. The new state holds from cycle 561 of the interval
+to cycle 560 of the next. While it is on, the current source of every core's
+throttle arbiter requests THROTTLE_CFG.CURRENT_LEVEL, and
+CAP_STATUS.CURRENT_THROTTLE is set. A read of CAP_STATUS whose first access
+cycle is 560 therefore shows the state before the update, and one whose
+first access cycle is 561 shows the new state. STATUS.CURRENT is set when the
+throttle turns on and reads set from cycle 561.
 
 INTERVAL_STATUS.BUSY_END is the cycle of the interval in which the package
 power and current became final.
@@ -1276,6 +1291,25 @@ A run that raises the level sets STATUS.CAP.
 Timing and reset
 ~~~~~~~~~~~~~~~~
 
+The run of a control period whose boundary is cycle b starts in cycle
+t = b + D. D depends only on N and on whether every CORE_REQ.WEIGHT is zero,
+as the allocator samples them in cycle b + 1. It is given in the table below.
+
+=========================== == == == == == == == == == == == == == == ==
+N                           2  3  4  5  6  7  8  9  10 11 12 13 14 15 16
+=========================== == == == == == == == == == == == == == == ==
+D, some weight above zero   21 21 24 25 28 29 31 34 35 38 39 42 43 46 47
+D, every weight zero        20 21 23 25 27 29 31 33 35 37 39 41 43 45 47
+=========================== == == == == == == == == == == == == == == ==
+
+D is the same with and without ``CURRENT_LIMIT_EN``, in the first period
+after reset, and in a period that abandons the previous allocation run. The
+allocator's evaluator requests before MF wait only for the leakage unit,
+whose requests follow the same schedule in every interval, so D does not
+depend on data or APB traffic. The weights matter because the allocator asks
+the evaluator for the weight reciprocal only when their sum is not zero.
+MIN_FEASIBLE shows the MF of the run from cycle t.
+
 Every run takes the same number of cycles. For a run that starts in cycle t,
 the results appear in the cycles listed below.
 
@@ -1284,9 +1318,16 @@ Result                                       First cycle
 ============================================ ===========================
 BUDGET, CAP_STATUS.LIMITING_LOOP, CAP_LEVEL  t + 8
 Budget to the allocator (one cycle)          t + 8
-Cap level rise (one cycle, sets STATUS.CAP)  t + 8
+Cap throttle source at every arbiter         t + 8
+STATUS.CAP after a rise                      t + 9
 Trims                                        t + 12
 ============================================ ===========================
+
+The cap throttle source changes only in cycle t + 8, and it requests the
+level that CAP_STATUS.CAP_LEVEL shows in the same cycle. When the new level
+raises a core's target above its applied level, the target is on
+``throttle_o`` from cycle t + 9. A target that falls is applied under the
+DWELL rule (see *Throttle arbitration*).
 
 The held set and the active limit group must not change from cycle t to
 cycle t + 11, and the next run must not start before cycle t + 12. After

@@ -1177,7 +1177,8 @@ makes at most 21 requests per run. Its requests wait while the leakage unit
 uses the evaluator, at most 17 cycles in each interval. The latest cycles of a
 run are given in the table below for N cores, evaluator waits included. Here
 start is the first cycle of the run and budget the cycle in which the capping
-controller's answer arrives.
+controller's answer arrives. The exact cycle of MF, which starts the capping
+run, is given in *Capping* (*Timing and reset*).
 
 ======================================== =================== =================
 Event                                    Latest cycle        At 16 cores

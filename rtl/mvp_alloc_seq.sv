@@ -488,6 +488,19 @@ module mvp_alloc_seq
   // Request register empty for the weight reciprocal
   `MVP_ASSERT(a_weights_post_free, phase_q[PhasePrep] && slot_flags_q.prep_end |-> eval_free_i,
               clk_i, rst_ni)
+
+  // Request register empty for the pool reciprocal
+  `MVP_ASSERT(a_freed_post_free,
+              phase_q[PhaseRecip] && !freed_ready_q && slot_flags_q.zero |-> eval_free_i, clk_i,
+              rst_ni)
+
+  // Weight reciprocal back before the floor context
+  `MVP_ASSERT(a_weights_back, phase_q[PhaseBase] && (context_q != CtxMin) |-> weights_ready_q,
+              clk_i, rst_ni)
+
+  // Cost of the last step turn written before the turn ends
+  `MVP_ASSERT(a_step_fit_drained, phase_q[PhaseStepFit] && slot_flags_q.turn_past |-> cost_idle_i,
+              clk_i, rst_ni)
 `endif
 
   // ==========================================================================

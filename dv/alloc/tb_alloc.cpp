@@ -38,6 +38,7 @@ constexpr uint32_t kPowerMax    = (1u << 20) - 1;
 constexpr int      kLeakBurst   = 17;   // leakage-unit requests per interval
 constexpr int      kMaxRequests = 21;   // allocator requests per run
 constexpr int      kDetail      = 6;    // failures printed in full per case
+constexpr int      kSeqChecks   = 4;    // sequencer assertion conditions on seq_checks_o
 
 // Packed layouts of the mvp_pkg types on the ports
 constexpr int kHeldCoreBase = 100;  // core[0] above rail, max_temp, averages, package
@@ -165,6 +166,7 @@ class Bench {
   uint64_t          runs() const { return runs_; }
   uint64_t          cycle() const { return cycle_; }
   uint64_t          carried() const { return carried_; }
+  const std::array<uint64_t, kSeqChecks>& seq_checks() const { return seq_checks_; }
 
   int uniform(int low, int high) { return std::uniform_int_distribution<int>(low, high)(rng_); }
   uint64_t uniform64(uint64_t low, uint64_t high) {
@@ -464,6 +466,8 @@ class Bench {
   void observe() {
     // Outputs are defined only once a rising edge has passed in reset
     if (cycle_ == 0) return;
+    for (int k = 0; k < kSeqChecks; ++k)
+      if ((top_->seq_checks_o >> k) & 1u) ++seq_checks_[k];
     if (top_->rsp_valid_o && sweeping_) {
       uint32_t rsp    = static_cast<uint32_t>(top_->rsp_o);
       uint32_t client = (rsp >> (kRspResultW + kReqTagW)) & 1u;
@@ -600,6 +604,7 @@ class Bench {
   bool                      leak_sent_  = false;
   bool                      leak_force_ = false;
   uint64_t                  carried_    = 0;  // runs begun with a request of the run before waiting
+  std::array<uint64_t, kSeqChecks> seq_checks_{};  // cycles in each condition of seq_checks_o
 };
 
 // ============================================================================
@@ -1001,6 +1006,19 @@ void case_random(Bench& b, int runs) {
   b.end_case();
 }
 
+// Each timing assertion of the sequencer must have met its condition, or the
+// run shows nothing about it
+void check_seq_conditions(Bench& b) {
+  static const char* const kNames[kSeqChecks] = {"prep phase ends", "base cycles after the minimum context",
+                                                 "pool reciprocal posts", "last step turns ended"};
+  const auto& count = b.seq_checks();
+  printf("INFO sequencer assertions: %s %" PRIu64 ", %s %" PRIu64 ", %s %" PRIu64 ", %s %" PRIu64 "\n", kNames[0],
+         count[0], kNames[1], count[1], kNames[2], count[2], kNames[3], count[3]);
+  b.begin_case("sequencer_conditions");
+  for (int k = 0; k < kSeqChecks; ++k)
+    if (count[k] == 0) b.fail("no %s, so its assertion was never tried", kNames[k]);
+}
+
 }  // namespace
 
 // ============================================================================
@@ -1027,6 +1045,7 @@ int main(int argc, char** argv) {
     case_floor_conflict(bench);
     case_abandon(bench);
     case_random(bench, runs);
+    check_seq_conditions(bench);
   } catch (const std::exception& error) {
     printf("FAIL N=%d seed=%" PRIu64 ": stopped: %s\n", kCores, seed, error.what());
     bench.fail("stopped: %s", error.what());

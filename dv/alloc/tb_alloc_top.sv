@@ -4,6 +4,7 @@
 
 module tb_alloc_top
   import mvp_pkg::*;
+  import mvp_alloc_pkg::*;
 #(
     parameter int unsigned NUM_CORES = 16
 ) (
@@ -30,7 +31,8 @@ module tb_alloc_top
     output logic                        alloc_req_ready_o,
     output eval_req_t                   alloc_req_o,
     output logic                        rsp_valid_o,
-    output eval_rsp_t                   rsp_o
+    output eval_rsp_t                   rsp_o,
+    output logic        [          3:0] seq_checks_o
 );
 
   logic      [EvalClients-1:0] req_valid;
@@ -80,5 +82,22 @@ module tb_alloc_top
       .granted_sum_o       (granted_sum_o),
       .floor_conflict_o    (floor_conflict_o)
   );
+
+  // Conditions of the sequencer's timing assertions, counted by the bench:
+  // the end of the prep phase, a base pass after the minimum context, the
+  // pool reciprocal post and the end of the last step turn
+  phase_set_t     seq_phase;
+  slot_flags_t    seq_flags;
+  alloc_context_e seq_context;
+
+  assign seq_phase       = u_budget_alloc.u_seq.phase_q;
+  assign seq_flags       = u_budget_alloc.u_seq.slot_flags_q;
+  assign seq_context     = u_budget_alloc.u_seq.context_q;
+
+  assign seq_checks_o[0] = seq_phase[PhasePrep] && seq_flags.prep_end;
+  assign seq_checks_o[1] = seq_phase[PhaseBase] && (seq_context != CtxMin);
+  assign seq_checks_o[2] = seq_phase[PhaseRecip] && !u_budget_alloc.u_seq.freed_ready_q
+      && seq_flags.zero;
+  assign seq_checks_o[3] = seq_phase[PhaseStepFit] && seq_flags.turn_past;
 
 endmodule

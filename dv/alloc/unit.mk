@@ -1,5 +1,5 @@
 # ============================================================================
-# unit.mk : budget allocator testbench, 2, 4 and 16 cores
+# unit.mk : budget allocator testbench and sequencer proof
 # ============================================================================
 
 ALLOC_DIR     := $(MVP_ROOT)/dv/alloc
@@ -37,3 +37,23 @@ test-alloc-$(1):
 	done; exit $$$$status
 endef
 $(foreach cores,$(ALLOC_CORES),$(eval $(call ALLOC_RULES,$(cores))))
+
+# ----------------------------------------------------------------------------
+# Sequencer timing invariants at two cores, proved with SymbiYosys
+# ----------------------------------------------------------------------------
+# Each task passes only when sby exits cleanly and its status reads PASS
+ALLOC_FORMAL_BUILD   := $(BUILD)/formal-alloc
+ALLOC_FORMAL_TARGETS := formal-alloc-prove formal-alloc-cover
+
+.PHONY: formal-alloc $(ALLOC_FORMAL_TARGETS)
+
+formal-alloc: $(ALLOC_FORMAL_TARGETS)
+
+$(ALLOC_FORMAL_TARGETS): formal-alloc-%:
+	mkdir -p $(ALLOC_FORMAL_BUILD)
+	sed -e 's#@MVP_ROOT@#$(MVP_ROOT)#g' $(ALLOC_DIR)/alloc_seq.sby > $(ALLOC_FORMAL_BUILD)/$*.sby
+	cd $(ALLOC_FORMAL_BUILD) && \
+	  timeout $(FORMAL_TIMEOUT) $(SBY) -f -d $* $*.sby $* > $*.log 2>&1; \
+	  status=$$?; grep -E 'summary|DONE' $(ALLOC_FORMAL_BUILD)/$*.log; \
+	  test $$status -eq 0 && grep -q '^PASS' $(ALLOC_FORMAL_BUILD)/$*/status \
+	  || { echo "$@: not proved, see $(ALLOC_FORMAL_BUILD)/$*.log"; exit 1; }

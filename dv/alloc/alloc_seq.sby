@@ -1,0 +1,39 @@
+# ============================================================================
+# alloc_seq.sby : allocator sequencer timing invariants at two cores
+# ============================================================================
+
+[tasks]
+prove
+cover
+
+[options]
+prove: mode prove
+cover: mode cover
+cover: depth 30
+cover: vcd off
+
+[engines]
+prove: abc pdr
+cover: smtbmc bitwuzla
+
+[script]
+read_slang -D FORMAL -G NUM_CORES=2 --top mvp_fv_alloc_seq -I @MVP_ROOT@/rtl @MVP_ROOT@/rtl/mvp_pkg.sv @MVP_ROOT@/dv/formal/mvp_fv_clock_gate.sv @MVP_ROOT@/rtl/mvp_func_eval_table.sv @MVP_ROOT@/rtl/mvp_func_eval.sv @MVP_ROOT@/rtl/mvp_alloc_pkg.sv @MVP_ROOT@/rtl/mvp_alloc_cost.sv @MVP_ROOT@/rtl/mvp_alloc_share.sv @MVP_ROOT@/rtl/mvp_alloc_leak.sv @MVP_ROOT@/rtl/mvp_alloc_cores.sv @MVP_ROOT@/rtl/mvp_alloc_table.sv @MVP_ROOT@/rtl/mvp_alloc_seq.sv @MVP_ROOT@/rtl/mvp_budget_alloc.sv @MVP_ROOT@/dv/alloc/mvp_fv_alloc_seq.sv
+hierarchy -top mvp_fv_alloc_seq
+proc
+
+# Early returns in table functions unroll into mux chains with undefined
+# inputs. The RTL assigns no X, so these inputs are unreachable.
+opt_expr -keepdc -mux_bool -mux_undef
+opt_clean
+
+# Clock-gate latches to clock enables, so one global clock remains
+opt -keepdc -fast -nosdff -nodffe
+formalff -declockgate
+opt_clean
+select -assert-none t:$dlatch t:$adlatch t:$sr %u %u
+
+# Assertions left for the solver, and the covers of their conditions
+prove: chformal -cover -remove
+select -assert-count 4 t:$check r:FLAVOR=assert %i
+cover: select -assert-count 2 t:$check r:FLAVOR=cover %i
+prep -top mvp_fv_alloc_seq

@@ -1,0 +1,168 @@
+// ============================================================================
+// mvp_fv_alloc_seq.sv : allocator sequencer timing invariants for a proof
+// ============================================================================
+
+module mvp_fv_alloc_seq
+  import mvp_pkg::*;
+  import mvp_alloc_pkg::*;
+#(
+    parameter int unsigned NUM_CORES = 2
+) (
+    input logic                       clk_i,
+    input logic                       rst_ni,
+    input logic                       start_i,
+    input held_set_t                  held_i,
+    input alloc_cfg_t [NUM_CORES-1:0] alloc_cfg_i,
+    input vf_group_t                  vf_active_i,
+    input logic       [         15:0] power_scale_i,
+    input logic       [         15:0] coef_v_i,
+    input power_t                     budget_i,
+    input logic                       budget_valid_i,
+    input logic                       leak_req_valid_i,
+    input eval_req_t                  leak_req_i
+);
+
+  // ==========================================================================
+  // Allocator and evaluator
+  // ==========================================================================
+  logic        [EvalClients-1:0] req_valid;
+  logic        [EvalClients-1:0] req_ready;
+  eval_req_t   [EvalClients-1:0] req;
+  logic                          rsp_valid;
+  eval_rsp_t                     rsp;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  power_t                        min_feasible;
+  logic                          min_feasible_valid;
+  target_set_t                   target;
+  logic                          target_valid;
+  ratio_t      [  NUM_CORES-1:0] alloc_ratio;
+  power_t                        granted_sum;
+  logic                          floor_conflict;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign req_valid[ClientLeak] = leak_req_valid_i;
+  assign req[ClientLeak]       = leak_req_i;
+
+  mvp_func_eval u_func_eval (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .req_valid_i(req_valid),
+      .req_ready_o(req_ready),
+      .req_i      (req),
+      .rsp_valid_o(rsp_valid),
+      .rsp_o      (rsp)
+  );
+
+  mvp_budget_alloc #(
+      .NUM_CORES(NUM_CORES)
+  ) u_budget_alloc (
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .start_i             (start_i),
+      .held_i              (held_i),
+      .alloc_cfg_i         (alloc_cfg_i),
+      .vf_active_i         (vf_active_i),
+      .power_scale_i       (power_scale_i),
+      .coef_v_i            (coef_v_i),
+      .min_feasible_o      (min_feasible),
+      .min_feasible_valid_o(min_feasible_valid),
+      .budget_i            (budget_i),
+      .budget_valid_i      (budget_valid_i),
+      .eval_req_valid_o    (req_valid[ClientAlloc]),
+      .eval_req_ready_i    (req_ready[ClientAlloc]),
+      .eval_req_o          (req[ClientAlloc]),
+      .eval_rsp_valid_i    (rsp_valid),
+      .eval_rsp_i          (rsp),
+      .target_o            (target),
+      .target_valid_o      (target_valid),
+      .alloc_ratio_o       (alloc_ratio),
+      .granted_sum_o       (granted_sum),
+      .floor_conflict_o    (floor_conflict)
+  );
+
+`ifdef FORMAL
+  // ==========================================================================
+  // Environment
+  // ==========================================================================
+  // Proofs start in reset, which is the only reset
+  logic first_cycle_q = 1'b1;
+  logic rst_seen_q;
+  logic leak_sent_q;
+
+  always_ff @(posedge clk_i) begin
+    first_cycle_q <= 1'b0;
+    rst_seen_q    <= rst_ni;
+    leak_sent_q   <= leak_req_valid_i;
+  end
+
+  m_reset_first: assume property (@(posedge clk_i) !first_cycle_q || !rst_ni);
+  m_reset_once: assume property (@(posedge clk_i) first_cycle_q || rst_ni || !rst_seen_q);
+
+  // The leakage unit is idle in reset and never requests in two cycles
+  // running (a_req_spaced in mvp_leak_eval)
+  m_leak_reset: assume property (@(posedge clk_i) rst_ni || !leak_req_valid_i);
+  m_leak_spaced: assume property (@(posedge clk_i) !(leak_sent_q && leak_req_valid_i));
+
+  // ==========================================================================
+  // Sequencer invariants
+  // ==========================================================================
+  phase_set_t     phase;
+  slot_flags_t    slot_flags;
+  alloc_context_e run_context;
+  logic           eval_free;
+  logic           freed_ready;
+  logic           cost_idle;
+  logic           weights_return;
+  logic           weights_zero;
+
+  assign phase          = u_budget_alloc.u_seq.phase_q;
+  assign slot_flags     = u_budget_alloc.u_seq.slot_flags_q;
+  assign run_context    = u_budget_alloc.u_seq.context_q;
+  assign eval_free      = u_budget_alloc.u_seq.eval_free_i;
+  assign freed_ready    = u_budget_alloc.u_seq.freed_ready_q;
+  assign cost_idle      = u_budget_alloc.u_seq.cost_idle_i;
+  assign weights_return = u_budget_alloc.u_seq.weights_return_i;
+  assign weights_zero   = u_budget_alloc.u_seq.weights_zero_i;
+
+  // Weight reciprocal of the run returned, or none needed. The sequencer's
+  // own copy is left out of synthesis, so the proof keeps one.
+  logic weights_none;
+  logic weights_ready_q;
+
+  assign weights_none = phase[PhasePrep] && slot_flags.prep_end && weights_zero;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      weights_ready_q <= 1'b0;
+    end else if (start_i) begin
+      weights_ready_q <= 1'b0;
+    end else if (weights_return || weights_none) begin
+      weights_ready_q <= 1'b1;
+    end
+  end
+
+  // Both reciprocals are posted without a check of the request register
+  a_weights_post_free: assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(phase[PhasePrep] && slot_flags.prep_end) || eval_free);
+  a_freed_post_free: assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(phase[PhaseRecip] && !freed_ready && slot_flags.zero) || eval_free);
+
+  // The first split is entered without a wait for the weight reciprocal
+  a_weights_back: assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(phase[PhaseBase] && (run_context != CtxMin)) || weights_ready_q);
+
+  // The final check leaves the last step turn without a wait for the cost
+  a_step_fit_drained: assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(phase[PhaseStepFit] && slot_flags.turn_past) || cost_idle);
+
+  // The assumptions leave runs that reach the weight reciprocal's post and
+  // the floor context. The other conditions lie too deep for a cover run, and
+  // the unit testbench counts them.
+  c_weights_post: cover property (@(posedge clk_i) disable iff (!rst_ni)
+      phase[PhasePrep] && slot_flags.prep_end);
+  c_floor_base: cover property (@(posedge clk_i) disable iff (!rst_ni)
+      phase[PhaseBase] && (run_context == CtxFloor));
+`endif
+
+endmodule

@@ -90,9 +90,9 @@ module tb_alloc_top
   slot_flags_t    seq_flags;
   alloc_context_e seq_context;
 
-  assign seq_phase       = u_budget_alloc.u_seq.phase_q;
-  assign seq_flags       = u_budget_alloc.u_seq.slot_flags_q;
-  assign seq_context     = u_budget_alloc.u_seq.context_q;
+  assign seq_phase   = u_budget_alloc.u_seq.phase_q;
+  assign seq_flags   = u_budget_alloc.u_seq.slot_flags_q;
+  assign seq_context = u_budget_alloc.u_seq.context_q;
 
   assign seq_checks_o[0] = seq_phase[PhasePrep] && seq_flags.prep_end;
   assign seq_checks_o[1] = seq_phase[PhaseBase] && (seq_context != CtxMin);

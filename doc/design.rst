@@ -200,12 +200,20 @@ Every result stays exact against the model, and ``make test-alloc`` checks
 every run against the latest cycles of the interface datasheet's Allocation
 timing, at 2, 4 and 16 cores.
 
-The allocator holds one evaluator request at a time in one register. A run
-posts nothing before the weight reciprocal in cycle start + NUM_CORES + 5,
-and that request is posted without a check of the register. The leakage unit
-never requests the evaluator in two consecutive cycles, so a request left by
-an abandoned run is accepted by cycle start + 2, and the register is always
-empty when the weight reciprocal is posted.
+The allocator holds one evaluator request at a time in one register. The
+leakage unit never requests the evaluator in two consecutive cycles, so a
+request waits there for at most two cycles and a request left by an abandoned
+run is accepted by cycle start + 2. A run posts nothing before the weight
+reciprocal in cycle start + NUM_CORES + 5, and the cap pass before the
+reciprocal of the freed weight posts nothing for at least NUM_CORES + 1
+cycles, so both reciprocals are posted without a check of the register. The
+weight reciprocal returns by cycle start + NUM_CORES + 10, which is still in
+the minimum context, so the first split is entered without a wait for it. A
+turn of the final check's fit lasts five cycles and a cost takes four, so the
+check publishes at the end of its last turn without a wait for the cost
+pipeline.
+``mvp_alloc_seq`` asserts each of these four facts, and ``make formal-alloc``
+proves them at two cores with the leakage unit's spacing as the assumption.
 
 The capping controller evaluates its three loops on one shared multiplier in
 turn, takes the minimum, clamps it, and updates the trims four cycles later.

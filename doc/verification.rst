@@ -589,20 +589,34 @@ Cover points            113 of 113              100%, none excluded
 Of the 11 branches not covered, nine are if arms that end in ``return``
 inside a function, which Verilator 5.052 never counts although the tests
 reach them (the counts of the enclosing function show it). The two other
-branches and the two lines not covered are in the allocator's sequencer and
-are listed below. Their stimulus has not been analysed, and none of them is
-excluded.
+branches and the two lines not covered were waits in the allocator's
+sequencer that no input can reach. They are listed below and have been
+removed from the RTL. Each is replaced by an assertion, whose condition the
+allocator testbench counts and fails on when it never occurs, and which
+``make formal-alloc`` proves at two cores. A SymbiYosys miter of the
+sequencer before and after the removal, inside the allocator with the
+evaluator at two cores and with the datapath results that steer the sequencer
+left free, proved every output of the two equal. The miter reads the earlier
+source and is not part of the flow. The results above were taken
+before the removal, and ``make coverage`` has not been run since.
 
-=============================== ============================================================
-Point                           Logic
-=============================== ============================================================
-``mvp_alloc_seq.sv``, lines     The end of the setup contexts holding for the weight
-238 and 239                     reciprocal's result
-``mvp_alloc_seq.sv``, if arm at The pool reciprocal holding for a busy evaluator
-line 296
-``mvp_alloc_seq.sv``, else arm  The last turn of the reciprocal phase ending while the cost
-at line 366                     pipeline is busy
-=============================== ============================================================
+=============================== ======================== ===================================
+Point                           Logic                    Reason it cannot be reached
+=============================== ======================== ===================================
+``mvp_alloc_seq.sv``, lines     The end of the setup     The weight reciprocal returns
+238 and 239                     contexts holding for the within the minimum context
+                                weight reciprocal's      (``a_weights_back``)
+                                result
+``mvp_alloc_seq.sv``, if arm at The pool reciprocal      A request waits at most two cycles,
+line 296                        holding for a busy       and the cap pass before the post
+                                evaluator                posts nothing for at least
+                                                         NUM_CORES + 1 cycles
+                                                         (``a_freed_post_free``)
+``mvp_alloc_seq.sv``, else arm  The final check's last   A turn lasts five cycles and a cost
+at line 366                     fit turn ending while    takes four
+                                the cost pipeline is     (``a_step_fit_drained``)
+                                busy
+=============================== ======================== ===================================
 
 Three points are reached by one test alone. They are listed below.
 

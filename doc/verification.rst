@@ -452,6 +452,12 @@ vf_rising.lemma      A table that passes ``vf_rising`` is         Proved, every 
 dvfs_seq.prove       Frequency and voltage invariant on           Proved, unbounded,  smtbmc
                      mvp_dvfs_seq, any V/F group software can     k-induction depth 2 bitwuzla
                      commit
+alloc_seq.prove      The allocator sequencer's post and pipeline  Proved, unbounded   abc pdr
+                     timing (``a_weights_post_free``,
+                     ``a_freed_post_free``, ``a_weights_back``,
+                     ``a_step_fit_drained``), in ``formal-alloc``
+alloc_seq.cover      Weight reciprocal posted and a base pass in  Cover, reached at   smtbmc
+                     the floor context (``formal-alloc``)         cycles 9 and 25     bitwuzla
 dvfs_seq.cover_fixed Shortest full rise and fall of the rail      Cover, reached at   smtbmc
                      with the reset group (formal-extra)          cycle 39            bitwuzla
 dvfs_seq.cover_free  Shortest adoption of a group other than the  Cover, reached at   smtbmc
@@ -638,7 +644,7 @@ branches and the two lines not covered were waits in the allocator's
 sequencer that no input can reach. They are listed below and have been
 removed from the RTL. Each is replaced by an assertion, whose condition the
 allocator testbench counts and fails on when it never occurs, and which
-``make formal-alloc`` proves at two cores. A SymbiYosys miter of the
+``make formal-alloc`` proves at two cores as part of ``make formal``. A SymbiYosys miter of the
 sequencer before and after the removal, inside the allocator with the
 evaluator at two cores and with the datapath results that steer the sequencer
 left free, proved every output of the two equal. The miter reads the earlier

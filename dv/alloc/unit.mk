@@ -49,6 +49,9 @@ ALLOC_FORMAL_TARGETS := formal-alloc-prove formal-alloc-cover
 
 formal-alloc: $(ALLOC_FORMAL_TARGETS)
 
+# The removed sequencer waits rest on these invariants, so CI proves them
+formal: formal-alloc
+
 $(ALLOC_FORMAL_TARGETS): formal-alloc-%:
 	mkdir -p $(ALLOC_FORMAL_BUILD)
 	sed -e 's#@MVP_ROOT@#$(MVP_ROOT)#g' $(ALLOC_DIR)/alloc_seq.sby > $(ALLOC_FORMAL_BUILD)/$*.sby

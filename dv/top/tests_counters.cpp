@@ -170,19 +170,29 @@ std::array<uint32_t, MVP_LIMIT_WORDS> open_limits() {
           MVP_LIM_SHORT_MARGIN_RESET, MVP_LIM_LONG_MARGIN_RESET,  MVP_LIM_THERMAL_MARGIN_RESET};
 }
 
-// Cores checked in each test: two with deposits and one counting from zero
+// Cores checked in each test: two with deposits and one counting from zero.
+// A two-core build has no third core, so both of its cores take deposits
+// and counting from zero is left to the reads after each clear.
 struct CheckedCores {
   int first  = 0;
   int last   = 0;
-  int plain  = 0;
-  std::vector<int> all() const { return {first, last, plain}; }
+  int plain  = -1;
+  std::vector<int> all() const {
+    if (plain < 0) return {first, last};
+    return {first, last, plain};
+  }
 };
 
-CheckedCores checked_cores(int cores) {
+CheckedCores checked_cores(Harness& h) {
+  const int    cores = h.build().num_cores;
   CheckedCores picked;
   picked.first = 0;
   picked.last  = cores - 1;
-  picked.plain = 1;
+  if (cores >= 3) {
+    picked.plain = 1;
+  } else {
+    h.info("%d cores: no core without a deposit, counting from zero is checked after the clears", cores);
+  }
   return picked;
 }
 
@@ -247,12 +257,8 @@ MVP_TEST(counters_droop_saturate) {
   Bench              b(h);
   Plants&            p     = h.plants();
   const int          n     = b.cores();
-  const CheckedCores cores = checked_cores(n);
+  const CheckedCores cores = checked_cores(h);
   constexpr uint64_t kBurst = 400;
-  if (n < 3) {
-    h.fail("three cores are needed, the build has %d", n);
-    return;
-  }
   h.set_watchdog(60000);
 
   // Sensor script: quiet outside the bursts, codes of 30, 34 and 40 at random
@@ -397,13 +403,20 @@ MVP_TEST(counters_droop_saturate) {
   b.step_to(burst_end + 8);
   for (auto [c, level] : order) check(c, level, "after the last burst");
 
-  h.info("%llu DROOP_COUNT reads, deposited counters read %llu times below and %llu times at 2^32 - 1; "
-         "onsets of core %d %llu and %llu, stretch_o checked %llu times",
-         static_cast<unsigned long long>(reads), static_cast<unsigned long long>(below_max),
-         static_cast<unsigned long long>(at_max), cores.plain,
-         static_cast<unsigned long long>(model.total(cores.plain, 0)),
-         static_cast<unsigned long long>(model.total(cores.plain, 1)),
-         static_cast<unsigned long long>(stretch_checked));
+  if (cores.plain >= 0) {
+    h.info("%llu DROOP_COUNT reads, deposited counters read %llu times below and %llu times at 2^32 - 1; "
+           "onsets of core %d %llu and %llu, stretch_o checked %llu times",
+           static_cast<unsigned long long>(reads), static_cast<unsigned long long>(below_max),
+           static_cast<unsigned long long>(at_max), cores.plain,
+           static_cast<unsigned long long>(model.total(cores.plain, 0)),
+           static_cast<unsigned long long>(model.total(cores.plain, 1)),
+           static_cast<unsigned long long>(stretch_checked));
+  } else {
+    h.info("%llu DROOP_COUNT reads, deposited counters read %llu times below and %llu times at 2^32 - 1; "
+           "stretch_o checked %llu times",
+           static_cast<unsigned long long>(reads), static_cast<unsigned long long>(below_max),
+           static_cast<unsigned long long>(at_max), static_cast<unsigned long long>(stretch_checked));
+  }
   if (below_max < 8 || at_max < 8)
     h.fail("deposited counters read %llu times below and %llu times at 2^32 - 1, expected 8 of each",
            static_cast<unsigned long long>(below_max), static_cast<unsigned long long>(at_max));
@@ -422,13 +435,9 @@ MVP_TEST(counters_residency_saturate) {
   Plants&            p     = h.plants();
   const BuildConfig& build = h.build();
   const int          n     = b.cores();
-  const CheckedCores cores = checked_cores(n);
+  const CheckedCores cores = checked_cores(h);
   std::mt19937_64&   rng   = h.rng();
   h.set_watchdog(80000);
-  if (n < 3) {
-    h.fail("three cores are needed, the build has %d", n);
-    return;
-  }
   auto present = [&](int source) { return build.residency_en && (source != kCurrent || build.current_limit_en); };
 
   // Sensor codes and temperatures of the checked cores
@@ -596,9 +605,15 @@ MVP_TEST(counters_residency_saturate) {
       ends.push_back(end);
       last_end = std::max(last_end, end);
     }
-    h.info("%s: source seen from cycles %lld, %lld and %lld on cores %d, %d and %d", name,
-           static_cast<long long>(start[cores.first]), static_cast<long long>(start[cores.last]),
-           static_cast<long long>(start[cores.plain]), cores.first, cores.last, cores.plain);
+    if (cores.plain >= 0) {
+      h.info("%s: source seen from cycles %lld, %lld and %lld on cores %d, %d and %d", name,
+             static_cast<long long>(start[cores.first]), static_cast<long long>(start[cores.last]),
+             static_cast<long long>(start[cores.plain]), cores.first, cores.last, cores.plain);
+    } else {
+      h.info("%s: source seen from cycles %lld and %lld on cores %d and %d", name,
+             static_cast<long long>(start[cores.first]), static_cast<long long>(start[cores.last]), cores.first,
+             cores.last);
+    }
     const uint64_t stop = last_end + 300;
     while (b.now() + 4 < stop) {
       std::vector<int> near;

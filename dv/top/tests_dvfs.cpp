@@ -428,12 +428,18 @@ MVP_TEST(dvfs_reg_fault) {
   Plants&   p = h.plants();
   RefModel& m = h.model();
   int       n = h.build().num_cores;
-  if (n < 4) return h.fail("needs four cores");
   const unsigned timeout = 300;
+
+  // Core 0 hangs the rail, core 1 asks for a rise the fault holds and the
+  // lowered core falls under it. With two cores, core 1 falls first and then
+  // asks for its rise.
+  const int  lowered = std::min(3, n - 1);
+  const bool shared  = lowered == 1;
+  if (shared) h.info("%d cores: core 1 is lowered under the fault before it asks for a rise", n);
   wait_boot(h);
   h.write(kRegDvfsTimeout, MVP_FIELD_PUT(MVP_DVFS_TIMEOUT_CLK, 0x0400u) | MVP_FIELD_PUT(MVP_DVFS_TIMEOUT_REG, timeout));
   h.write(kRegIrqEn, kStRegFault | kStClkFault);
-  request(h, 3, 30);
+  request(h, lowered, 30);
   settle(h);
 
   // Rise that the regulator never acknowledges
@@ -454,25 +460,32 @@ MVP_TEST(dvfs_reg_fault) {
                      {{last_clear, false, kRegStatus, 0}, {last_clear + 3, false, kRegStatus, 0}}, kStRegFault, 0);
 
   // Safe state: a legal rise is held, a decrease goes through
-  request(h, 1, 20);
-  request(h, 3, 10);
   bool decreased = false;
-  for (int i = 0; i < 1500; ++i) {
-    h.step();
-    if (!h.rail_req() || h.rail_vcode() != hung_code) {
-      h.fail("rail request changed while REG_FAULT is set (req %d code %u)", h.rail_req(),
-             h.rail_vcode());
-      break;
-    }
-    for (int c = 0; c < n; ++c) {
-      if (h.ratio_req(c) && h.ratio(c) > p.clocks[c].present) {
-        h.fail("core %d: ratio rise to %u requested while REG_FAULT is set", c, h.ratio(c));
-        i = 1500;
+  auto hold      = [&]() {
+    for (int i = 0; i < 1500; ++i) {
+      h.step();
+      if (!h.rail_req() || h.rail_vcode() != hung_code) {
+        h.fail("rail request changed while REG_FAULT is set (req %d code %u)", h.rail_req(),
+               h.rail_vcode());
+        break;
       }
+      for (int c = 0; c < n; ++c) {
+        if (h.ratio_req(c) && h.ratio(c) > p.clocks[c].present) {
+          h.fail("core %d: ratio rise to %u requested while REG_FAULT is set", c, h.ratio(c));
+          i = 1500;
+        }
+      }
+      decreased = decreased || p.clocks[lowered].present == 10;
     }
-    decreased = decreased || p.clocks[3].present == 10;
+  };
+  if (!shared) request(h, 1, 20);
+  request(h, lowered, 10);
+  hold();
+  if (!decreased) h.fail("decrease of core %d not completed while REG_FAULT is set", lowered);
+  if (shared) {
+    request(h, 1, 20);
+    hold();
   }
-  if (!decreased) h.fail("decrease of core 3 not completed while REG_FAULT is set");
 
   // Fault clear: the old request stays up, a rise legal at the acknowledged
   // code may go, and the same request does not fault again
@@ -605,8 +618,10 @@ MVP_TEST(dvfs_reg_timer_saturates) {
 // decrease until it arrives; then a late acknowledge past the timeout
 MVP_TEST(dvfs_clk_fault) {
   Plants& p = h.plants();
-  int     n = h.build().num_cores;
-  if (n < 3) return h.fail("needs three cores");
+  // Core 2 takes the late acknowledge, or core 1 once it has fallen when
+  // there are only two cores
+  const int late = std::min(2, h.build().num_cores - 1);
+  if (late == 1) h.info("%d cores: core 1 takes the late acknowledge", h.build().num_cores);
   const unsigned timeout = 200;
   wait_boot(h);
   h.write(kRegDvfsTimeout, MVP_FIELD_PUT(MVP_DVFS_TIMEOUT_CLK, timeout) | MVP_FIELD_PUT(MVP_DVFS_TIMEOUT_REG, 0x2000u));
@@ -659,21 +674,22 @@ MVP_TEST(dvfs_clk_fault) {
 
   // Late mode: a rise acknowledged after the timeout, with CLK_FAULT read in
   // the cycle that tells the two timeout cycles apart
-  p.clocks[2].mode       = AckMode::kLate;
-  p.clocks[2].late_delay = 3 * timeout;
-  request(h, 2, 30);
-  if (!h.wait_until([](Harness& hh) { return hh.ratio_req(2); }, 3000, "the ratio rise of core 2")) return;
+  p.clocks[late].mode       = AckMode::kLate;
+  p.clocks[late].late_delay = 3 * timeout;
+  request(h, late, 30);
+  if (!h.wait_until([late](Harness& hh) { return hh.ratio_req(late); }, 3000, "the late ratio rise")) return;
   irq->arm(h);
   const uint64_t late_rise   = now(h);
   const auto     late_window = RefModel::clk_timeout(late_rise, timeout, {}, late_rise + 2 * timeout);
   if (!late_window) return h.fail("no model timeout for CLK_TIMEOUT %u", timeout);
   const uint64_t late_open = set_from(kRegStatus, late_window->earliest);
   check_fault_cycles(h, *irq, late_rise, *late_window,
-                     {{late_open, false, kRegStatus, 0}, {late_open + 3, false, core_reg(2, kDvfsStatus), 0}},
-                     kStClkFault, 2);
-  p.clocks[2].mode = AckMode::kNormal;
+                     {{late_open, false, kRegStatus, 0}, {late_open + 3, false, core_reg(late, kDvfsStatus), 0}},
+                     kStClkFault, late);
+  p.clocks[late].mode = AckMode::kNormal;
   settle(h);
-  if (h.read(core_reg(2, kDvfsStatus)).data & kTimedOutBit) h.fail("core 2 TIMED_OUT after the late acknowledge");
+  if (h.read(core_reg(late, kDvfsStatus)).data & kTimedOutBit)
+    h.fail("core %d TIMED_OUT after the late acknowledge", late);
   h.write(kRegStatus, kStClkFault);
 }
 
@@ -1095,8 +1111,8 @@ std::optional<TimeoutPlan> plan_round(TimeoutPort port, const TimeoutCase& one, 
 
 // One held request with the case's timeout writes, the probe at the timeout,
 // then the acknowledge, the fault cleared and the targets settled. Core 0
-// moves the rail, core 1 a ratio under core 2's rail. Returns what differed
-// from the model, empty when nothing did.
+// moves the rail, core 1 a ratio under a rail that another core holds.
+// Returns what differed from the model, empty when nothing did.
 std::string timeout_round(Harness& h, IrqWatch& irq, TimeoutPort port, const TimeoutCase& one, Probe probe,
                           uint32_t probe_addr, unsigned target, TimeoutTotals& totals) {
   Plants&        p          = h.plants();
@@ -1215,13 +1231,17 @@ std::string timeout_round(Harness& h, IrqWatch& irq, TimeoutPort port, const Tim
 void timeouts_written(Harness& h, TimeoutPort port, const std::vector<TimeoutCase>& cases) {
   Plants&    p    = h.plants();
   const bool rail = port == TimeoutPort::kRail;
-  if (h.build().num_cores < 3) return h.fail("needs three cores");
   wait_boot(h);
 
   // Fast slew, so a held rail request is at its code long before the timeout
   p.regulator.slew_codes  = 4;
   p.regulator.slew_cycles = 1;
-  if (!rail) request(h, 2, 30);
+
+  // The rail for core 1's ratio is held by core 2, or by core 0 when there
+  // are only two cores
+  const int holder = h.build().num_cores >= 3 ? 2 : 0;
+  if (!rail && holder == 0) h.info("%d cores: core 0 holds the rail", h.build().num_cores);
+  if (!rail) request(h, holder, 30);
   request(h, rail ? 0 : 1, rail ? kBootRatio : 20);
   settle(h);
 

@@ -762,13 +762,14 @@ MVP_TEST(power_estimator_exact) {
   }
 
   // Stale cores keep their last complete sum; one never answers in time
-  set_snap_mode(h, 1 % n, SnapMode::kSilent);
-  set_snap_mode(h, n - 1, SnapMode::kLate);
+  const int late = n > 2 ? n - 1 : 0;  // apart from the silent core
+  set_snap_mode(h, 1, SnapMode::kSilent);
+  set_snap_mode(h, late, SnapMode::kLate);
   b.run(4);
   p.set_activity_all(0.9);
   b.run(3);
-  set_snap_mode(h, 1 % n, SnapMode::kPrompt);
-  set_snap_mode(h, n - 1, SnapMode::kPrompt);
+  set_snap_mode(h, 1, SnapMode::kPrompt);
+  set_snap_mode(h, late, SnapMode::kPrompt);
   b.run(3);
 
   // Saturated counts with full weights give sums past 32 bits
@@ -1550,7 +1551,13 @@ MVP_TEST(power_worst_schedule) {
   }
   h.info("FIRST_BEAT_TIMEOUT %u, STALL_LIMIT %u, latest last beat in cycle %d, largest BUSY_END %d over %" PRIu64
          " reads", timeout, limit, latest_beat, worst_busy, status_reads);
-  if (latest_beat < 519 - n * static_cast<int>(limit) - 30)
+
+  // STALL_LIMIT stops at 63, so a few cores cannot fill the drain. Their
+  // last beat is held to the end of the longest drain they allow instead.
+  const int longest = start - 1 + n * (24 + static_cast<int>(limit));
+  if (longest < 519 - 30)
+    h.info("%d cores drain by cycle %d at most, short of the deadline", n, longest);
+  if (latest_beat < std::min(519 - n * static_cast<int>(limit), longest) - 30)
     h.fail("drain ended in cycle %d, not near the deadline", latest_beat);
   b.finish("worst schedule", 20);
 }

@@ -281,31 +281,40 @@ MVP_TEST(telem_stall_limit) {
                              {1, static_cast<int>(limit) + 1, 1, false},
                              {2, static_cast<int>(limit) + 1, 3, false}};
   if (n > 4) roles.push_back({3, static_cast<int>(limit), 4, true});
-  for (const Role& role : roles) {
-    SnapResponder& snap = p.snaps[role.core];
-    snap.mode           = SnapMode::kStalled;
-    snap.stall_total    = role.total;
-    snap.stall_pieces   = role.pieces;
+
+  // Two cores run the roles of core 2 on core 1 in a second pass
+  std::vector<std::vector<Role>> passes = {roles};
+  if (n < 3) {
+    h.info("%d cores: core 1 takes the stalls of core 2 in a second pass", n);
+    passes = {{roles[0], roles[1]}, {roles[0], {1, roles[2].total, roles[2].pieces, roles[2].fresh}}};
   }
-  b.run_intervals(1);
-  size_t first = b.records.size() + 1;
-  for (int k = 0; k < std::max(n, 6) + 1; ++k) {
-    b.run_intervals(1);
-    b.read_status();
-  }
-  for (size_t i = first; i < b.records.size(); ++i) {
-    for (int c = 0; c < n; ++c) {
-      bool fresh = true;
-      for (const Role& role : roles) {
-        if (role.core == c) fresh = role.fresh;
-      }
-      if (b.complete(i, c) != fresh)
-        h.fail("interval %zu core %d: %s with STALL_LIMIT %u", i, c, fresh ? "stale" : "complete", limit);
+  for (const std::vector<Role>& pass : passes) {
+    for (const Role& role : pass) {
+      SnapResponder& snap = p.snaps[role.core];
+      snap.mode           = SnapMode::kStalled;
+      snap.stall_total    = role.total;
+      snap.stall_pieces   = role.pieces;
     }
-  }
-  for (const Role& role : roles) {
-    h.info("core %d: %d stall cycles in %d stalls per snapshot, %llu in all", role.core, role.total,
-           role.pieces, static_cast<unsigned long long>(h.telemetry().stall_cycles(role.core)));
+    b.run_intervals(1);
+    size_t first = b.records.size() + 1;
+    for (int k = 0; k < std::max(n, 6) + 1; ++k) {
+      b.run_intervals(1);
+      b.read_status();
+    }
+    for (size_t i = first; i < b.records.size(); ++i) {
+      for (int c = 0; c < n; ++c) {
+        bool fresh = true;
+        for (const Role& role : pass) {
+          if (role.core == c) fresh = role.fresh;
+        }
+        if (b.complete(i, c) != fresh)
+          h.fail("interval %zu core %d: %s with STALL_LIMIT %u", i, c, fresh ? "stale" : "complete", limit);
+      }
+    }
+    for (const Role& role : pass) {
+      h.info("core %d: %d stall cycles in %d stalls per snapshot, %llu in all", role.core, role.total,
+             role.pieces, static_cast<unsigned long long>(h.telemetry().stall_cycles(role.core)));
+    }
   }
   b.report("stall limit");
 }
@@ -561,13 +570,18 @@ MVP_TEST(telem_first_beat_then_idle) {
   Plants&          p   = h.plants();
   std::mt19937_64& rng = h.rng();
   const int        n   = b.cores();
+  // Roles that find no core of their own in a small build go to core 0.
+  // With two cores its snapshot then comes back within the limit after a
+  // first beat taken back before the drain.
   const int        quiet     = 1;
-  const int        back      = 2;
-  const int        withdrawn = 3;
+  const int        back      = n >= 3 ? 2 : 0;
+  const int        withdrawn = n >= 4 ? 3 : 0;
   const unsigned   limit     = 6 + static_cast<unsigned>(p.uniform(0, 8));
   const unsigned   split     = limit / 3;
   constexpr int    kLongHold      = 300;
   constexpr int    kLongHoldPlace = 8;
+  if (n < 4)
+    h.info("%d cores: core %d stalls at the limit and core %d withdraws its first beat", n, back, withdrawn);
   set_prompt_all(h);
   b.write_telem(telem_cfg(0x30, limit, 2));
   h.write(MVP_PERIOD, 0);
@@ -866,7 +880,7 @@ MVP_TEST(telem_cfg_timing) {
   const unsigned loose_timeout  = strict_timeout + 8 + static_cast<unsigned>(p.uniform(0, 20));
   const unsigned strict_limit   = 2 + static_cast<unsigned>(p.uniform(0, 6));
   const unsigned loose_limit    = strict_limit + 3 + static_cast<unsigned>(p.uniform(0, 8));
-  const int      slow           = 1 % n;
+  const int      slow           = n > 2 ? 1 : 0;  // apart from the stalled core
   const int      stalled        = n - 1;
   p.snaps[slow].mode            = SnapMode::kSlow;
   p.snaps[slow].slow_delay      = static_cast<int>(strict_timeout) + 1 + p.uniform(0, static_cast<int>(loose_timeout - strict_timeout) - 1);
@@ -1543,13 +1557,19 @@ void run_wrapper_resets(TelemetryBench& b, const std::vector<WrapperReset>& plan
 MVP_TEST(telem_wrapper_reset_request) {
   TelemetryBench b(h);
   if (!b.built()) return;
+
+  // The drained frame is cut part way, with its core fourth in the drain
+  // order, or last when there are fewer cores
+  const int place = std::min(3, b.cores() - 1);
+  const int early = 24 * (3 - place);
+  if (early > 0) h.info("%d cores: drained frames cut at place %d, %d cycles earlier", b.cores(), place, early);
   const std::vector<WrapperReset> plans = {
       {"request cycle only", 1, 1, 1, SnapMode::kPrompt, 40, -1, {0}},
       {"cycles 572 to 2", -3, 6, 2, SnapMode::kPrompt, 40, -1, {0}},
       {"from cycle 375 before", -200, 210, 0, SnapMode::kPrompt, 40, -1, {0}},
       {"late frame cut", -3, 10, 1, SnapMode::kSlow, 555, -1, {-1, 0, 1}},
-      {"drained frame cut", -475, 480, 3, SnapMode::kPrompt, 40, -1, {-1, 0, 1}},
-      {"drained frame cut, ends before the request", -475, 50, 3, SnapMode::kPrompt, 40, -1, {-1, 0}},
+      {"drained frame cut", -475 - early, 480 + early, place, SnapMode::kPrompt, 40, -1, {-1, 0, 1}},
+      {"drained frame cut, ends before the request", -475 - early, 50, place, SnapMode::kPrompt, 40, -1, {-1, 0}},
   };
   run_wrapper_resets(b, plans);
   b.report("wrapper reset over a request");

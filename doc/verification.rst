@@ -154,8 +154,36 @@ next-nearest counts (10,966 and 10,357) and the maximum errors (0.9598 and
 table entry changes when the same steps run in long double. A cycle
 watchdog fails any run that does not finish.
 
-The top-level tests run in ``test-top-default`` (16 cores, both options) and
-``test-top-minimal`` (4 cores, both options left out). They are listed below.
+Builds
+------
+
+Every top-level test runs in each of the four builds below. The mixed builds
+take each option without the other, each at a core count of its own.
+
+==================== ============= ==================== ================
+Target               ``NUM_CORES`` ``CURRENT_LIMIT_EN`` ``RESIDENCY_EN``
+==================== ============= ==================== ================
+``test-top-default`` 16            1                    1
+``test-top-minimal`` 4             0                    0
+``test-top-two``     2             1                    0
+``test-top-odd``     7             0                    1
+==================== ============= ==================== ================
+
+A test whose roles need more cores than a build has moves them onto the
+cores the build has and prints the form it runs. With two cores
+counters_droop_saturate and counters_residency_saturate deposit on both
+cores and check counting from zero after each clear, dvfs_reg_fault lowers
+core 1 before it asks for the rise that the fault holds, and telem_stall_limit
+runs the stalls of core 2 on core 1 in a second pass. Two cores cannot fill
+the drain even at the largest STALL_LIMIT, so power_worst_schedule holds
+their last beat to the end of the longest drain they allow. Below four cores
+the drained-frame cuts of telem_wrapper_reset_request are placed at the last
+core of the drain order.
+
+Tests
+-----
+
+The top-level tests are listed below.
 
 ============================== ======================================================================
 Test                           Purpose
@@ -344,7 +372,7 @@ Counter deposits
 The ends of the 32-bit counters and of the 64-bit energy counter would take
 2^32 cycles or more to reach, so counters_droop_saturate,
 counters_residency_saturate and counters_energy_wrap place each counter near
-its end by deposit. Both top-level builds read the testbench's own Verilator
+its end by deposit. Every top-level build reads the testbench's own Verilator
 configuration file ``dv/top/deposit.vlt``, which marks ``droop_count_q`` and
 ``residency_q`` of ``mvp_throttle_arb`` and ``energy_q`` of ``mvp_window_mon``
 ``public_flat_rw``. A test finds each register in Verilator's scope table and

@@ -314,8 +314,8 @@ power_energy_carry             ENERGY equal to the sum of PKG_POWER every interv
                                half carries, each reached from a value deposited 200 saturated
                                intervals short of it, with read pairs racing the update
 power_current_throttle         ``throttle_o`` every cycle against the current source at, above,
-                               inside and below the hysteresis band, removed fields reading zero in
-                               the minimal build
+                               inside and below the hysteresis band, removed fields reading zero
+                               without CURRENT_LIMIT_EN
 power_worst_schedule           First beats at cycle 64 with stalls filling the drain, results final
                                from cycle 561, BUSY_END below 560
 power_eval_collision           Allocator and leakage sharing the evaluator in automatic mode, leakage
@@ -330,7 +330,7 @@ power_reset_first_intervals    Reset values in interval 0 and the results of int
                                after the power-on reset and resets in every stage of an interval
 power_current_rail_zero        Rail acknowledged at code 0 under a group with GUARD 0 and CODE 0 up
                                to RATIO_MIN, PKG_CURRENT at 2^20 - 1 and the current throttle on,
-                               zero current and no throttle in the minimal build
+                               zero current and no throttle without CURRENT_LIMIT_EN
 power_rail_ack_cycle_zero      Rail acknowledge first high in cycle 574, 0 or 1 next to an interval
                                start, the rail rising and falling. Only the one in cycle 574
                                counts for the interval (*Interval Path*), ACK_CODE changes in the
@@ -339,8 +339,8 @@ power_rail_ack_cycle_zero      Rail acknowledge first high in cycle 574, 0 or 1 
 power_ratio_ack_cycle_zero     The same for a ratio acknowledge and ACK_RATIO, with the rail held
 power_current_level_reset      THROTTLE_CFG never written, so the current throttle requests the reset
                                CURRENT_LEVEL of 4 on ``throttle_o`` in every cycle, with
-                               THROTTLE_STATUS and CAP_STATUS in step. The minimal build reads
-                               THROTTLE_CFG as 0x10 and never throttles
+                               THROTTLE_STATUS and CAP_STATUS in step. Without CURRENT_LIMIT_EN
+                               THROTTLE_CFG reads 0x10 and the source never throttles
 control_cap_target             The capping-loop target: 30% to 100% step under the short limit, peak,
                                settling and steady mean printed
 control_alloc_exact            Random requests, floors, weights, limits, gains and leakage, every
@@ -371,11 +371,11 @@ control_reset_mid_run          Reset during the minimum feasible budget, the cap
                                reset with the block, under a short loop whose budget shows its trim
 regs_residency_sources         Every residency counter of every core against a cycle model of the
                                cause, each source alone and overlapping, clear while counting,
-                               counters absent in the minimal build
+                               counters absent without RESIDENCY_EN
 regs_irq_sources               Every STATUS source raised with its enable clear and then alone,
                                ``irq_o`` against the model in every cycle, one cycle behind STATUS
-                               and IRQ_EN, falling one cycle after the W1C, CURRENT removed in the
-                               minimal build, REG_FAULT and TIMED_OUT read in the cycle before and
+                               and IRQ_EN, falling one cycle after the W1C, CURRENT removed
+                               without CURRENT_LIMIT_EN, REG_FAULT and TIMED_OUT read in the cycle before and
                                the first cycle they read set
 regs_winmin_edges              WINMIN read from the last cycle of a window to cycle 5 of the next,
                                windows of one and four intervals, WINDOW lowered in mid-window and
@@ -385,11 +385,12 @@ regs_vf_uncommitted            V/F shadow written across a boundary without a co
 counters_droop_saturate        DROOP_COUNT1 and DROOP_COUNT2 of two cores deposited 13 to 29 below
                                2^32 - 1, random trips on both levels, every read exact through the
                                end and held there, a clear in mid-burst, a third core counted from
-                               zero, ``stretch_o`` every cycle against the same trips
+                               zero (at two cores both cores deposited and counted from zero after
+                               each clear), ``stretch_o`` every cycle against the same trips
 counters_residency_saturate    Each RES_* counter of two cores deposited 300 and 417 below 2^32 - 1,
                                its source alone and steady, every read exact through the end and
                                held after the source stops, a clear at 2^32 - 1 while the cap source
-                               counts, counters absent and reading zero in the minimal build
+                               counts, counters absent and reading zero without RESIDENCY_EN
 counters_energy_wrap           ENERGY deposited and read back at once, ENERGY_HI captured across a
                                deposit, carries into the high half and into its top value, the wrap
                                to zero and past zero with PKG_POWER at 2^20 - 1, pairs whose

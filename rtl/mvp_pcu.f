@@ -3,6 +3,7 @@
 ${MVP_ROOT}/rtl/mvp_pkg.sv
 ${MVP_ROOT}/rtl/mvp_clock_gate.sv
 ${MVP_ROOT}/rtl/mvp_timebase.sv
+${MVP_ROOT}/rtl/mvp_regfile_pkg.sv
 ${MVP_ROOT}/rtl/mvp_regfile_core.sv
 ${MVP_ROOT}/rtl/mvp_regfile_groups.sv
 ${MVP_ROOT}/rtl/mvp_regfile_config.sv

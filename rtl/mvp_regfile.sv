@@ -4,6 +4,7 @@
 
 module mvp_regfile
   import mvp_pkg::*;
+  import mvp_regfile_pkg::*;
 #(
     parameter int unsigned NUM_CORES        = 16,
     parameter bit          CURRENT_LIMIT_EN = 1'b1,
@@ -67,35 +68,8 @@ module mvp_regfile
   // ==========================================================================
   // Types and constants
   // ==========================================================================
-  typedef enum logic [2:0] {
-    AccNone,
-    AccRo,
-    AccRw,
-    AccW1c,
-    AccW1s,
-    AccWo
-  } access_e;
-
-  typedef struct packed {
-    access_e access;
-    logic            removed;
-    logic            shadow;
-    group_e          group;
-  } decode_t;
-
-  // verilog_format: off
-  localparam int unsigned NumGroups  = 3;
-  localparam int unsigned WordIdxW   = 4;
-  localparam int unsigned WeightIdxW = 5;
-  localparam int unsigned NeedW      = VcodeW + 1;
-  // verilog_format: on
-
-  // verilog_format: off
-  typedef logic [NumGroups-1:0]  group_set_t;
-  typedef logic [WordIdxW-1:0]   word_idx_t;
-  typedef logic [WeightIdxW-1:0] weight_idx_t;
-  typedef logic [NeedW-1:0]      need_t;
-  // verilog_format: on
+  localparam int unsigned NeedW = VcodeW + 1;
+  typedef logic [NeedW-1:0] need_t;
 
   // Table check of the shadow alone: non-decreasing table and headroom of
   // the minimum ratio
@@ -131,7 +105,7 @@ module mvp_regfile
     logic        limit_word_ok;
     logic        weight_word_ok;
 
-    result         = '{access : AccNone, removed: 1'b0, shadow: 1'b0, group: GroupVf};
+    result         = DecodeNone;
     offset         = {5'b0, addr[6:0]};
     word           = addr[5:2];
     weight         = addr[6:2];
@@ -298,7 +272,7 @@ module mvp_regfile
     if (!rst_ni) begin
       write_q  <= 1'b0;
       addr_q   <= '0;
-      dec_q    <= '{access : AccNone, removed: 1'b0, shadow: 1'b0, group: GroupVf};
+      dec_q    <= DecodeNone;
       wr_err_q <= 1'b0;
     end else begin
       write_q  <= apb_pwrite_i;

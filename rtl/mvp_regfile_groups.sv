@@ -4,6 +4,7 @@
 
 module mvp_regfile_groups
   import mvp_pkg::*;
+  import mvp_regfile_pkg::*;
 #(
     parameter bit CURRENT_LIMIT_EN = 1'b1
 ) (
@@ -20,11 +21,11 @@ module mvp_regfile_groups
     input  logic  [31:0] wdata_i,
     output logic  [31:0] rdata_o,
 
-    input logic                       vf_adopt_i,
-    input logic                       adopt_weights_i,
-    input logic                       adopt_limits_i,
+    input logic       vf_adopt_i,
+    input logic       adopt_weights_i,
+    input logic       adopt_limits_i,
     // Read only by the assertions
-    input logic [GroupLimits:GroupVf] pending_i,
+    input group_set_t pending_i,
 
     output vf_group_t    vf_shadow_o,
     output vf_group_t    vf_active_o,
@@ -35,19 +36,8 @@ module mvp_regfile_groups
   `include "mvp_assert.svh"
 
   // ==========================================================================
-  // Types and constants
+  // Constants
   // ==========================================================================
-  // verilog_format: off
-  localparam int unsigned WordIdxW   = 4;
-  localparam int unsigned WeightIdxW = 5;
-  // verilog_format: on
-
-  // verilog_format: off
-  typedef logic [WordIdxW-1:0]   word_idx_t;
-  typedef logic [WeightIdxW-1:0] weight_idx_t;
-  // verilog_format: on
-  typedef logic [LimitWords-1:0][31:0] limit_words_t;
-
   localparam limit_group_t LimitReset = '{
       short_limit: 20'h0C800,
       long_limit: 20'h0AF00,

@@ -4,6 +4,7 @@
 
 module mvp_regfile_status
   import mvp_pkg::*;
+  import mvp_regfile_pkg::*;
 #(
     parameter int unsigned NUM_CORES        = 16,
     parameter bit          CURRENT_LIMIT_EN = 1'b1,
@@ -28,10 +29,10 @@ module mvp_regfile_status
     input logic [15:0] interval_count_i,
 
     // Words of the other register blocks
-    input pcu_cfg_t                             cfg_i,
-    input logic     [GroupLimits:GroupVf]       pending_i,
-    input logic     [               31:0]       group_rdata_i,
-    input logic     [      NUM_CORES-1:0][31:0] core_rdata_i,
+    input pcu_cfg_t                         cfg_i,
+    input group_set_t                       pending_i,
+    input logic       [         31:0]       group_rdata_i,
+    input logic       [NUM_CORES-1:0][31:0] core_rdata_i,
 
     // Results
     input rail_dvfs_t  rail_dvfs_i,

@@ -2,6 +2,7 @@
 +incdir+${MVP_ROOT}/rtl
 ${MVP_ROOT}/rtl/mvp_pkg.sv
 ${MVP_ROOT}/rtl/mvp_clock_gate.sv
+${MVP_ROOT}/rtl/mvp_gated_reg.sv
 ${MVP_ROOT}/rtl/mvp_timebase.sv
 ${MVP_ROOT}/rtl/mvp_regfile_pkg.sv
 ${MVP_ROOT}/rtl/mvp_regfile_core.sv

@@ -197,7 +197,6 @@ module mvp_regfile
 
   logic                             wr_ok;
   logic                             rd_first;
-  logic                             rdata_clk;
   logic       [         31:0]       rdata_q;
   logic       [         31:0]       rdata;
   logic                             read_zero;
@@ -298,20 +297,16 @@ module mvp_regfile
     end
   end
 
-  mvp_clock_gate u_rdata_gate (
-      .clk_i    (clk_i),
-      .en_i     (rd_first),
-      .test_en_i(1'b0),
-      .clk_o    (rdata_clk)
+  mvp_gated_reg #(
+      .WIDTH      (32),
+      .RESET_VALUE('0)
+  ) u_rdata (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .en_i  (rd_first),
+      .d_i   (rdata),
+      .q_o   (rdata_q)
   );
-
-  always_ff @(posedge rdata_clk or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rdata_q <= '0;
-    end else begin
-      rdata_q <= rdata;
-    end
-  end
 
   assign apb_pready_o  = pready_q;
   assign apb_pslverr_o = pslverr_q;

@@ -28,20 +28,6 @@ module mvp_regfile_config
   // ==========================================================================
   // Constants
   // ==========================================================================
-  // Configuration registers behind their own clock gate
-  // verilog_format: off
-  localparam int unsigned CfgPeriod      = 0;
-  localparam int unsigned CfgDvfsTimeout = 1;
-  localparam int unsigned CfgThrottle    = 2;
-  localparam int unsigned CfgTelem       = 3;
-  localparam int unsigned CfgThermal     = 4;
-  localparam int unsigned CfgLeakL0      = 5;
-  localparam int unsigned CfgLeakCoef    = 6;
-  localparam int unsigned CfgLeakRef     = 7;
-  localparam int unsigned CfgWindow      = 8;
-  localparam int unsigned NumCfgRegs     = 9;
-  // verilog_format: on
-
   localparam pcu_cfg_t CfgReset = '{
       lock: 1'b0,
       auto_mode: 1'b0,
@@ -61,49 +47,33 @@ module mvp_regfile_config
   // ==========================================================================
   // Signals
   // ==========================================================================
-  logic         [NumCfgRegs-1:0] cfg_load;
-  logic         [NumCfgRegs-1:0] cfg_clk;
-  logic                          lock_q;
-  logic                          auto_mode_q;
-  logic         [           7:0] period_m1_q;
-  logic         [          15:0] reg_timeout_q;
-  logic         [          15:0] clk_timeout_q;
-  logic         [           7:0] dwell_q;
-  throttle_t                     current_level;
-  telem_cfg_t                    telem_q;
-  thermal_cfg_t                  thermal_q;
-  power_t                        leak_l0_q;
-  logic         [          15:0] coef_t_q;
-  logic         [          15:0] coef_v_q;
-  temp_t                         leak_t0_q;
-  vcode_t                        leak_v0_q;
-  window_cfg_t                   window_q;
-  logic                          clear_droop_q;
-  logic                          clear_residency_q;
-  logic         [           1:0] clear_d;
+  logic                lock_q;
+  logic                auto_mode_q;
+  logic         [ 7:0] period_m1_q;
+  logic         [15:0] reg_timeout_q;
+  logic         [15:0] clk_timeout_q;
+  logic                throttle_load;
+  logic                throttle_clk;
+  logic         [ 7:0] dwell_q;
+  throttle_t           current_level;
+  telem_cfg_t          telem_d;
+  telem_cfg_t          telem_q;
+  thermal_cfg_t        thermal_d;
+  thermal_cfg_t        thermal_q;
+  power_t              leak_l0_q;
+  logic         [15:0] coef_t_q;
+  logic         [15:0] coef_v_q;
+  temp_t               leak_t0_q;
+  vcode_t              leak_v0_q;
+  window_cfg_t         window_d;
+  window_cfg_t         window_q;
+  logic                clear_droop_q;
+  logic                clear_residency_q;
+  logic         [ 1:0] clear_d;
 
   // ==========================================================================
   // Global configuration
   // ==========================================================================
-  assign cfg_load[CfgPeriod]      = wr_en_i && addr_i == RegPeriod;
-  assign cfg_load[CfgDvfsTimeout] = wr_en_i && addr_i == RegDvfsTimeout;
-  assign cfg_load[CfgThrottle]    = wr_en_i && addr_i == RegThrottleCfg;
-  assign cfg_load[CfgTelem]       = wr_en_i && addr_i == RegTelemCfg;
-  assign cfg_load[CfgThermal]     = wr_en_i && addr_i == RegThermalCfg;
-  assign cfg_load[CfgLeakL0]      = wr_en_i && addr_i == RegLeakL0;
-  assign cfg_load[CfgLeakCoef]    = wr_en_i && addr_i == RegLeakCoef;
-  assign cfg_load[CfgLeakRef]     = wr_en_i && addr_i == RegLeakRef;
-  assign cfg_load[CfgWindow]      = wr_en_i && addr_i == RegWindowCfg;
-
-  for (genvar index = 0; index < NumCfgRegs; index++) begin : g_cfg_gate
-    mvp_clock_gate u_gate (
-        .clk_i    (clk_i),
-        .en_i     (cfg_load[index]),
-        .test_en_i(1'b0),
-        .clk_o    (cfg_clk[index])
-    );
-  end
-
   // Lock and mode, two bits on a plain enable
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -115,25 +85,40 @@ module mvp_regfile_config
     end
   end
 
-  always_ff @(posedge cfg_clk[CfgPeriod] or negedge rst_ni) begin
-    if (!rst_ni) begin
-      period_m1_q <= CfgReset.period_m1;
-    end else begin
-      period_m1_q <= wdata_i[7:0];
-    end
-  end
+  mvp_gated_reg #(
+      .WIDTH      ($bits(period_m1_q)),
+      .RESET_VALUE(CfgReset.period_m1)
+  ) u_period (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .en_i  (wr_en_i && addr_i == RegPeriod),
+      .d_i   (wdata_i[7:0]),
+      .q_o   (period_m1_q)
+  );
 
-  always_ff @(posedge cfg_clk[CfgDvfsTimeout] or negedge rst_ni) begin
-    if (!rst_ni) begin
-      reg_timeout_q <= CfgReset.reg_timeout;
-      clk_timeout_q <= CfgReset.clk_timeout;
-    end else begin
-      reg_timeout_q <= wdata_i[15:0];
-      clk_timeout_q <= wdata_i[31:16];
-    end
-  end
+  mvp_gated_reg #(
+      .WIDTH      (32),
+      .RESET_VALUE({CfgReset.clk_timeout, CfgReset.reg_timeout})
+  ) u_dvfs_timeout (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .en_i  (wr_en_i && addr_i == RegDvfsTimeout),
+      .d_i   (wdata_i),
+      .q_o   ({clk_timeout_q, reg_timeout_q})
+  );
 
-  always_ff @(posedge cfg_clk[CfgThrottle] or negedge rst_ni) begin
+  // THROTTLE_CFG gates DWELL and CURRENT_LEVEL together, and CURRENT_LEVEL
+  // is built only with the current limit
+  assign throttle_load = wr_en_i && addr_i == RegThrottleCfg;
+
+  mvp_clock_gate u_throttle_gate (
+      .clk_i    (clk_i),
+      .en_i     (throttle_load),
+      .test_en_i(1'b0),
+      .clk_o    (throttle_clk)
+  );
+
+  always_ff @(posedge throttle_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       dwell_q <= CfgReset.dwell;
     end else begin
@@ -145,7 +130,7 @@ module mvp_regfile_config
   if (CURRENT_LIMIT_EN) begin : g_current_level
     throttle_t current_level_q;
 
-    always_ff @(posedge cfg_clk[CfgThrottle] or negedge rst_ni) begin
+    always_ff @(posedge throttle_clk or negedge rst_ni) begin
       if (!rst_ni) begin
         current_level_q <= CfgReset.current_level;
       end else begin
@@ -158,64 +143,90 @@ module mvp_regfile_config
     assign current_level = '0;
   end
 
-  always_ff @(posedge cfg_clk[CfgTelem] or negedge rst_ni) begin
-    if (!rst_ni) begin
-      telem_q <= CfgReset.telem;
-    end else begin
-      telem_q.first_beat_timeout <= wdata_i[5:0];
-      telem_q.stall_limit        <= wdata_i[13:8];
-      telem_q.temp_filter_shift  <= wdata_i[18:16];
-    end
-  end
+  assign telem_d = '{
+          first_beat_timeout: wdata_i[5:0],
+          stall_limit: wdata_i[13:8],
+          temp_filter_shift: wdata_i[18:16]
+      };
 
-  always_ff @(posedge cfg_clk[CfgThermal] or negedge rst_ni) begin
-    if (!rst_ni) begin
-      thermal_q <= CfgReset.thermal;
-    end else begin
-      thermal_q.hot          <= wdata_i[7:0];
-      thermal_q.critical     <= wdata_i[15:8];
-      thermal_q.hot_throttle <= wdata_i[18:16];
-      thermal_q.hot_hyst     <= wdata_i[27:24];
-    end
-  end
+  mvp_gated_reg #(
+      .WIDTH      ($bits(telem_cfg_t)),
+      .RESET_VALUE(CfgReset.telem)
+  ) u_telem (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .en_i  (wr_en_i && addr_i == RegTelemCfg),
+      .d_i   (telem_d),
+      .q_o   (telem_q)
+  );
 
-  always_ff @(posedge cfg_clk[CfgLeakL0] or negedge rst_ni) begin
-    if (!rst_ni) begin
-      leak_l0_q <= CfgReset.leak.l0;
-    end else begin
-      leak_l0_q <= power_t'(wdata_i);
-    end
-  end
+  assign thermal_d = '{
+          hot: wdata_i[7:0],
+          critical: wdata_i[15:8],
+          hot_throttle: wdata_i[18:16],
+          hot_hyst: wdata_i[27:24]
+      };
 
-  always_ff @(posedge cfg_clk[CfgLeakCoef] or negedge rst_ni) begin
-    if (!rst_ni) begin
-      coef_t_q <= CfgReset.leak.coef_t;
-      coef_v_q <= CfgReset.leak.coef_v;
-    end else begin
-      coef_t_q <= wdata_i[15:0];
-      coef_v_q <= wdata_i[31:16];
-    end
-  end
+  mvp_gated_reg #(
+      .WIDTH      ($bits(thermal_cfg_t)),
+      .RESET_VALUE(CfgReset.thermal)
+  ) u_thermal (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .en_i  (wr_en_i && addr_i == RegThermalCfg),
+      .d_i   (thermal_d),
+      .q_o   (thermal_q)
+  );
 
-  always_ff @(posedge cfg_clk[CfgLeakRef] or negedge rst_ni) begin
-    if (!rst_ni) begin
-      leak_t0_q <= CfgReset.leak.t0;
-      leak_v0_q <= CfgReset.leak.v0;
-    end else begin
-      leak_t0_q <= wdata_i[7:0];
-      leak_v0_q <= wdata_i[15:8];
-    end
-  end
+  mvp_gated_reg #(
+      .WIDTH      (PowerW),
+      .RESET_VALUE(CfgReset.leak.l0)
+  ) u_leak_l0 (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .en_i  (wr_en_i && addr_i == RegLeakL0),
+      .d_i   (power_t'(wdata_i)),
+      .q_o   (leak_l0_q)
+  );
 
-  always_ff @(posedge cfg_clk[CfgWindow] or negedge rst_ni) begin
-    if (!rst_ni) begin
-      window_q <= CfgReset.window;
-    end else begin
-      window_q.short_shift <= wdata_i[4:0];
-      window_q.long_shift  <= wdata_i[12:8];
-      window_q.power_scale <= wdata_i[31:16];
-    end
-  end
+  mvp_gated_reg #(
+      .WIDTH      (32),
+      .RESET_VALUE({CfgReset.leak.coef_v, CfgReset.leak.coef_t})
+  ) u_leak_coef (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .en_i  (wr_en_i && addr_i == RegLeakCoef),
+      .d_i   (wdata_i),
+      .q_o   ({coef_v_q, coef_t_q})
+  );
+
+  mvp_gated_reg #(
+      .WIDTH      (VcodeW + TempW),
+      .RESET_VALUE({CfgReset.leak.v0, CfgReset.leak.t0})
+  ) u_leak_ref (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .en_i  (wr_en_i && addr_i == RegLeakRef),
+      .d_i   (wdata_i[15:0]),
+      .q_o   ({leak_v0_q, leak_t0_q})
+  );
+
+  assign window_d = '{
+          short_shift: wdata_i[4:0],
+          long_shift: wdata_i[12:8],
+          power_scale: wdata_i[31:16]
+      };
+
+  mvp_gated_reg #(
+      .WIDTH      ($bits(window_cfg_t)),
+      .RESET_VALUE(CfgReset.window)
+  ) u_window (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .en_i  (wr_en_i && addr_i == RegWindowCfg),
+      .d_i   (window_d),
+      .q_o   (window_q)
+  );
 
   // Counter clear pulses, one cycle after the access cycle
   always_comb begin

@@ -39,114 +39,93 @@ module mvp_regfile_core
 
   localparam bit ResCurrentEn = CURRENT_LIMIT_EN && RESIDENCY_EN;
 
+  // DROOP_CFG holds the enables, throttle and codes, DROOP_CAL the rest
   // verilog_format: off
-  localparam int unsigned CfgDroop   = 0;
-  localparam int unsigned CfgCal     = 1;
-  localparam int unsigned CfgReq     = 2;
-  localparam int unsigned NumCfgRegs = 3;
+  localparam int unsigned DroopCfgW = 2 + ThrottleW + 3 * DroopCodeW;
+  localparam int unsigned DroopCalW = $bits(droop_cfg_t) - DroopCfgW;
   // verilog_format: on
 
-  // verilog_format: off
-  localparam droop_cfg_t DroopReset = '0;
   localparam alloc_cfg_t AllocReset = '{request: BootRatio, floor: BootRatio, weight: 8'd1};
-  // verilog_format: on
 
-  logic          [NumCfgRegs-1:0] load;
-  logic                           droop_load;
-  logic                           droop_written_q;
-  logic          [NumCfgRegs-1:0] reg_clk;
-  logic                           l2_en_q;
-  logic                           l1_en_q;
-  throttle_t                      throttle_q;
-  droop_code_t                    hyst_q;
-  droop_code_t                    level2_q;
-  droop_code_t                    level1_q;
-  logic          [           7:0] release_q;
-  logic          [           2:0] window_q;
-  logic          [           5:0] offset_q;
-  droop_cfg_t                     droop_q;
-  alloc_cfg_t                     alloc_q;
-  sensor_flags_t                  flags_q;
+  logic          droop_cfg_load;
+  logic          droop_cal_load;
+  logic          droop_written_q;
+  droop_cfg_t    droop_d;
+  droop_cfg_t    droop_q;
+  alloc_cfg_t    alloc_d;
+  alloc_cfg_t    alloc_q;
+  sensor_flags_t flags_q;
 
-  logic                           flags_clear;
-  logic                           flags_en;
-  sensor_flags_t                  flags_d;
+  logic          flags_clear;
+  logic          flags_en;
+  sensor_flags_t flags_d;
 
   // ==========================================================================
   // Configuration registers
   // ==========================================================================
-  assign load[CfgDroop] = wr_en_i && offset_i == CoreDroopCfg;
-  assign load[CfgCal]   = wr_en_i && offset_i == CoreDroopCal;
-  assign load[CfgReq]   = wr_en_i && offset_i == CoreReq;
+  assign droop_cfg_load = wr_en_i && offset_i == CoreDroopCfg;
+  assign droop_cal_load = wr_en_i && offset_i == CoreDroopCal;
 
-  for (genvar index = 0; index < NumCfgRegs; index++) begin : g_gate
-    mvp_clock_gate u_gate (
-        .clk_i    (clk_i),
-        .en_i     (load[index]),
-        .test_en_i(1'b0),
-        .clk_o    (reg_clk[index])
-    );
-  end
-
-  always_ff @(posedge reg_clk[CfgDroop] or negedge rst_ni) begin
-    if (!rst_ni) begin
-      level1_q   <= DroopReset.level1;
-      level2_q   <= DroopReset.level2;
-      hyst_q     <= DroopReset.hyst;
-      throttle_q <= DroopReset.throttle;
-      l1_en_q    <= DroopReset.l1_en;
-      l2_en_q    <= DroopReset.l2_en;
-    end else begin
-      level1_q   <= wdata_i[5:0];
-      level2_q   <= wdata_i[13:8];
-      hyst_q     <= wdata_i[21:16];
-      throttle_q <= wdata_i[26:24];
-      l1_en_q    <= wdata_i[30];
-      l2_en_q    <= wdata_i[31];
-    end
-  end
-
-  always_ff @(posedge reg_clk[CfgCal] or negedge rst_ni) begin
-    if (!rst_ni) begin
-      offset_q  <= DroopReset.offset;
-      window_q  <= DroopReset.window;
-      release_q <= DroopReset.release_time;
-    end else begin
-      offset_q  <= wdata_i[5:0];
-      window_q  <= wdata_i[10:8];
-      release_q <= wdata_i[23:16];
-    end
-  end
-
-  always_ff @(posedge reg_clk[CfgReq] or negedge rst_ni) begin
-    if (!rst_ni) begin
-      alloc_q <= AllocReset;
-    end else begin
-      alloc_q.request <= wdata_i[5:0];
-      alloc_q.floor   <= wdata_i[13:8];
-      alloc_q.weight  <= wdata_i[23:16];
-    end
-  end
-
-  assign droop_q = '{
-          l2_en: l2_en_q,
-          l1_en: l1_en_q,
-          throttle: throttle_q,
-          hyst: hyst_q,
-          level2: level2_q,
-          level1: level1_q,
-          release_time: release_q,
-          window: window_q,
-          offset: offset_q
+  // Write data in the field layout of both droop registers
+  assign droop_d = '{
+          l2_en: wdata_i[31],
+          l1_en: wdata_i[30],
+          throttle: wdata_i[26:24],
+          hyst: wdata_i[21:16],
+          level2: wdata_i[13:8],
+          level1: wdata_i[5:0],
+          release_time: wdata_i[23:16],
+          window: wdata_i[10:8],
+          offset: wdata_i[5:0]
       };
 
-  assign cfg_o = '{droop: droop_q, alloc: alloc_q};
+  // The droop configuration resets to zero
+  mvp_gated_reg #(
+      .WIDTH      (DroopCfgW),
+      .RESET_VALUE('0)
+  ) u_droop_cfg (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .en_i(droop_cfg_load),
+      .d_i({
+        droop_d.l2_en, droop_d.l1_en, droop_d.throttle, droop_d.hyst, droop_d.level2, droop_d.level1
+      }),
+      .q_o({
+        droop_q.l2_en, droop_q.l1_en, droop_q.throttle, droop_q.hyst, droop_q.level2, droop_q.level1
+      })
+  );
+
+  mvp_gated_reg #(
+      .WIDTH      (DroopCalW),
+      .RESET_VALUE('0)
+  ) u_droop_cal (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .en_i  (droop_cal_load),
+      .d_i   ({droop_d.release_time, droop_d.window, droop_d.offset}),
+      .q_o   ({droop_q.release_time, droop_q.window, droop_q.offset})
+  );
+
+  assign alloc_d = '{request: wdata_i[5:0], floor: wdata_i[13:8], weight: wdata_i[23:16]};
+
+  mvp_gated_reg #(
+      .WIDTH      ($bits(alloc_cfg_t)),
+      .RESET_VALUE(AllocReset)
+  ) u_req (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .en_i  (wr_en_i && offset_i == CoreReq),
+      .d_i   (alloc_d),
+      .q_o   (alloc_q)
+  );
+
+  assign cfg_o       = '{droop: droop_q, alloc: alloc_q};
 
   // ==========================================================================
   // Sensor flags, hardware set wins over a clear
   // ==========================================================================
   assign flags_clear = wr_en_i && offset_i == CoreSensorFlags;
-  assign flags_en = flags_clear || (|sensor_flags_set_i);
+  assign flags_en    = flags_clear || (|sensor_flags_set_i);
 
   always_comb begin
     flags_d = flags_q;
@@ -170,13 +149,11 @@ module mvp_regfile_core
   // ==========================================================================
   // The strobe resets to one, so the droop units also load the reset
   // configuration in the first cycle after reset.
-  assign droop_load = load[CfgDroop] || load[CfgCal];
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       droop_written_q <= 1'b1;
     end else begin
-      droop_written_q <= droop_load;
+      droop_written_q <= droop_cfg_load || droop_cal_load;
     end
   end
 

@@ -110,20 +110,15 @@ module mvp_regfile_groups
   // Signals
   // ==========================================================================
   logic         [VfWords-1:0][31:0] vf_shadow_words;
-  logic                             vf_cfg_load;
-  logic                             vf_cfg_clk;
   vcode_t                           vf_guard_q;
   vcode_t                           vf_vmax_q;
   ratio_t                           vf_ratio_min_q;
   vf_group_t                        vf_shadow;
-  logic                             vf_active_clk;
   vf_group_t                        vf_active_q;
   weights_t                         weight_shadow;
-  logic                             weight_active_clk;
   weights_t                         weight_active_q;
   limit_words_t                     limit_shadow_words;
   limit_group_t                     limit_shadow;
-  logic                             limit_active_clk;
   limit_group_t                     limit_active_q;
 
   word_idx_t                        word_idx;
@@ -139,50 +134,28 @@ module mvp_regfile_groups
   // V/F group
   // ==========================================================================
   for (genvar word = 0; word < VfWords; word++) begin : g_vf_shadow
-    logic        load;
-    logic        word_clk;
-    logic [31:0] word_q;
-
-    assign load = wr_en_i && addr_i == addr_t'(RegVfShadow + addr_t'(4 * word));
-
-    mvp_clock_gate u_gate (
-        .clk_i    (clk_i),
-        .en_i     (load),
-        .test_en_i(1'b0),
-        .clk_o    (word_clk)
+    mvp_gated_reg #(
+        .WIDTH      (32),
+        .RESET_VALUE(VfReset.codes[4*word+:4])
+    ) u_word (
+        .clk_i (clk_i),
+        .rst_ni(rst_ni),
+        .en_i  (wr_en_i && addr_i == addr_t'(RegVfShadow + addr_t'(4 * word))),
+        .d_i   (wdata_i),
+        .q_o   (vf_shadow_words[word])
     );
-
-    always_ff @(posedge word_clk or negedge rst_ni) begin
-      if (!rst_ni) begin
-        word_q <= VfReset.codes[4*word+:4];
-      end else begin
-        word_q <= wdata_i;
-      end
-    end
-
-    assign vf_shadow_words[word] = word_q;
   end
 
-  assign vf_cfg_load = wr_en_i && addr_i == RegVfCfgShadow;
-
-  mvp_clock_gate u_vf_cfg_gate (
-      .clk_i    (clk_i),
-      .en_i     (vf_cfg_load),
-      .test_en_i(1'b0),
-      .clk_o    (vf_cfg_clk)
+  mvp_gated_reg #(
+      .WIDTH      (2 * VcodeW + RatioW),
+      .RESET_VALUE({VfReset.guard, VfReset.vmax, VfReset.ratio_min})
+  ) u_vf_cfg (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .en_i  (wr_en_i && addr_i == RegVfCfgShadow),
+      .d_i   ({wdata_i[7:0], wdata_i[15:8], wdata_i[21:16]}),
+      .q_o   ({vf_guard_q, vf_vmax_q, vf_ratio_min_q})
   );
-
-  always_ff @(posedge vf_cfg_clk or negedge rst_ni) begin
-    if (!rst_ni) begin
-      vf_guard_q     <= VfReset.guard;
-      vf_vmax_q      <= VfReset.vmax;
-      vf_ratio_min_q <= VfReset.ratio_min;
-    end else begin
-      vf_guard_q     <= wdata_i[7:0];
-      vf_vmax_q      <= wdata_i[15:8];
-      vf_ratio_min_q <= wdata_i[21:16];
-    end
-  end
 
   assign vf_shadow = '{
           codes: vf_table_t'(vf_shadow_words),
@@ -191,20 +164,16 @@ module mvp_regfile_groups
           ratio_min: vf_ratio_min_q
       };
 
-  mvp_clock_gate u_vf_active_gate (
-      .clk_i    (clk_i),
-      .en_i     (vf_adopt_i),
-      .test_en_i(1'b0),
-      .clk_o    (vf_active_clk)
+  mvp_gated_reg #(
+      .WIDTH      ($bits(vf_group_t)),
+      .RESET_VALUE(VfReset)
+  ) u_vf_active (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .en_i  (vf_adopt_i),
+      .d_i   (vf_shadow),
+      .q_o   (vf_active_q)
   );
-
-  always_ff @(posedge vf_active_clk or negedge rst_ni) begin
-    if (!rst_ni) begin
-      vf_active_q <= VfReset;
-    end else begin
-      vf_active_q <= vf_shadow;
-    end
-  end
 
   assign vf_shadow_o = vf_shadow;
   assign vf_active_o = vf_active_q;
@@ -213,44 +182,28 @@ module mvp_regfile_groups
   // Event weights
   // ==========================================================================
   for (genvar event_idx = 0; event_idx < NumEvents; event_idx++) begin : g_weight_shadow
-    logic    load;
-    logic    word_clk;
-    weight_t weight_q;
-
-    assign load = wr_en_i && addr_i == addr_t'(RegWeightShadow + addr_t'(4 * event_idx));
-
-    mvp_clock_gate u_gate (
-        .clk_i    (clk_i),
-        .en_i     (load),
-        .test_en_i(1'b0),
-        .clk_o    (word_clk)
+    mvp_gated_reg #(
+        .WIDTH      (WeightW),
+        .RESET_VALUE(WeightReset)
+    ) u_weight (
+        .clk_i (clk_i),
+        .rst_ni(rst_ni),
+        .en_i  (wr_en_i && addr_i == addr_t'(RegWeightShadow + addr_t'(4 * event_idx))),
+        .d_i   (weight_t'(wdata_i)),
+        .q_o   (weight_shadow[event_idx])
     );
-
-    always_ff @(posedge word_clk or negedge rst_ni) begin
-      if (!rst_ni) begin
-        weight_q <= WeightReset;
-      end else begin
-        weight_q <= weight_t'(wdata_i);
-      end
-    end
-
-    assign weight_shadow[event_idx] = weight_q;
   end
 
-  mvp_clock_gate u_weight_active_gate (
-      .clk_i    (clk_i),
-      .en_i     (adopt_weights_i),
-      .test_en_i(1'b0),
-      .clk_o    (weight_active_clk)
+  mvp_gated_reg #(
+      .WIDTH      ($bits(weights_t)),
+      .RESET_VALUE({NumEvents{WeightReset}})
+  ) u_weight_active (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .en_i  (adopt_weights_i),
+      .d_i   (weight_shadow),
+      .q_o   (weight_active_q)
   );
-
-  always_ff @(posedge weight_active_clk or negedge rst_ni) begin
-    if (!rst_ni) begin
-      weight_active_q <= {NumEvents{WeightReset}};
-    end else begin
-      weight_active_q <= weight_shadow;
-    end
-  end
 
   assign weights_o = weight_active_q;
 
@@ -267,26 +220,18 @@ module mvp_regfile_groups
     if (Removed) begin : g_removed
       assign limit_shadow_words[index] = '0;
     end else begin : g_word
-      logic             load;
-      logic             word_clk;
       logic [Width-1:0] word_q;
 
-      assign load = wr_en_i && addr_i == addr_t'(RegLimitShadow + addr_t'(4 * index));
-
-      mvp_clock_gate u_gate (
-          .clk_i    (clk_i),
-          .en_i     (load),
-          .test_en_i(1'b0),
-          .clk_o    (word_clk)
+      mvp_gated_reg #(
+          .WIDTH      (Width),
+          .RESET_VALUE(Width'(limit_word(LimitReset, word_idx_t'(index))))
+      ) u_word (
+          .clk_i (clk_i),
+          .rst_ni(rst_ni),
+          .en_i  (wr_en_i && addr_i == addr_t'(RegLimitShadow + addr_t'(4 * index))),
+          .d_i   (wdata_i[Width-1:0]),
+          .q_o   (word_q)
       );
-
-      always_ff @(posedge word_clk or negedge rst_ni) begin
-        if (!rst_ni) begin
-          word_q <= Width'(limit_word(LimitReset, word_idx_t'(index)));
-        end else begin
-          word_q <= wdata_i[Width-1:0];
-        end
-      end
 
       assign limit_shadow_words[index] = 32'(word_q);
     end
@@ -294,20 +239,16 @@ module mvp_regfile_groups
 
   assign limit_shadow = limit_group(limit_shadow_words);
 
-  mvp_clock_gate u_limit_active_gate (
-      .clk_i    (clk_i),
-      .en_i     (adopt_limits_i),
-      .test_en_i(1'b0),
-      .clk_o    (limit_active_clk)
+  mvp_gated_reg #(
+      .WIDTH      ($bits(limit_group_t)),
+      .RESET_VALUE(LimitReset)
+  ) u_limit_active (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .en_i  (adopt_limits_i),
+      .d_i   (limit_shadow),
+      .q_o   (limit_active_q)
   );
-
-  always_ff @(posedge limit_active_clk or negedge rst_ni) begin
-    if (!rst_ni) begin
-      limit_active_q <= LimitReset;
-    end else begin
-      limit_active_q <= limit_shadow;
-    end
-  end
 
   assign limits_o = limit_active_q;
 

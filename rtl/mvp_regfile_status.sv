@@ -59,12 +59,8 @@ module mvp_regfile_status
   status_t                status_q;
   status_t                status_d;
   logic                   status_en;
-  logic                   irq_en_load;
-  logic                   irq_en_clk;
   status_t                irq_en_q;
   logic                   irq_q;
-  logic                   energy_load;
-  logic                   energy_clk;
   logic    [        31:0] energy_hi_q;
 
   logic    [CoreIdxW-1:0] core_sel;
@@ -93,22 +89,16 @@ module mvp_regfile_status
     end
   end
 
-  assign irq_en_load = wr_en_i && addr_i == RegIrqEn;
-
-  mvp_clock_gate u_irq_en_gate (
-      .clk_i    (clk_i),
-      .en_i     (irq_en_load),
-      .test_en_i(1'b0),
-      .clk_o    (irq_en_clk)
+  mvp_gated_reg #(
+      .WIDTH      (StatusW),
+      .RESET_VALUE('0)
+  ) u_irq_en (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .en_i  (wr_en_i && addr_i == RegIrqEn),
+      .d_i   (status_t'(wdata_i) & StatusMask),
+      .q_o   (irq_en_q)
   );
-
-  always_ff @(posedge irq_en_clk or negedge rst_ni) begin
-    if (!rst_ni) begin
-      irq_en_q <= '0;
-    end else begin
-      irq_en_q <= status_t'(wdata_i) & StatusMask;
-    end
-  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -118,29 +108,23 @@ module mvp_regfile_status
     end
   end
 
-  assign status_o    = status_q;
-  assign irq_o       = irq_q;
+  assign status_o = status_q;
+  assign irq_o    = irq_q;
 
   // ==========================================================================
   // Energy capture
   // ==========================================================================
   // Energy high half, captured by a read of the low half
-  assign energy_load = rd_first_i && addr_i == RegEnergyLo;
-
-  mvp_clock_gate u_energy_gate (
-      .clk_i    (clk_i),
-      .en_i     (energy_load),
-      .test_en_i(1'b0),
-      .clk_o    (energy_clk)
+  mvp_gated_reg #(
+      .WIDTH      (32),
+      .RESET_VALUE('0)
+  ) u_energy_hi (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .en_i  (rd_first_i && addr_i == RegEnergyLo),
+      .d_i   (pkg_result_i.energy[63:32]),
+      .q_o   (energy_hi_q)
   );
-
-  always_ff @(posedge energy_clk or negedge rst_ni) begin
-    if (!rst_ni) begin
-      energy_hi_q <= '0;
-    end else begin
-      energy_hi_q <= pkg_result_i.energy[63:32];
-    end
-  end
 
   // ==========================================================================
   // Read mux

@@ -9,9 +9,9 @@ yosys -import
 set rtl [expr {[info exists ::env(CONE_RTL)] ? $::env(CONE_RTL) : "$::env(MVP_ROOT)/rtl"}]
 
 read_slang -D SYNTHESIS --top mvp_regfile {*}$::env(CONE_PARAMS) -I $rtl \
-  $rtl/mvp_pkg.sv $rtl/mvp_regfile_pkg.sv $rtl/mvp_clock_gate.sv $rtl/mvp_regfile_core.sv \
-  $rtl/mvp_regfile_groups.sv $rtl/mvp_regfile_config.sv $rtl/mvp_regfile_status.sv \
-  $rtl/mvp_regfile.sv
+  $rtl/mvp_pkg.sv $rtl/mvp_regfile_pkg.sv $rtl/mvp_clock_gate.sv $rtl/mvp_gated_reg.sv \
+  $rtl/mvp_regfile_core.sv $rtl/mvp_regfile_groups.sv $rtl/mvp_regfile_config.sv \
+  $rtl/mvp_regfile_status.sv $rtl/mvp_regfile.sv
 hierarchy -check -top mvp_regfile
 yosys proc
 flatten

@@ -5,6 +5,7 @@
 REGFILE_BUILD := $(BUILD)/regfile
 REGFILE_SRCS  := $(MVP_ROOT)/rtl/mvp_pkg.sv \
                  $(MVP_ROOT)/rtl/mvp_clock_gate.sv \
+                 $(MVP_ROOT)/rtl/mvp_gated_reg.sv \
                  $(MVP_ROOT)/rtl/mvp_regfile_pkg.sv \
                  $(MVP_ROOT)/rtl/mvp_regfile_core.sv \
                  $(MVP_ROOT)/rtl/mvp_regfile_groups.sv \

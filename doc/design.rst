@@ -44,7 +44,8 @@ Unit                 Module                 Rate           Submodules
 Register file        ``mvp_regfile``        APB access     ``mvp_regfile_core``,
                                                            ``mvp_regfile_groups``,
                                                            ``mvp_regfile_config``,
-                                                           ``mvp_regfile_status``
+                                                           ``mvp_regfile_status``,
+                                                           ``mvp_gated_reg``
 Sensor front end     ``mvp_sensor_fe``      every cycle
 Droop detector       ``mvp_droop_det``      every cycle
 Throttle arbiter     ``mvp_throttle_arb``   every cycle
@@ -302,7 +303,15 @@ logic and the V/F table check. The other registers sit in its submodules:
 ``mvp_regfile_status`` holds STATUS, IRQ_EN, the interrupt, the captured high
 half of the energy and the read multiplexer, ``mvp_regfile_groups`` holds the
 shadow and active copies of the three groups, and one ``mvp_regfile_core`` per
-core holds the registers of that core.
+core holds the registers of that core. The decode, group-set and word-index
+types that these modules share are in the package ``mvp_regfile_pkg``.
+
+The clock-gated registers of the register file are instances of
+``mvp_gated_reg``, which places one register of a given width and reset value
+behind its own ``mvp_clock_gate``. Two registers use ``mvp_clock_gate``
+directly. The request register of the setup cycle loads four fields of
+different types from the APB inputs, and the gate of THROTTLE_CFG clocks DWELL
+and also CURRENT_LEVEL, which is built only with the current limit.
 
 Function Evaluator
 ==================

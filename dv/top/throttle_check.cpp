@@ -20,15 +20,19 @@ namespace {
 // ----------------------------------------------------------------------------
 // Timing of the sources at the arbiter
 // ----------------------------------------------------------------------------
-constexpr uint64_t kInterval     = RefModel::kIntervalCycles;
-constexpr int      kLatency      = RefModel::kDroopLatency;
-constexpr uint64_t kCurrentStart = 561;  // first cycle of a changed current request
-constexpr uint64_t kCapFirst     = 9;    // run start + 8, after the boundary
-constexpr uint64_t kCapLastBase  = 59;   // run start + 2N + 50 + 8, less 2N
-// The cycle from which DWELL, CURRENT_LEVEL and HOT_THROTTLE act after a
-// write is not given, so either value is accepted in the first two cycles
-// after the access cycle
-constexpr uint64_t kWriteEither  = 2;
+constexpr uint64_t kInterval      = RefModel::kIntervalCycles;
+constexpr int      kLatency       = RefModel::kDroopLatency;
+constexpr uint64_t kCurrentStart  = 561;  // first cycle of a changed current request
+constexpr uint64_t kCapSource     = 8;    // run start to the new cap request
+
+// Capping run start D after its boundary (Interface Datasheet, Capping,
+// Timing and reset), by core count from kMinCores, with some CORE_REQ.WEIGHT
+// above zero (row 0) and with every weight zero (row 1)
+constexpr int kMinCores = 2;
+constexpr int kRunDelay[2][RefModel::kMaxCores - kMinCores + 1] = {
+    {21, 21, 24, 25, 28, 29, 31, 34, 35, 38, 39, 42, 43, 46, 47},
+    {20, 21, 23, 25, 27, 29, 31, 33, 35, 37, 39, 41, 43, 45, 47},
+};
 
 // ----------------------------------------------------------------------------
 // Checker limits
@@ -62,18 +66,10 @@ Mask target_mask(Mask droop, Mask current, Mask thermal, Mask cap) {
   return static_cast<Mask>(any & (0xFFu << floor));
 }
 
-// Up to two values of a register around a write
-struct Either {
-  unsigned value[2] = {0, 0};
-  int      count    = 1;
-};
-
-Mask next_mask(unsigned applied, uint64_t held, Mask targets, const Either& dwell) {
+Mask next_mask(unsigned applied, uint64_t held, Mask targets, unsigned dwell) {
   Mask next = 0;
   for (unsigned target = 0; target < 8; ++target) {
-    if (!(targets & only(target))) continue;
-    for (int k = 0; k < dwell.count; ++k)
-      next |= only(ThrottleArbiter::next_level(applied, held, target, dwell.value[k]));
+    if (targets & only(target)) next |= only(ThrottleArbiter::next_level(applied, held, target, dwell));
   }
   return next;
 }
@@ -151,22 +147,20 @@ struct ThrottleChecker::Impl {
     uint64_t                         cycle = 0;
     std::array<uint8_t, kMaxCores>   level{};    // throttle_o
     std::array<uint8_t, kMaxCores>   droop{};    // droop request at the arbiter
-    std::array<Mask, kMaxCores>      thermal{};  // thermal request at the arbiter
+    std::array<uint8_t, kMaxCores>   thermal{};  // thermal request at the arbiter
     std::array<uint16_t, kMaxCores>  held{};     // cycles the level has been on throttle_o
     uint32_t                         droop_active = 0;
-    Mask                             current_level = 0;
-    Either                           dwell;
+    unsigned                         current_level = 0;
+    unsigned                         dwell         = 0;
   };
 
-  // Cap level between capping runs, or the run window between two of them
+  // Cap level from the cycle in which a capping run changes the cap request
+  // at the arbiters to the next such cycle
   struct CapSegment {
-    uint64_t          start  = 0;
-    bool              window = false;
-    int               level  = -1;  // stable stretch, -1 until known
-    uint64_t          boundary = 0;
-    std::vector<bool> alive;        // window: change cycles still possible
-    uint64_t          killed_at = 0;
-    int               killed_core = -1;
+    uint64_t start     = 0;
+    int      level     = -1;  // -1 until read
+    bool     run       = false;  // starts with a run's change cycle
+    uint64_t boundary  = 0;
   };
 
   struct StatusRead {
@@ -206,7 +200,8 @@ struct ThrottleChecker::Impl {
     std::deque<std::string> writes;
   };
 
-  Impl(Harness& harness) : h(harness), model(harness.build()), n(harness.build().num_cores), cores(n) {}
+  Impl(Harness& harness)
+      : h(harness), model(harness.build()), n(harness.build().num_cores), cores(n) {}
 
   Harness&          h;
   RefModel          model;
@@ -225,11 +220,11 @@ struct ThrottleChecker::Impl {
   std::vector<int8_t>                 spans;  // current throttle per span: -1 unknown, 0 off, 1 on
   std::vector<CapSegment>             segments;
   int64_t                             status_clear[2] = {-1, -1};  // CURRENT, CAP
+  int64_t                             run_boundary    = -1;        // boundary whose run is not yet placed
+  std::vector<unsigned>               core_weight;                 // CORE_REQ.WEIGHT as written
 
-  // Registers around their last write
+  // Registers the arbiters decide with
   uint32_t throttle_cfg = 0, thermal_cfg = 0;
-  uint32_t throttle_cfg_old = 0, thermal_cfg_old = 0;
-  int64_t  throttle_cfg_write = -100, thermal_cfg_write = -100;
   uint64_t last_droop_write = UINT64_MAX / 2;
 
   DroopFigures    droop;
@@ -243,6 +238,7 @@ struct ThrottleChecker::Impl {
   // --------------------------------------------------------------------------
   void restart() {
     model.reset();
+    core_weight.assign(n, MVP_FIELD_GET(MVP_CORE_REQ_RESET, MVP_CORE_REQ_WEIGHT));
     for (auto& core : cores) core = Core{};
     ring_level   = {};
     ring_stretch = {};
@@ -250,28 +246,21 @@ struct ThrottleChecker::Impl {
     reads.clear();
     spans.clear();
     segments.clear();
-    // The first run after reset cannot move the cap level: the held average
-    // is zero, which is above no limit, and the level is already zero
     CapSegment first;
     first.level = 0;
     segments.push_back(first);
+    run_boundary    = 0;
     status_clear[0] = status_clear[1] = -1;
-    throttle_cfg      = h.model().plain_reg(MVP_THROTTLE_CFG);
-    thermal_cfg       = h.model().plain_reg(MVP_THERMAL_CFG);
-    throttle_cfg_old  = throttle_cfg;
-    thermal_cfg_old   = thermal_cfg;
-    throttle_cfg_write = thermal_cfg_write = -100;
-    last_droop_write  = UINT64_MAX / 2;
+    throttle_cfg     = h.model().plain_reg(MVP_THROTTLE_CFG);
+    thermal_cfg      = h.model().plain_reg(MVP_THERMAL_CFG);
+    last_droop_write = UINT64_MAX / 2;
 
     // Outputs of cycle 0 are the reset values
     Record zero;
     zero.cycle = 0;
-    for (int c = 0; c < n; ++c) {
-      zero.thermal[c] = only(0);
-      zero.held[c]    = 1;
-    }
-    zero.current_level = only(MVP_FIELD_GET(throttle_cfg, MVP_THROTTLE_CFG_CURRENT_LEVEL));
-    zero.dwell.value[0] = MVP_FIELD_GET(throttle_cfg, MVP_THROTTLE_CFG_DWELL);
+    for (int c = 0; c < n; ++c) zero.held[c] = 1;
+    zero.current_level = MVP_FIELD_GET(throttle_cfg, MVP_THROTTLE_CFG_CURRENT_LEVEL);
+    zero.dwell         = MVP_FIELD_GET(throttle_cfg, MVP_THROTTLE_CFG_DWELL);
     records.push_back(zero);
   }
 
@@ -289,17 +278,17 @@ struct ThrottleChecker::Impl {
     return static_cast<size_t>(span) < spans.size() ? spans[span] : -1;
   }
 
-  void set_span(int64_t span, bool on, uint64_t read_cycle, const char* source) {
+  void set_span(int64_t span, bool on, uint64_t cycle, const char* source) {
     if (span < 0) {
-      if (on) h.fail("%s read in cycle %" PRIu64 " shows the current throttle on before the first current update", source,
-                     read_cycle);
+      if (on) h.fail("%s read in cycle %" PRIu64 " shows the current throttle on before the first current update",
+                     source, cycle);
       return;
     }
     if (static_cast<size_t>(span) >= spans.size()) spans.resize(span + 1, -1);
     if (spans[span] >= 0 && spans[span] != (on ? 1 : 0))
-      h.fail("%s read in cycle %" PRIu64 " shows the current throttle %s, another read showed it %s between the same "
-             "current updates",
-             source, read_cycle, on ? "on" : "off", spans[span] ? "on" : "off");
+      h.fail("%s read in cycle %" PRIu64 " shows the current throttle %s, another read showed it %s from cycle %" PRIu64,
+             source, cycle, on ? "on" : "off", spans[span] ? "on" : "off",
+             static_cast<uint64_t>(span) * kInterval + kCurrentStart);
     spans[span] = on ? 1 : 0;
   }
 
@@ -307,7 +296,7 @@ struct ThrottleChecker::Impl {
     if (!h.build().current_limit_en) return only(0);
     int state = span_state(span_of(record.cycle));
     if (state < 0) return 0xFFu;
-    return state ? record.current_level : only(0);
+    return state ? only(record.current_level) : only(0);
   }
 
   size_t segment_of(uint64_t cycle) const {
@@ -316,114 +305,67 @@ struct ThrottleChecker::Impl {
     return static_cast<size_t>(it - segments.begin()) - 1;
   }
 
-  // Cap request: a known level, two levels around a change in a window, or
-  // unknown (before and after set to -1)
-  struct CapView {
-    Mask   mask   = 0xFFu;
-    bool   window = false;
-    int    before = -1;
-    int    after  = -1;
-    size_t index  = 0;
-  };
-
-  CapView cap_at(uint64_t cycle) const {
-    CapView view;
-    view.index              = segment_of(cycle);
-    const CapSegment& piece = segments[view.index];
-    if (!piece.window) {
-      if (piece.level >= 0) view.mask = only(piece.level);
-      return view;
-    }
-    int before = segments[view.index - 1].level;
-    int after  = view.index + 1 < segments.size() ? segments[view.index + 1].level : -1;
-    if (before < 0 || after < 0) return view;
-    if (before == after) {
-      view.mask = only(before);
-      return view;
-    }
-    view.window = true;
-    view.before = before;
-    view.after  = after;
-    return view;
+  Mask cap_mask(size_t index) const {
+    int level = segments[index].level;
+    return level < 0 ? 0xFFu : only(static_cast<unsigned>(level));
   }
 
   bool decided(const Record& record) const {
-    if (current_mask(record) == 0xFFu) return false;
-    CapView cap = cap_at(record.cycle);
-    return cap.window || cap.mask != 0xFFu;
+    return current_mask(record) != 0xFFu && cap_mask(segment_of(record.cycle)) != 0xFFu;
   }
 
-  // A capping run starts in the cycle after each boundary but the first
-  void boundary(uint64_t cycle) {
-    CapSegment window;
-    window.start    = cycle + kCapFirst;
-    window.window   = true;
-    window.boundary = cycle;
-    uint64_t last   = cycle + kCapLastBase + 2 * static_cast<uint64_t>(n);
-    window.alive.assign(last - window.start + 1, true);
-    CapSegment after;
-    after.start = last;
-    segments.push_back(window);
-    segments.push_back(after);
+  // The run of a boundary starts after the delay that the CORE_REQ weights
+  // sampled in the cycle after the boundary give, and it changes the cap
+  // request in cycle t + 8 and in no other cycle
+  void place_run(uint64_t boundary) {
+    bool every_zero = std::all_of(core_weight.begin(), core_weight.end(), [](unsigned w) { return w == 0; });
+    int  column     = std::min(std::max(n, kMinCores), kMaxCores) - kMinCores;
+    CapSegment next;
+    next.start    = boundary + static_cast<uint64_t>(kRunDelay[every_zero ? 1 : 0][column]) + kCapSource;
+    next.run      = true;
+    next.boundary = boundary;
+    segments.push_back(next);
   }
 
   void learn_cap(uint64_t cycle, unsigned level) {
     if (segments.empty() || cycle < segments.front().start) return;
     CapSegment& piece = segments[segment_of(cycle)];
-    if (piece.window) return;
     if (piece.level >= 0 && piece.level != static_cast<int>(level))
-      h.fail("CAP_STATUS.CAP_LEVEL %u in cycle %" PRIu64 ", %d earlier with no capping run between", level, cycle,
-             piece.level);
+      h.fail("CAP_STATUS.CAP_LEVEL %u in cycle %" PRIu64 ", another read showed %d from cycle %" PRIu64, level, cycle,
+             piece.level, piece.start);
     piece.level = static_cast<int>(level);
   }
 
-  // STATUS.CURRENT or STATUS.CAP read clear: the source has not been turned
-  // on or raised since it was last known off, up to two cycles before
+  // STATUS read clear. A hardware set in the cycle of a W1C wins over it, so
+  // CURRENT clear shows that the current throttle has not turned on in a
+  // span from the one after the clear to the one of the read, and CAP clear
+  // that no run changing the cap request from the clear cycle to the cycle
+  // before the read raised it. Either then holds the source at zero when it
+  // was known to be zero before the clear.
   void learn_status(uint64_t read, uint32_t data) {
-    if (read < 2) return;
-    uint64_t last = read - 2;
     if (h.build().current_limit_en && !(data & MVP_ST_CURRENT)) {
       int64_t from = status_clear[0];
-      if (from < 0 || span_state(span_of(static_cast<uint64_t>(from))) == 0) {
-        for (int64_t k = std::max<int64_t>(0, span_of(std::max<int64_t>(from, 0))); k <= span_of(last); ++k)
-          set_span(k, false, read, "STATUS");
+      int64_t base = from < 0 ? -1 : span_of(static_cast<uint64_t>(from));
+      if (span_state(base) == 0) {
+        for (int64_t k = std::max<int64_t>(0, base); k <= span_of(read); ++k) set_span(k, false, read, "STATUS");
       }
     }
     if (!(data & MVP_ST_CAP)) {
-      int64_t from  = status_clear[1];
-      size_t  first = from < 0 ? 0 : segment_of(static_cast<uint64_t>(from));
-      if (from < 0 || segments[first].level == 0) {
-        for (size_t i = first; i <= segment_of(last); ++i) {
-          if (segments[i].window) continue;
+      int64_t from = status_clear[1];
+      size_t  base = 0;
+      if (from >= 0) {
+        base = segment_of(static_cast<uint64_t>(from));
+        if (base > 0 && segments[base].start == static_cast<uint64_t>(from)) --base;
+      }
+      if (segments[base].level == 0) {
+        for (size_t i = base + 1; i < segments.size() && segments[i].start < read; ++i) {
           if (segments[i].level > 0)
-            h.fail("STATUS read in cycle %" PRIu64 " shows no cap rise, CAP_STATUS showed level %d from cycle %" PRIu64,
+            h.fail("STATUS read in cycle %" PRIu64 " shows no cap rise, CAP_STATUS showed cap level %d from cycle %" PRIu64,
                    read, segments[i].level, segments[i].start);
           segments[i].level = 0;
         }
       }
     }
-  }
-
-  // --------------------------------------------------------------------------
-  // Register values seen by the arbiter, either value around a write
-  // --------------------------------------------------------------------------
-  Either field(uint32_t now, uint32_t old, int64_t write, uint64_t cycle, uint32_t mask, int shift) const {
-    Either value;
-    value.value[0] = (now & mask) >> shift;
-    if (write >= 0 && cycle > static_cast<uint64_t>(write) && cycle - static_cast<uint64_t>(write) <= kWriteEither) {
-      unsigned before = (old & mask) >> shift;
-      if (before != value.value[0]) {
-        value.value[1] = before;
-        value.count    = 2;
-      }
-    }
-    return value;
-  }
-
-  Mask either_mask(const Either& value) const {
-    Mask mask = only(value.value[0]);
-    if (value.count == 2) mask |= only(value.value[1]);
-    return mask;
   }
 
   // --------------------------------------------------------------------------
@@ -438,16 +380,8 @@ struct ThrottleChecker::Impl {
       if (full && expect.slverr != t.result.slverr)
         h.fail("write 0x%03x: PSLVERR %d, model %d", addr, t.result.slverr, expect.slverr);
       if (t.result.slverr) return;
-      if (addr == MVP_THROTTLE_CFG) {
-        throttle_cfg_old   = throttle_cfg;
-        throttle_cfg       = h.model().plain_reg(MVP_THROTTLE_CFG);
-        throttle_cfg_write = static_cast<int64_t>(t.cycle);
-      }
-      if (addr == MVP_THERMAL_CFG) {
-        thermal_cfg_old   = thermal_cfg;
-        thermal_cfg       = h.model().plain_reg(MVP_THERMAL_CFG);
-        thermal_cfg_write = static_cast<int64_t>(t.cycle);
-      }
+      if (addr == MVP_THROTTLE_CFG) throttle_cfg = h.model().plain_reg(MVP_THROTTLE_CFG);
+      if (addr == MVP_THERMAL_CFG) thermal_cfg = h.model().plain_reg(MVP_THERMAL_CFG);
       if (addr == MVP_STATUS) {
         if (t.data & MVP_ST_CURRENT) status_clear[0] = static_cast<int64_t>(t.cycle);
         if (t.data & MVP_ST_CAP) status_clear[1] = static_cast<int64_t>(t.cycle);
@@ -455,6 +389,7 @@ struct ThrottleChecker::Impl {
       if (addr >= MVP_CORE_BASE) {
         int      core   = static_cast<int>((addr - MVP_CORE_BASE) / MVP_CORE_STRIDE);
         uint32_t offset = (addr - MVP_CORE_BASE) % MVP_CORE_STRIDE;
+        if (core < n && offset == MVP_CORE_REQ) core_weight[core] = MVP_FIELD_GET(t.data, MVP_CORE_REQ_WEIGHT);
         if (core < n && (offset == MVP_DROOP_CFG || offset == MVP_DROOP_CAL)) {
           last_droop_write = t.cycle;
           (offset == MVP_DROOP_CFG ? cores[core].cfg : cores[core].cal) = t.data;
@@ -480,8 +415,7 @@ struct ThrottleChecker::Impl {
     if (t.result.slverr) return;
     if (addr == MVP_CAP_STATUS) {
       learn_cap(read, MVP_FIELD_GET(t.data, MVP_CAP_STATUS_CAP_LEVEL));
-      uint64_t phase = read % kInterval;
-      if (h.build().current_limit_en && phase != kCurrentStart - 1 && phase != kCurrentStart)
+      if (h.build().current_limit_en)
         set_span(span_of(read), MVP_FIELD_GET(t.data, MVP_CAP_STATUS_CURRENT_THROTTLE) != 0, read, "CAP_STATUS");
     }
     if (addr == MVP_STATUS) learn_status(read, t.data);
@@ -526,24 +460,28 @@ struct ThrottleChecker::Impl {
     const uint64_t sample = now - 1;
     if (now == 0) return;
 
+    // Capping runs
+    if (now % kInterval == 0 && h.model().is_boundary(now)) run_boundary = static_cast<int64_t>(now);
+    if (run_boundary >= 0 && now == static_cast<uint64_t>(run_boundary) + 1) {
+      place_run(static_cast<uint64_t>(run_boundary));
+      run_boundary = -1;
+    }
+
     bool busy = h.rail_req() || h.rail_ack();
     for (int c = 0; c < n && !busy; ++c) busy = h.ratio_req(c) || h.ratio_ack(c);
     bool near_write = sample <= last_droop_write + kLatency && sample + kLatency >= last_droop_write;
 
-    // Thermal requests of this cycle
+    // Thermal requests of this cycle. THROTTLE_CFG and THERMAL_CFG hold every
+    // write up to the last access cycle, which is what the arbiters use now.
     const TelemetryModel& tm = h.telemetry();
     bool critical = false;
     for (int c = 0; c < n; ++c) critical = critical || tm.critical(c);
-    Either hot_throttle = field(thermal_cfg, thermal_cfg_old, thermal_cfg_write, now, MVP_THERMAL_CFG_HOT_THROTTLE_MASK,
-                                MVP_THERMAL_CFG_HOT_THROTTLE_SHIFT);
+    unsigned hot_throttle = MVP_FIELD_GET(thermal_cfg, MVP_THERMAL_CFG_HOT_THROTTLE);
 
     Record record;
     record.cycle         = now;
-    record.dwell         = field(throttle_cfg, throttle_cfg_old, throttle_cfg_write, now, MVP_THROTTLE_CFG_DWELL_MASK,
-                                 MVP_THROTTLE_CFG_DWELL_SHIFT);
-    record.current_level = either_mask(field(throttle_cfg, throttle_cfg_old, throttle_cfg_write, now,
-                                             MVP_THROTTLE_CFG_CURRENT_LEVEL_MASK,
-                                             MVP_THROTTLE_CFG_CURRENT_LEVEL_SHIFT));
+    record.dwell         = MVP_FIELD_GET(throttle_cfg, MVP_THROTTLE_CFG_DWELL);
+    record.current_level = MVP_FIELD_GET(throttle_cfg, MVP_THROTTLE_CFG_CURRENT_LEVEL);
     const Record& before = records.back();
     uint32_t      stretch_now = 0;
     for (int c = 0; c < n; ++c) {
@@ -598,16 +536,13 @@ struct ThrottleChecker::Impl {
       record.level[c]     = static_cast<uint8_t>(level);
       record.droop[c]     = static_cast<uint8_t>(core.out[1].droop_level);
       record.droop_active |= core.out[1].stretch ? 1u << c : 0u;
-      Mask hot            = either_mask(hot_throttle);
-      record.thermal[c]   = critical ? only(7) : tm.hot(c) ? hot : only(0);
+      record.thermal[c]   = static_cast<uint8_t>(critical ? 7u : tm.hot(c) ? hot_throttle : 0u);
       record.held[c]      = level == before.level[c] ? static_cast<uint16_t>(std::min(0xFFFF, before.held[c] + 1)) : 1;
       level_latency(core, now, level);
     }
     ring_level[now % kRing]   = record.level;
     ring_stretch[now % kRing] = stretch_now;
     records.push_back(record);
-
-    if (now % kInterval == 0 && h.model().is_boundary(now)) boundary(now);
     evaluate(false);
   }
 
@@ -695,38 +630,30 @@ struct ThrottleChecker::Impl {
     }
   }
 
+
   void judge(const Record& record, const Record& next) {
     const uint64_t x       = record.cycle;
     const Mask     current = current_mask(record);
-    CapView        cap     = cap_at(x);
-    const bool     exact   = current != 0xFFu && (cap.window || cap.mask != 0xFFu);
-    CapSegment*    window  = cap.window ? &segments[cap.index] : nullptr;
+    const size_t   index   = segment_of(x);
+    const Mask     cap     = cap_mask(index);
+    const bool     exact   = current != 0xFFu && cap != 0xFFu;
 
     for (int c = 0; c < n; ++c) {
       unsigned applied = record.level[c];
       uint64_t held    = record.held[c];
       unsigned got     = next.level[c];
       Mask     droop   = only(record.droop[c]);
-      Mask     thermal = record.thermal[c];
-
-      if (window) {
-        Mask before = next_mask(applied, held, target_mask(droop, current, thermal, only(cap.before)), record.dwell);
-        Mask after  = next_mask(applied, held, target_mask(droop, current, thermal, only(cap.after)), record.dwell);
-        constrain(*window, x, (before & only(got)) != 0, (after & only(got)) != 0, c);
-        ++figures.exact;
-        continue;
-      }
-
-      Mask targets = target_mask(droop, current, thermal, cap.mask);
-      Mask next    = next_mask(applied, held, targets, record.dwell);
-      if (!(next & only(got))) {
+      Mask     thermal = only(record.thermal[c]);
+      Mask     targets = target_mask(droop, current, thermal, cap);
+      Mask     allowed = next_mask(applied, held, targets, record.dwell);
+      if (!(allowed & only(got))) {
         ++mismatches;
         if (mismatches <= kDetail)
           h.fail("core %d cycle %" PRIu64 ": throttle_o %u, expected %s (throttle_o %u for %" PRIu64
-                 " cycles in cycle %" PRIu64 ", requests droop %u%s current %s thermal %s cap %s, DWELL %s)",
-                 c, x + 1, got, levels(next).c_str(), applied, held, x, record.droop[c],
-                 (record.droop_active >> c) & 1u ? " active" : "", levels(current).c_str(), levels(thermal).c_str(),
-                 levels(cap.mask).c_str(), levels(either_mask(record.dwell)).c_str());
+                 " cycles in cycle %" PRIu64 ", requests droop %u%s current %s thermal %u cap %s, DWELL %u)",
+                 c, x + 1, got, levels(allowed).c_str(), applied, held, x, record.droop[c],
+                 (record.droop_active >> c) & 1u ? " active" : "", levels(current).c_str(), record.thermal[c],
+                 levels(cap).c_str(), record.dwell);
         trace(c);
       }
       if (!exact) {
@@ -734,7 +661,7 @@ struct ThrottleChecker::Impl {
         continue;
       }
       ++figures.exact;
-      int sources = (record.droop[c] != 0) + (lowest(current) != 0) + (lowest(thermal) != 0) + (lowest(cap.mask) != 0);
+      int sources = (record.droop[c] != 0) + (lowest(current) != 0) + (record.thermal[c] != 0) + (lowest(cap) != 0);
       figures.overlap2 += sources >= 2;
       figures.overlap3 += sources >= 3;
       figures.overlap4 += sources >= 4;
@@ -744,67 +671,40 @@ struct ThrottleChecker::Impl {
       requests.droop_active = (record.droop_active >> c) & 1u;
       requests.droop        = record.droop[c];
       requests.current      = static_cast<unsigned>(lowest(current));
-      requests.thermal      = static_cast<unsigned>(lowest(thermal));
-      requests.cap          = static_cast<unsigned>(lowest(cap.mask));
+      requests.thermal      = record.thermal[c];
+      requests.cap          = static_cast<unsigned>(lowest(cap));
       ++figures.cause_cycles[ThrottleArbiter::cause(requests)];
     }
 
     // CAUSE of the reads whose outputs are those of the next cycle
     auto range = reads.equal_range(x);
     for (auto it = range.first; it != range.second; ++it) {
-      int      c       = it->second.core;
-      unsigned cause   = it->second.cause;
-      bool     active  = (record.droop_active >> c) & 1u;
-      if (window) {
-        bool before = (cause_mask(active, current, record.thermal[c], only(cap.before)) >> cause) & 1u;
-        bool after  = (cause_mask(active, current, record.thermal[c], only(cap.after)) >> cause) & 1u;
-        constrain(*window, x, before, after, c);
-        continue;
-      }
-      uint8_t causes = cause_mask(active, current, record.thermal[c], cap.mask);
+      int      c      = it->second.core;
+      unsigned cause  = it->second.cause;
+      bool     active = (record.droop_active >> c) & 1u;
+      uint8_t  causes = cause_mask(active, current, only(record.thermal[c]), cap);
       if (single(causes)) ++figures.causes_predicted;
       if (!((causes >> cause) & 1u))
         h.fail("core %d THROTTLE_STATUS read in cycle %" PRIu64 ": CAUSE %u, expected %s (droop %s, current %s, thermal "
-               "%s, cap %s in cycle %" PRIu64 ")",
+               "%u, cap %s in cycle %" PRIu64 ")",
                c, x + 1, cause, levels(causes).c_str(), active ? "active" : "idle", levels(current).c_str(),
-               levels(record.thermal[c]).c_str(), levels(cap.mask).c_str(), x);
+               record.thermal[c], levels(cap).c_str(), x);
     }
     reads.erase(range.first, range.second);
 
-    // A window is judged with its last cycle
-    bool window_end = segments[cap.index].window && x + 1 == segments[cap.index + 1].start;
-    if (window_end && window) close_window(*window, cap);
-    if (window_end && !window && cap.mask == 0xFFu) ++figures.windows_open;
-  }
-
-  // A change cycle is kept while every observation agrees with it: the cap
-  // request is the old level before it and the new one from it on
-  void constrain(CapSegment& window, uint64_t x, bool before_ok, bool after_ok, int core) {
-    for (size_t i = 0; i < window.alive.size(); ++i) {
-      uint64_t change = window.start + i;
-      bool     ok     = change <= x ? after_ok : before_ok;
-      if (!ok && window.alive[i]) {
-        window.alive[i]    = false;
-        window.killed_at   = x;
-        window.killed_core = core;
+    // A capping run's change, compared in its own cycle
+    const CapSegment& piece = segments[index];
+    if (piece.run && piece.start == x) {
+      int before = segments[index - 1].level;
+      if (before < 0 || piece.level < 0) {
+        ++figures.windows_open;
+      } else if (before != piece.level) {
+        ++figures.windows;
+        int offset           = static_cast<int>(x - piece.boundary);
+        figures.window_first = std::min(figures.window_first, offset);
+        figures.window_last  = std::max(figures.window_last, offset);
       }
     }
-  }
-
-  void close_window(CapSegment& window, const CapView& cap) {
-    auto first = std::find(window.alive.begin(), window.alive.end(), true);
-    if (first == window.alive.end()) {
-      ++mismatches;
-      h.fail("cap level %d to %d in the run after boundary %" PRIu64 ": no change cycle from %" PRIu64 " to %" PRIu64
-             " explains throttle_o and CAUSE, the last candidate failing on core %d in cycle %" PRIu64,
-             cap.before, cap.after, window.boundary, window.start, window.start + window.alive.size() - 1,
-             window.killed_core, window.killed_at + 1);
-      return;
-    }
-    ++figures.windows;
-    int offset = static_cast<int>(window.start + (first - window.alive.begin()) - window.boundary);
-    figures.window_first = std::min(figures.window_first, offset);
-    figures.window_last  = std::max(figures.window_last, offset);
   }
 
   void settle() {
@@ -842,13 +742,13 @@ void ThrottleChecker::settle() { impl_->settle(); }
 void ThrottleChecker::finish() {
   Impl& s = *impl_;
   s.settle();
-  const DroopFigures&    d = s.droop;
   const ThrottleFigures& f = s.figures;
-  char latency[64]         = "";
+  const DroopFigures&    d = s.droop;
+  char latency[64]      = "";
   if (d.trips > 0) snprintf(latency, sizeof(latency), ", latency min %d max %d", d.min, d.max);
   s.h.info("droop: stretch_o in %" PRIu64 " core-cycles, %" PRIu64 " trips%s; throttle_o exact in %" PRIu64
            " core-cycles, bounded in %" PRIu64 "; THROTTLE_STATUS reads %" PRIu64 ", cause predicted in %" PRIu64
-           "; cap level changes placed %" PRIu64 ", capping runs with the level unread %" PRIu64,
+           "; cap level changes compared %" PRIu64 ", runs with a level unknown %" PRIu64,
            s.stretch_cycles, d.trips, latency, f.exact, f.bounded, f.reads, f.causes_predicted, f.windows,
            f.windows_open);
   if (s.mismatches > kDetail) s.h.fail("%" PRIu64 " droop and throttle mismatches in all", s.mismatches);

@@ -33,8 +33,8 @@ struct ThrottleFigures {
   uint64_t reads      = 0;  // THROTTLE_STATUS reads
   uint64_t causes_predicted = 0;  // of them, with one cause predicted
   std::array<uint64_t, 5> cause_cycles{};  // exact cycles by expected cause
-  uint64_t windows    = 0;  // cap level changes placed in their run window
-  uint64_t windows_open = 0;  // capping runs with the level before or after unread
+  uint64_t windows    = 0;  // cap level changes compared in their cycle
+  uint64_t windows_open = 0;  // capping runs with the level before or after unknown
   int      window_first = INT_MAX;  // earliest and latest change, cycles after the boundary
   int      window_last  = 0;
 };
@@ -49,7 +49,7 @@ class ThrottleChecker {
   void check_registers();
 
   // Evaluates every cycle still waiting for a package source, treating what
-  // is not known by now as unknown
+  // is not read by now as unknown
   void settle();
   // Settles and prints the figures of the run; the harness calls it at the end
   void finish();

@@ -8,10 +8,13 @@
 #include <cstdio>
 #include <deque>
 #include <map>
+#include <optional>
 #include <string>
 #include <vector>
 
 #include "harness.h"
+#include "ref_control.h"
+#include "ref_interval.h"
 #include "ref_model.h"
 #include "snap_model.h"
 
@@ -22,6 +25,7 @@ namespace {
 // ----------------------------------------------------------------------------
 constexpr uint64_t kInterval      = RefModel::kIntervalCycles;
 constexpr int      kLatency       = RefModel::kDroopLatency;
+constexpr uint64_t kCurrentUpdate = 560;  // interval results and current throttle
 constexpr uint64_t kCurrentStart  = 561;  // first cycle of a changed current request
 constexpr uint64_t kCapSource     = 8;    // run start to the new cap request
 
@@ -44,12 +48,15 @@ constexpr size_t   kHistory     = 40;
 constexpr uint64_t kClaimWindow = 8;
 constexpr int      kRing        = 8;
 constexpr int      kMaxCores    = RefModel::kMaxCores;
+constexpr int      kEvents      = RefModel::kEvents;
 
 using Mask = uint8_t;  // bit v set: level v possible
 
 Mask only(unsigned level) { return static_cast<Mask>(1u << (level & 7u)); }
 int  lowest(Mask mask) { return __builtin_ctz(mask); }
 bool single(Mask mask) { return mask != 0 && (mask & (mask - 1)) == 0; }
+
+int32_t signed16(uint32_t value) { return static_cast<int16_t>(static_cast<uint16_t>(value)); }
 
 // Levels possible as the largest of the requests
 Mask target_mask(Mask droop, Mask current, Mask thermal, Mask cap) {
@@ -116,6 +123,8 @@ struct Totals {
   uint64_t exact          = 0;
   uint64_t bounded        = 0;
   uint64_t trips          = 0;
+  uint64_t runs           = 0;
+  uint64_t runs_predicted = 0;
   int      min            = INT_MAX;
   int      max            = 0;
 };
@@ -127,14 +136,324 @@ Totals& totals() {
     hooked = true;
     summary_hooks().push_back([] {
       printf("throttle checker over all tests: stretch_o in %" PRIu64 " core-cycles, throttle_o exact in %" PRIu64
-             " and bounded in %" PRIu64 ", %" PRIu64 " droop trips",
-             sum.stretch_cycles, sum.exact, sum.bounded, sum.trips);
+             " and bounded in %" PRIu64 ", cap level predicted in %" PRIu64 " of %" PRIu64 " capping runs, %" PRIu64
+             " droop trips",
+             sum.stretch_cycles, sum.exact, sum.bounded, sum.runs_predicted, sum.runs, sum.trips);
       if (sum.trips > 0) printf(", latency min %d max %d", sum.min, sum.max);
       printf("\n");
     });
   }
   return sum;
 }
+
+// ============================================================================
+// Package sources
+// ============================================================================
+// The current throttle of every interval and the cap level of every capping
+// run, from the interval and control models fed with the ports and the
+// register writes. A result with an input that is not known stays unknown.
+class PackageModel {
+ public:
+  struct Run {
+    uint64_t start = 0;   // cycle t of the run
+    int      level = -1;  // cap level it leaves, -1 unknown
+  };
+
+  explicit PackageModel(Harness& harness)
+      : h(harness),
+        n(harness.build().num_cores),
+        current_en(harness.build().current_limit_en),
+        interval(harness.build().num_cores, harness.build().current_limit_en),
+        alloc([this](uint16_t arg) { return interval.evaluator().eval(FuncEvalModel::kExp2, arg); },
+              [this](uint16_t arg) { return interval.evaluator().eval(FuncEvalModel::kRecip, arg); }) {}
+
+  // Block reset: cycle 0 is a boundary with the reset values held
+  void restart() {
+    interval.reset();
+    cap.reset();
+    cap_known = true;
+    weight_shadow.fill(MVP_WEIGHT_RESET);
+    weight_active = weight_shadow;
+    limit_shadow  = {MVP_LIM_SHORT_LIMIT_RESET,  MVP_LIM_LONG_LIMIT_RESET,   MVP_LIM_THERMAL_LIMIT_RESET,
+                     MVP_LIM_PEAK_CURRENT_RESET, MVP_LIM_CURRENT_HYST_RESET, MVP_LIM_BUDGET_MAX_RESET,
+                     MVP_LIM_SHORT_GAIN_RESET,   MVP_LIM_LONG_GAIN_RESET,    MVP_LIM_THERMAL_GAIN_RESET,
+                     MVP_LIM_SHORT_MARGIN_RESET, MVP_LIM_LONG_MARGIN_RESET,  MVP_LIM_THERMAL_MARGIN_RESET};
+    limit_active   = limit_shadow;
+    pending_groups = 0;
+    core_weight.assign(n, MVP_FIELD_GET(MVP_CORE_REQ_RESET, MVP_CORE_REQ_WEIGHT));
+
+    ack_vcode = RefModel::kBootVcode;
+    ack_ratio.assign(n, RefModel::kBootRatio);
+    rail_both = false;
+    ratio_both.assign(n, false);
+    show_ports();
+
+    intervals.clear();
+    sum_known.assign(n, true);
+    averages_known = true;
+    last_known     = true;
+    current_state  = 0;
+    interval_start(0, true);
+  }
+
+  // Shadow groups, commits and CORE_REQ as written
+  void on_apb(const ApbTransfer& t) {
+    if (!t.write || t.result.slverr) return;
+    uint32_t addr = t.addr & 0xFFFu;
+    if (addr == MVP_COMMIT) {
+      pending_groups |= t.data & (MVP_COMMIT_WEIGHTS_MASK | MVP_COMMIT_LIMITS_MASK);
+    } else if (addr >= MVP_WEIGHT_SHADOW(0) && addr < MVP_WEIGHT_SHADOW(kEvents)) {
+      weight_shadow[(addr - MVP_WEIGHT_SHADOW(0)) / 4] = MVP_FIELD_GET(t.data, MVP_WEIGHT_WEIGHT);
+    } else if (addr >= MVP_LIMIT_SHADOW(0) && addr < MVP_LIMIT_SHADOW(MVP_LIMIT_WORDS)) {
+      limit_shadow[(addr - MVP_LIMIT_SHADOW(0)) / 4] = t.data;
+    } else if (addr >= MVP_CORE_BASE) {
+      int core = static_cast<int>((addr - MVP_CORE_BASE) / MVP_CORE_STRIDE);
+      if (core < n && (addr - MVP_CORE_BASE) % MVP_CORE_STRIDE == MVP_CORE_REQ)
+        core_weight[core] = MVP_FIELD_GET(t.data, MVP_CORE_REQ_WEIGHT);
+    }
+  }
+
+  void on_record(const SnapInterval& record) {
+    auto it = intervals.find(record.interval);
+    if (it != intervals.end()) it->second.record = record;
+  }
+
+  // Acknowledged codes: the code on the port in the first cycle with the
+  // acknowledge and its request both high, read from the next cycle
+  void handshakes() {
+    bool both = rail_req_shown && h.rail_ack();
+    if (both && !rail_both) ack_vcode = rail_code_shown;
+    rail_both = both;
+    for (int c = 0; c < n; ++c) {
+      bool core_both = ratio_req_shown[c] && h.ratio_ack(c);
+      if (core_both && !ratio_both[c]) ack_ratio[c] = ratio_shown[c];
+      ratio_both[c] = core_both;
+    }
+    show_ports();
+  }
+
+  // Cycle 0 of an interval: at a boundary the groups are adopted and the
+  // held set copied, then the operating point and settings are taken
+  void interval_start(uint64_t now, bool boundary) {
+    if (boundary) {
+      if (pending_groups & MVP_COMMIT_WEIGHTS_MASK) weight_active = weight_shadow;
+      if (pending_groups & MVP_COMMIT_LIMITS_MASK) limit_active = limit_shadow;
+      pending_groups = 0;
+      interval.boundary();
+      held_known          = last_known;
+      held_averages_known = averages_known;
+      held_max_temp       = 0;
+      max_temp_known      = true;
+      if (now != 0) held_max_temp = h.telemetry().max_temp(now, &max_temp_known);
+    }
+
+    Pending& next     = intervals[now / kInterval];
+    next.sample.vcode = ack_vcode;
+    next.sample.ratio = ack_ratio;
+    next.sample.temp.assign(n, 0);
+    for (int c = 0; c < n; ++c) {
+      uint32_t known = 0;
+      uint32_t value = h.telemetry().temp_status(c, now, &known);
+      next.sample.temp[c] = MVP_FIELD_GET(value, MVP_TEMP_STATUS_TEMP);
+      if (!(known & MVP_TEMP_STATUS_TEMP_MASK)) next.temps_known = false;
+    }
+    next.config = config();
+  }
+
+  // Cycle 560: the results of interval k, and the current throttle from
+  // cycle 561 (-1 unknown, 0 off, 1 on)
+  int close(uint64_t k) {
+    ++figures_intervals;
+    auto it = intervals.find(k);
+    if (it == intervals.end()) {
+      sum_known.assign(n, false);
+      last_known = averages_known = false;
+      current_state = current_en ? -1 : 0;
+      return current_state;
+    }
+    Pending&        p      = it->second;
+    IntervalSample& sample = p.sample;
+    bool            known  = p.record.has_value() && h.telemetry().built();
+    if (p.record) {
+      sample.complete = p.record->complete;
+      sample.counts   = p.record->counts;
+    } else {
+      sample.complete.assign(n, false);
+      sample.counts.assign(n, {});
+      sum_known.assign(n, false);
+    }
+    for (int c = 0; c < n; ++c) known = known && (sample.complete[c] || sum_known[c]);
+    if (p.config.coef_t != 0 && !p.temps_known) known = false;
+
+    IntervalEstimate estimate = interval.estimate(sample, p.config);
+    for (int c = 0; c < n; ++c) {
+      if (!estimate.cores[c].stale) sum_known[c] = known;
+    }
+    interval.commit(estimate, estimate.pkg_power, estimate.current, p.config);
+    last_known     = known;
+    averages_known = averages_known && known;
+
+    // Peak-current compare with hysteresis
+    const IntervalConfig& config  = p.config;
+    uint32_t              release = config.peak_current > config.current_hyst ? config.peak_current - config.current_hyst : 0;
+    if (!current_en) {
+      current_state = 0;
+    } else if (!known) {
+      current_state = -1;
+    } else if (estimate.current > config.peak_current) {
+      current_state = 1;
+    } else if (estimate.current < release) {
+      current_state = 0;
+    }
+    intervals.erase(intervals.begin(), std::next(it));
+    figures_intervals_known += current_state >= 0 ? 1 : 0;
+    return current_state;
+  }
+
+  // Cycle b + 1 of boundary b: the run starts after the delay that the
+  // CORE_REQ weights sampled now give, and its cap level follows the held
+  // set. The level before the run is passed in as the checker knows it.
+  Run run(uint64_t boundary, int level_before) {
+    ++figures_runs;
+    bool every_zero = std::all_of(core_weight.begin(), core_weight.end(), [](unsigned w) { return w == 0; });
+    int  column     = std::min(std::max(n, kMinCores), kMaxCores) - kMinCores;
+    Run  result;
+    result.start = boundary + static_cast<uint64_t>(kRunDelay[every_zero ? 1 : 0][column]);
+
+    const HeldSet&          held   = interval.held();
+    LimitGroup              limits = LimitGroup::from_words(limit_active);
+    std::optional<uint32_t> mf;
+    if (held_known) mf = min_feasible(held);
+    if (cap_known && mf && held_averages_known && max_temp_known) {
+      CapInputs inputs;
+      inputs.short_avg = held.short_avg;
+      inputs.long_avg  = held.long_avg;
+      inputs.max_temp  = held_max_temp;
+      result.level     = static_cast<int>(cap.run(inputs, limits, *mf).cap_level);
+      ++figures_runs_predicted;
+      return result;
+    }
+
+    // Without the trims a level known to be zero still stays zero while the
+    // held SHORT_AVG is not above SHORT_LIMIT
+    cap_known = false;
+    if (level_before == 0 && held_averages_known && held.short_avg <= limits.short_limit) {
+      result.level = 0;
+      ++figures_runs_predicted;
+    }
+    return result;
+  }
+
+  uint64_t figures_intervals       = 0;
+  uint64_t figures_intervals_known = 0;
+  uint64_t figures_runs            = 0;
+  uint64_t figures_runs_predicted  = 0;
+
+ private:
+  struct Pending {
+    IntervalSample              sample;
+    IntervalConfig              config;
+    bool                        temps_known = true;
+    std::optional<SnapInterval> record;
+  };
+
+  void show_ports() {
+    rail_req_shown  = h.rail_req();
+    rail_code_shown = h.rail_vcode();
+    ratio_req_shown.resize(n);
+    ratio_shown.resize(n);
+    for (int c = 0; c < n; ++c) {
+      ratio_req_shown[c] = h.ratio_req(c);
+      ratio_shown[c]     = h.ratio(c);
+    }
+  }
+
+  // Interval settings as they are now
+  IntervalConfig config() const {
+    const RefModel& m      = h.model();
+    IntervalConfig  result = IntervalConfig::reset_values();
+    uint32_t        window = m.plain_reg(MVP_WINDOW_CFG);
+    uint32_t        coef   = m.plain_reg(MVP_LEAK_COEF);
+    uint32_t        ref    = m.plain_reg(MVP_LEAK_REF);
+    result.weights         = weight_active;
+    result.power_scale     = MVP_FIELD_GET(window, MVP_WINDOW_CFG_POWER_SCALE);
+    result.short_shift     = MVP_FIELD_GET(window, MVP_WINDOW_CFG_SHORT_SHIFT);
+    result.long_shift      = MVP_FIELD_GET(window, MVP_WINDOW_CFG_LONG_SHIFT);
+    result.l0              = MVP_FIELD_GET(m.plain_reg(MVP_LEAK_L0), MVP_LEAK_L0_L0);
+    result.coef_t          = signed16(MVP_FIELD_GET(coef, MVP_LEAK_COEF_COEF_T));
+    result.coef_v          = signed16(MVP_FIELD_GET(coef, MVP_LEAK_COEF_COEF_V));
+    result.t0              = MVP_FIELD_GET(ref, MVP_LEAK_REF_T0);
+    result.v0              = MVP_FIELD_GET(ref, MVP_LEAK_REF_V0);
+    result.peak_current    = limit_active[MVP_LIM_PEAK_CURRENT] & MVP_LIM_POWER_MASK;
+    result.current_hyst    = limit_active[MVP_LIM_CURRENT_HYST] & MVP_LIM_POWER_MASK;
+    return result;
+  }
+
+  // MF under each V/F group the run can sample: the active one and, while a
+  // commit is pending, the committed one. Empty when the two differ.
+  std::optional<uint32_t> min_feasible(const HeldSet& held) const {
+    const RefModel& m  = h.model();
+    AllocInputs     in = AllocInputs::reset_values(n);
+    for (int c = 0; c < n; ++c) {
+      in.act_sum[c] = held.cores[c].act_sum;
+      in.leak[c]    = held.cores[c].leak;
+    }
+    in.held_vcode  = held.vcode;
+    in.power_scale = MVP_FIELD_GET(m.plain_reg(MVP_WINDOW_CFG), MVP_WINDOW_CFG_POWER_SCALE);
+    in.coef_v      = signed16(MVP_FIELD_GET(m.plain_reg(MVP_LEAK_COEF), MVP_LEAK_COEF_COEF_V));
+
+    for (int r = 0; r < AllocInputs::kRatios; ++r) in.code[r] = m.table_code(static_cast<unsigned>(r));
+    in.guard       = m.guard();
+    in.vmax        = m.vmax();
+    in.ratio_min   = m.ratio_min();
+    uint32_t value = alloc.min_feasible(in);
+    if (!m.vf_pending()) return value;
+
+    for (int r = 0; r < AllocInputs::kRatios; ++r) in.code[r] = m.shadow_code(static_cast<unsigned>(r));
+    in.guard     = m.shadow_guard();
+    in.vmax      = m.shadow_vmax();
+    in.ratio_min = m.shadow_ratio_min();
+    if (alloc.min_feasible(in) != value) return std::nullopt;
+    return value;
+  }
+
+  Harness&    h;
+  int         n;
+  bool        current_en;
+  RefInterval interval;
+  AllocModel  alloc;
+  CapModel    cap;
+  bool        cap_known = true;
+
+  // Registers
+  std::array<uint32_t, kEvents>         weight_shadow{};
+  std::array<uint32_t, kEvents>         weight_active{};
+  std::array<uint32_t, MVP_LIMIT_WORDS> limit_shadow{};
+  std::array<uint32_t, MVP_LIMIT_WORDS> limit_active{};
+  uint32_t                              pending_groups = 0;
+  std::vector<unsigned>                 core_weight;
+
+  // Acknowledged operating point and the handshake ports of the last cycle
+  unsigned              ack_vcode = RefModel::kBootVcode;
+  std::vector<unsigned> ack_ratio;
+  bool                  rail_req_shown  = false;
+  unsigned              rail_code_shown = RefModel::kBootVcode;
+  bool                  rail_both       = false;
+  std::vector<bool>     ratio_req_shown;
+  std::vector<unsigned> ratio_shown;
+  std::vector<bool>     ratio_both;
+
+  // Intervals and the held set
+  std::map<uint64_t, Pending> intervals;
+  std::vector<bool>           sum_known;
+  bool                        averages_known      = true;
+  bool                        last_known          = true;
+  bool                        held_known          = true;
+  bool                        held_averages_known = true;
+  bool                        max_temp_known      = true;
+  uint32_t                    held_max_temp       = 0;
+  int                         current_state       = 0;
+};
 
 }  // namespace
 
@@ -158,7 +477,8 @@ struct ThrottleChecker::Impl {
   // at the arbiters to the next such cycle
   struct CapSegment {
     uint64_t start     = 0;
-    int      level     = -1;  // -1 until read
+    int      level     = -1;  // -1 until predicted or read
+    bool     predicted = false;
     bool     run       = false;  // starts with a run's change cycle
     uint64_t boundary  = 0;
   };
@@ -201,7 +521,7 @@ struct ThrottleChecker::Impl {
   };
 
   Impl(Harness& harness)
-      : h(harness), model(harness.build()), n(harness.build().num_cores), cores(n) {}
+      : h(harness), model(harness.build()), n(harness.build().num_cores), cores(n), package(harness) {}
 
   Harness&          h;
   RefModel          model;
@@ -209,6 +529,7 @@ struct ThrottleChecker::Impl {
   bool              full          = false;
   bool              was_in_reset  = false;
   std::vector<Core> cores;
+  PackageModel      package;
 
   // Outputs of the last cycles, for reads
   std::array<std::array<uint8_t, kMaxCores>, kRing> ring_level{};
@@ -218,10 +539,10 @@ struct ThrottleChecker::Impl {
   std::deque<Record>                  records;
   std::multimap<uint64_t, StatusRead> reads;  // by the cycle of the requests
   std::vector<int8_t>                 spans;  // current throttle per span: -1 unknown, 0 off, 1 on
+  std::vector<bool>                   spans_predicted;
   std::vector<CapSegment>             segments;
   int64_t                             status_clear[2] = {-1, -1};  // CURRENT, CAP
   int64_t                             run_boundary    = -1;        // boundary whose run is not yet placed
-  std::vector<unsigned>               core_weight;                 // CORE_REQ.WEIGHT as written
 
   // Registers the arbiters decide with
   uint32_t throttle_cfg = 0, thermal_cfg = 0;
@@ -238,13 +559,14 @@ struct ThrottleChecker::Impl {
   // --------------------------------------------------------------------------
   void restart() {
     model.reset();
-    core_weight.assign(n, MVP_FIELD_GET(MVP_CORE_REQ_RESET, MVP_CORE_REQ_WEIGHT));
+    package.restart();
     for (auto& core : cores) core = Core{};
     ring_level   = {};
     ring_stretch = {};
     records.clear();
     reads.clear();
     spans.clear();
+    spans_predicted.clear();
     segments.clear();
     CapSegment first;
     first.level = 0;
@@ -278,17 +600,22 @@ struct ThrottleChecker::Impl {
     return static_cast<size_t>(span) < spans.size() ? spans[span] : -1;
   }
 
+  // From a register read, or from the interval model when source is null
   void set_span(int64_t span, bool on, uint64_t cycle, const char* source) {
     if (span < 0) {
       if (on) h.fail("%s read in cycle %" PRIu64 " shows the current throttle on before the first current update",
                      source, cycle);
       return;
     }
-    if (static_cast<size_t>(span) >= spans.size()) spans.resize(span + 1, -1);
-    if (spans[span] >= 0 && spans[span] != (on ? 1 : 0))
-      h.fail("%s read in cycle %" PRIu64 " shows the current throttle %s, another read showed it %s from cycle %" PRIu64,
-             source, cycle, on ? "on" : "off", spans[span] ? "on" : "off",
-             static_cast<uint64_t>(span) * kInterval + kCurrentStart);
+    if (static_cast<size_t>(span) >= spans.size()) {
+      spans.resize(span + 1, -1);
+      spans_predicted.resize(span + 1, false);
+    }
+    if (spans[span] >= 0 && spans[span] != (on ? 1 : 0) && source)
+      h.fail("%s read in cycle %" PRIu64 " shows the current throttle %s, %s it %s from cycle %" PRIu64, source,
+             cycle, on ? "on" : "off", spans_predicted[span] ? "the interval model has" : "another read showed",
+             spans[span] ? "on" : "off", static_cast<uint64_t>(span) * kInterval + kCurrentStart);
+    if (spans[span] < 0) spans_predicted[span] = source == nullptr;
     spans[span] = on ? 1 : 0;
   }
 
@@ -314,16 +641,17 @@ struct ThrottleChecker::Impl {
     return current_mask(record) != 0xFFu && cap_mask(segment_of(record.cycle)) != 0xFFu;
   }
 
-  // The run of a boundary starts after the delay that the CORE_REQ weights
-  // sampled in the cycle after the boundary give, and it changes the cap
-  // request in cycle t + 8 and in no other cycle
+  // The run of a boundary changes the cap request in cycle t + 8 and in no
+  // other cycle
   void place_run(uint64_t boundary) {
-    bool every_zero = std::all_of(core_weight.begin(), core_weight.end(), [](unsigned w) { return w == 0; });
-    int  column     = std::min(std::max(n, kMinCores), kMaxCores) - kMinCores;
-    CapSegment next;
-    next.start    = boundary + static_cast<uint64_t>(kRunDelay[every_zero ? 1 : 0][column]) + kCapSource;
-    next.run      = true;
-    next.boundary = boundary;
+    const CapSegment&  last = segments.back();
+    PackageModel::Run  run  = package.run(boundary, last.level);
+    CapSegment         next;
+    next.start     = run.start + kCapSource;
+    next.level     = run.level;
+    next.predicted = run.level >= 0;
+    next.run       = true;
+    next.boundary  = boundary;
     segments.push_back(next);
   }
 
@@ -331,8 +659,8 @@ struct ThrottleChecker::Impl {
     if (segments.empty() || cycle < segments.front().start) return;
     CapSegment& piece = segments[segment_of(cycle)];
     if (piece.level >= 0 && piece.level != static_cast<int>(level))
-      h.fail("CAP_STATUS.CAP_LEVEL %u in cycle %" PRIu64 ", another read showed %d from cycle %" PRIu64, level, cycle,
-             piece.level, piece.start);
+      h.fail("CAP_STATUS.CAP_LEVEL %u in cycle %" PRIu64 ", %s %d from cycle %" PRIu64, level, cycle,
+             piece.predicted ? "the capping model gives" : "another read showed", piece.level, piece.start);
     piece.level = static_cast<int>(level);
   }
 
@@ -360,8 +688,9 @@ struct ThrottleChecker::Impl {
       if (segments[base].level == 0) {
         for (size_t i = base + 1; i < segments.size() && segments[i].start < read; ++i) {
           if (segments[i].level > 0)
-            h.fail("STATUS read in cycle %" PRIu64 " shows no cap rise, CAP_STATUS showed cap level %d from cycle %" PRIu64,
-                   read, segments[i].level, segments[i].start);
+            h.fail("STATUS read in cycle %" PRIu64 " shows no cap rise, %s cap level %d from cycle %" PRIu64, read,
+                   segments[i].predicted ? "the capping model gives" : "CAP_STATUS showed", segments[i].level,
+                   segments[i].start);
           segments[i].level = 0;
         }
       }
@@ -373,6 +702,7 @@ struct ThrottleChecker::Impl {
   // --------------------------------------------------------------------------
   void on_apb(const ApbTransfer& t) {
     if (h.in_reset()) return;
+    package.on_apb(t);
     uint32_t addr = t.addr & 0xFFFu;
     if (t.write) {
       model.advance_to(std::max(model.now(), t.cycle));
@@ -389,7 +719,6 @@ struct ThrottleChecker::Impl {
       if (addr >= MVP_CORE_BASE) {
         int      core   = static_cast<int>((addr - MVP_CORE_BASE) / MVP_CORE_STRIDE);
         uint32_t offset = (addr - MVP_CORE_BASE) % MVP_CORE_STRIDE;
-        if (core < n && offset == MVP_CORE_REQ) core_weight[core] = MVP_FIELD_GET(t.data, MVP_CORE_REQ_WEIGHT);
         if (core < n && (offset == MVP_DROOP_CFG || offset == MVP_DROOP_CAL)) {
           last_droop_write = t.cycle;
           (offset == MVP_DROOP_CFG ? cores[core].cfg : cores[core].cal) = t.data;
@@ -460,8 +789,16 @@ struct ThrottleChecker::Impl {
     const uint64_t sample = now - 1;
     if (now == 0) return;
 
-    // Capping runs
-    if (now % kInterval == 0 && h.model().is_boundary(now)) run_boundary = static_cast<int64_t>(now);
+    // Package sources
+    const uint64_t phase    = now % kInterval;
+    const bool     boundary = phase == 0 && h.model().is_boundary(now);
+    package.handshakes();
+    if (phase == 0) package.interval_start(now, boundary);
+    if (boundary) run_boundary = static_cast<int64_t>(now);
+    if (phase == kCurrentUpdate) {
+      int state = package.close(now / kInterval);
+      if (state >= 0) set_span(static_cast<int64_t>(now / kInterval), state != 0, now, nullptr);
+    }
     if (run_boundary >= 0 && now == static_cast<uint64_t>(run_boundary) + 1) {
       place_run(static_cast<uint64_t>(run_boundary));
       run_boundary = -1;
@@ -724,6 +1061,7 @@ ThrottleChecker::ThrottleChecker(Harness& h) : impl_(new Impl(h)) {
   s.restart();
   h.add_apb_observer([this](Harness&, const ApbTransfer& t) { impl_->on_apb(t); });
   h.add_checker([this](Harness&) { impl_->on_edge(); });
+  h.telemetry().add_interval_listener([this](const SnapInterval& record) { impl_->package.on_record(record); });
 }
 
 ThrottleChecker::~ThrottleChecker() = default;
@@ -742,21 +1080,28 @@ void ThrottleChecker::settle() { impl_->settle(); }
 void ThrottleChecker::finish() {
   Impl& s = *impl_;
   s.settle();
-  const ThrottleFigures& f = s.figures;
-  const DroopFigures&    d = s.droop;
+  ThrottleFigures& f = s.figures;
+  f.current_updates   = s.package.figures_intervals;
+  f.current_predicted = s.package.figures_intervals_known;
+  f.cap_runs          = s.package.figures_runs;
+  f.cap_predicted     = s.package.figures_runs_predicted;
+  const DroopFigures& d = s.droop;
   char latency[64]      = "";
   if (d.trips > 0) snprintf(latency, sizeof(latency), ", latency min %d max %d", d.min, d.max);
   s.h.info("droop: stretch_o in %" PRIu64 " core-cycles, %" PRIu64 " trips%s; throttle_o exact in %" PRIu64
            " core-cycles, bounded in %" PRIu64 "; THROTTLE_STATUS reads %" PRIu64 ", cause predicted in %" PRIu64
-           "; cap level changes compared %" PRIu64 ", runs with a level unknown %" PRIu64,
-           s.stretch_cycles, d.trips, latency, f.exact, f.bounded, f.reads, f.causes_predicted, f.windows,
-           f.windows_open);
+           "; current throttle predicted in %" PRIu64 " of %" PRIu64 " intervals, cap level in %" PRIu64 " of %" PRIu64
+           " capping runs; cap level changes compared %" PRIu64 ", runs with a level unknown %" PRIu64,
+           s.stretch_cycles, d.trips, latency, f.exact, f.bounded, f.reads, f.causes_predicted, f.current_predicted,
+           f.current_updates, f.cap_predicted, f.cap_runs, f.windows, f.windows_open);
   if (s.mismatches > kDetail) s.h.fail("%" PRIu64 " droop and throttle mismatches in all", s.mismatches);
   Totals& sum = totals();
   sum.stretch_cycles += s.stretch_cycles;
   sum.exact += f.exact;
   sum.bounded += f.bounded;
   sum.trips += d.trips;
+  sum.runs += f.cap_runs;
+  sum.runs_predicted += f.cap_predicted;
   if (d.trips > 0) {
     sum.min = std::min(sum.min, d.min);
     sum.max = std::max(sum.max, d.max);

@@ -37,6 +37,10 @@ struct ThrottleFigures {
   uint64_t windows_open = 0;  // capping runs with the level before or after unknown
   int      window_first = INT_MAX;  // earliest and latest change, cycles after the boundary
   int      window_last  = 0;
+  uint64_t current_updates   = 0;  // current throttle updates, set by finish()
+  uint64_t current_predicted = 0;  // of them, predicted by the interval model
+  uint64_t cap_runs          = 0;  // capping runs, set by finish()
+  uint64_t cap_predicted     = 0;  // of them, with the cap level predicted
 };
 
 class ThrottleChecker {
@@ -49,7 +53,7 @@ class ThrottleChecker {
   void check_registers();
 
   // Evaluates every cycle still waiting for a package source, treating what
-  // is not read by now as unknown
+  // is neither predicted nor read by now as unknown
   void settle();
   // Settles and prints the figures of the run; the harness calls it at the end
   void finish();

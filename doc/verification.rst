@@ -116,27 +116,43 @@ Two more checkers run in the tests of their own paths.
   the budget and the allocation from the held set, and checks GRANTED_SUM
   at or below BUDGET in every control period of every control test.
 
-The droop checker takes the thermal request from the telemetry model. The
-current and cap requests are package-wide and are known only where a read
-shows them. A CAP_STATUS read gives the current throttle from cycle 561 of
-its interval to cycle 560 of the next, and the cap level between two
-capping runs. A STATUS read with CURRENT or CAP clear shows that source idle
-up to two cycles before the read, provided no write has cleared the bit
-since reset or the source was known idle at that write. A cycle waits for
-such a read for up to 150,000 cycles. Where a package source is not known,
-the checker still holds ``throttle_o`` three cycles after every sample at or
-above the droop level, and allows a fall only after DWELL + 1 cycles on
-the level, which is the no-lost-trip rule. Each test prints the core-cycles
-compared exactly and those held to this bound.
+The droop checker takes the thermal request from the telemetry model, and
+DWELL, CURRENT_LEVEL and HOT_THROTTLE as written up to the cycle before,
+because a write reaches the arbiters in the cycle after its access cycle. It
+predicts the two package-wide requests in every test with its own instances
+of the interval and control models, which it feeds from the ports and the
+register writes without reading a register. The interval model takes the
+operating point as above and gives the current throttle from cycle 561 of
+each interval. The capping run of a boundary b starts in cycle t = b + D,
+with D from the interface datasheet's table for the build's core count and
+the CORE_REQ weights of cycle b + 1, and the cap request changes in cycle
+t + 8 and in no other. The control model gives the new level from the held
+set, MAX_TEMP of the boundary cycle, the active limit group and MF. MF is
+taken under the V/F group the harness model holds as active and, while a V/F
+commit is pending there, under the committed group as well, and it is
+unknown when the two differ.
 
-A capping run changes the cap level in one cycle from the boundary plus 9 to
-the boundary plus 59 and twice the core count, because the interface
-datasheet gives only the latest cycle in which MF reaches the capping
-controller. The checker keeps every change cycle in that window that agrees
-with ``throttle_o`` and CAUSE on every core and fails the run when none is
-left. In the two cycles after a write to THROTTLE_CFG or THERMAL_CFG it
-accepts the old or the new DWELL, CURRENT_LEVEL and HOT_THROTTLE, because
-the datasheet does not say from which cycle they act.
+An interval whose snapshots, stale sums or temperatures are not known leaves
+its current throttle unknown. It also leaves the averages unknown until the
+next reset of the block, and with them every later cap level. A run whose MF
+is unknown leaves its level and the loop trims unknown. A later run is then
+still predicted to keep a level of zero when its held SHORT_AVG is at or
+below SHORT_LIMIT.
+
+Reads add to the prediction and are compared with it. A CAP_STATUS read
+gives the current throttle of its first access cycle, which is the new state
+from cycle 561 and the old one in cycle 560, and the cap level of that
+cycle. A STATUS read with CURRENT clear shows that the current throttle has
+not turned on up to the span of the read cycle, and one with CAP clear that
+no run changing the cap request before the read cycle has raised it. Either
+holds provided no write has cleared the bit since reset or the source was
+known to be zero at that write. A cycle waits for a package source for up to
+150,000 cycles. Where one is still not known, the checker holds
+``throttle_o`` three cycles after every sample at or above the droop level,
+and allows a fall only after DWELL + 1 cycles on the level, which is the
+no-lost-trip rule. Each test prints the core-cycles compared exactly and
+those held to this bound, and the intervals and capping runs whose source it
+predicted.
 
 The control model samples the held set as the interface datasheet gives
 it, with one operating point per period. The held rail code is ACK_CODE in

@@ -8,10 +8,13 @@
 #include <cstdio>
 #include <deque>
 #include <map>
+#include <optional>
 #include <string>
 #include <vector>
 
 #include "harness.h"
+#include "ref_control.h"
+#include "ref_interval.h"
 #include "ref_model.h"
 #include "snap_model.h"
 
@@ -20,15 +23,20 @@ namespace {
 // ----------------------------------------------------------------------------
 // Timing of the sources at the arbiter
 // ----------------------------------------------------------------------------
-constexpr uint64_t kInterval     = RefModel::kIntervalCycles;
-constexpr int      kLatency      = RefModel::kDroopLatency;
-constexpr uint64_t kCurrentStart = 561;  // first cycle of a changed current request
-constexpr uint64_t kCapFirst     = 9;    // run start + 8, after the boundary
-constexpr uint64_t kCapLastBase  = 59;   // run start + 2N + 50 + 8, less 2N
-// The cycle from which DWELL, CURRENT_LEVEL and HOT_THROTTLE act after a
-// write is not given, so either value is accepted in the first two cycles
-// after the access cycle
-constexpr uint64_t kWriteEither  = 2;
+constexpr uint64_t kInterval      = RefModel::kIntervalCycles;
+constexpr int      kLatency       = RefModel::kDroopLatency;
+constexpr uint64_t kCurrentUpdate = 560;  // interval results and current throttle
+constexpr uint64_t kCurrentStart  = 561;  // first cycle of a changed current request
+constexpr uint64_t kCapSource     = 8;    // run start to the new cap request
+
+// Capping run start D after its boundary (Interface Datasheet, Capping,
+// Timing and reset), by core count from kMinCores, with some CORE_REQ.WEIGHT
+// above zero (row 0) and with every weight zero (row 1)
+constexpr int kMinCores = 2;
+constexpr int kRunDelay[2][RefModel::kMaxCores - kMinCores + 1] = {
+    {21, 21, 24, 25, 28, 29, 31, 34, 35, 38, 39, 42, 43, 46, 47},
+    {20, 21, 23, 25, 27, 29, 31, 33, 35, 37, 39, 41, 43, 45, 47},
+};
 
 // ----------------------------------------------------------------------------
 // Checker limits
@@ -40,12 +48,15 @@ constexpr size_t   kHistory     = 40;
 constexpr uint64_t kClaimWindow = 8;
 constexpr int      kRing        = 8;
 constexpr int      kMaxCores    = RefModel::kMaxCores;
+constexpr int      kEvents      = RefModel::kEvents;
 
 using Mask = uint8_t;  // bit v set: level v possible
 
 Mask only(unsigned level) { return static_cast<Mask>(1u << (level & 7u)); }
 int  lowest(Mask mask) { return __builtin_ctz(mask); }
 bool single(Mask mask) { return mask != 0 && (mask & (mask - 1)) == 0; }
+
+int32_t signed16(uint32_t value) { return static_cast<int16_t>(static_cast<uint16_t>(value)); }
 
 // Levels possible as the largest of the requests
 Mask target_mask(Mask droop, Mask current, Mask thermal, Mask cap) {
@@ -62,18 +73,10 @@ Mask target_mask(Mask droop, Mask current, Mask thermal, Mask cap) {
   return static_cast<Mask>(any & (0xFFu << floor));
 }
 
-// Up to two values of a register around a write
-struct Either {
-  unsigned value[2] = {0, 0};
-  int      count    = 1;
-};
-
-Mask next_mask(unsigned applied, uint64_t held, Mask targets, const Either& dwell) {
+Mask next_mask(unsigned applied, uint64_t held, Mask targets, unsigned dwell) {
   Mask next = 0;
   for (unsigned target = 0; target < 8; ++target) {
-    if (!(targets & only(target))) continue;
-    for (int k = 0; k < dwell.count; ++k)
-      next |= only(ThrottleArbiter::next_level(applied, held, target, dwell.value[k]));
+    if (targets & only(target)) next |= only(ThrottleArbiter::next_level(applied, held, target, dwell));
   }
   return next;
 }
@@ -120,6 +123,8 @@ struct Totals {
   uint64_t exact          = 0;
   uint64_t bounded        = 0;
   uint64_t trips          = 0;
+  uint64_t runs           = 0;
+  uint64_t runs_predicted = 0;
   int      min            = INT_MAX;
   int      max            = 0;
 };
@@ -131,14 +136,324 @@ Totals& totals() {
     hooked = true;
     summary_hooks().push_back([] {
       printf("throttle checker over all tests: stretch_o in %" PRIu64 " core-cycles, throttle_o exact in %" PRIu64
-             " and bounded in %" PRIu64 ", %" PRIu64 " droop trips",
-             sum.stretch_cycles, sum.exact, sum.bounded, sum.trips);
+             " and bounded in %" PRIu64 ", cap level predicted in %" PRIu64 " of %" PRIu64 " capping runs, %" PRIu64
+             " droop trips",
+             sum.stretch_cycles, sum.exact, sum.bounded, sum.runs_predicted, sum.runs, sum.trips);
       if (sum.trips > 0) printf(", latency min %d max %d", sum.min, sum.max);
       printf("\n");
     });
   }
   return sum;
 }
+
+// ============================================================================
+// Package sources
+// ============================================================================
+// The current throttle of every interval and the cap level of every capping
+// run, from the interval and control models fed with the ports and the
+// register writes. A result with an input that is not known stays unknown.
+class PackageModel {
+ public:
+  struct Run {
+    uint64_t start = 0;   // cycle t of the run
+    int      level = -1;  // cap level it leaves, -1 unknown
+  };
+
+  explicit PackageModel(Harness& harness)
+      : h(harness),
+        n(harness.build().num_cores),
+        current_en(harness.build().current_limit_en),
+        interval(harness.build().num_cores, harness.build().current_limit_en),
+        alloc([this](uint16_t arg) { return interval.evaluator().eval(FuncEvalModel::kExp2, arg); },
+              [this](uint16_t arg) { return interval.evaluator().eval(FuncEvalModel::kRecip, arg); }) {}
+
+  // Block reset: cycle 0 is a boundary with the reset values held
+  void restart() {
+    interval.reset();
+    cap.reset();
+    cap_known = true;
+    weight_shadow.fill(MVP_WEIGHT_RESET);
+    weight_active = weight_shadow;
+    limit_shadow  = {MVP_LIM_SHORT_LIMIT_RESET,  MVP_LIM_LONG_LIMIT_RESET,   MVP_LIM_THERMAL_LIMIT_RESET,
+                     MVP_LIM_PEAK_CURRENT_RESET, MVP_LIM_CURRENT_HYST_RESET, MVP_LIM_BUDGET_MAX_RESET,
+                     MVP_LIM_SHORT_GAIN_RESET,   MVP_LIM_LONG_GAIN_RESET,    MVP_LIM_THERMAL_GAIN_RESET,
+                     MVP_LIM_SHORT_MARGIN_RESET, MVP_LIM_LONG_MARGIN_RESET,  MVP_LIM_THERMAL_MARGIN_RESET};
+    limit_active   = limit_shadow;
+    pending_groups = 0;
+    core_weight.assign(n, MVP_FIELD_GET(MVP_CORE_REQ_RESET, MVP_CORE_REQ_WEIGHT));
+
+    ack_vcode = RefModel::kBootVcode;
+    ack_ratio.assign(n, RefModel::kBootRatio);
+    rail_both = false;
+    ratio_both.assign(n, false);
+    show_ports();
+
+    intervals.clear();
+    sum_known.assign(n, true);
+    averages_known = true;
+    last_known     = true;
+    current_state  = 0;
+    interval_start(0, true);
+  }
+
+  // Shadow groups, commits and CORE_REQ as written
+  void on_apb(const ApbTransfer& t) {
+    if (!t.write || t.result.slverr) return;
+    uint32_t addr = t.addr & 0xFFFu;
+    if (addr == MVP_COMMIT) {
+      pending_groups |= t.data & (MVP_COMMIT_WEIGHTS_MASK | MVP_COMMIT_LIMITS_MASK);
+    } else if (addr >= MVP_WEIGHT_SHADOW(0) && addr < MVP_WEIGHT_SHADOW(kEvents)) {
+      weight_shadow[(addr - MVP_WEIGHT_SHADOW(0)) / 4] = MVP_FIELD_GET(t.data, MVP_WEIGHT_WEIGHT);
+    } else if (addr >= MVP_LIMIT_SHADOW(0) && addr < MVP_LIMIT_SHADOW(MVP_LIMIT_WORDS)) {
+      limit_shadow[(addr - MVP_LIMIT_SHADOW(0)) / 4] = t.data;
+    } else if (addr >= MVP_CORE_BASE) {
+      int core = static_cast<int>((addr - MVP_CORE_BASE) / MVP_CORE_STRIDE);
+      if (core < n && (addr - MVP_CORE_BASE) % MVP_CORE_STRIDE == MVP_CORE_REQ)
+        core_weight[core] = MVP_FIELD_GET(t.data, MVP_CORE_REQ_WEIGHT);
+    }
+  }
+
+  void on_record(const SnapInterval& record) {
+    auto it = intervals.find(record.interval);
+    if (it != intervals.end()) it->second.record = record;
+  }
+
+  // Acknowledged codes: the code on the port in the first cycle with the
+  // acknowledge and its request both high, read from the next cycle
+  void handshakes() {
+    bool both = rail_req_shown && h.rail_ack();
+    if (both && !rail_both) ack_vcode = rail_code_shown;
+    rail_both = both;
+    for (int c = 0; c < n; ++c) {
+      bool core_both = ratio_req_shown[c] && h.ratio_ack(c);
+      if (core_both && !ratio_both[c]) ack_ratio[c] = ratio_shown[c];
+      ratio_both[c] = core_both;
+    }
+    show_ports();
+  }
+
+  // Cycle 0 of an interval: at a boundary the groups are adopted and the
+  // held set copied, then the operating point and settings are taken
+  void interval_start(uint64_t now, bool boundary) {
+    if (boundary) {
+      if (pending_groups & MVP_COMMIT_WEIGHTS_MASK) weight_active = weight_shadow;
+      if (pending_groups & MVP_COMMIT_LIMITS_MASK) limit_active = limit_shadow;
+      pending_groups = 0;
+      interval.boundary();
+      held_known          = last_known;
+      held_averages_known = averages_known;
+      held_max_temp       = 0;
+      max_temp_known      = true;
+      if (now != 0) held_max_temp = h.telemetry().max_temp(now, &max_temp_known);
+    }
+
+    Pending& next     = intervals[now / kInterval];
+    next.sample.vcode = ack_vcode;
+    next.sample.ratio = ack_ratio;
+    next.sample.temp.assign(n, 0);
+    for (int c = 0; c < n; ++c) {
+      uint32_t known = 0;
+      uint32_t value = h.telemetry().temp_status(c, now, &known);
+      next.sample.temp[c] = MVP_FIELD_GET(value, MVP_TEMP_STATUS_TEMP);
+      if (!(known & MVP_TEMP_STATUS_TEMP_MASK)) next.temps_known = false;
+    }
+    next.config = config();
+  }
+
+  // Cycle 560: the results of interval k, and the current throttle from
+  // cycle 561 (-1 unknown, 0 off, 1 on)
+  int close(uint64_t k) {
+    ++figures_intervals;
+    auto it = intervals.find(k);
+    if (it == intervals.end()) {
+      sum_known.assign(n, false);
+      last_known = averages_known = false;
+      current_state = current_en ? -1 : 0;
+      return current_state;
+    }
+    Pending&        p      = it->second;
+    IntervalSample& sample = p.sample;
+    bool            known  = p.record.has_value() && h.telemetry().built();
+    if (p.record) {
+      sample.complete = p.record->complete;
+      sample.counts   = p.record->counts;
+    } else {
+      sample.complete.assign(n, false);
+      sample.counts.assign(n, {});
+      sum_known.assign(n, false);
+    }
+    for (int c = 0; c < n; ++c) known = known && (sample.complete[c] || sum_known[c]);
+    if (p.config.coef_t != 0 && !p.temps_known) known = false;
+
+    IntervalEstimate estimate = interval.estimate(sample, p.config);
+    for (int c = 0; c < n; ++c) {
+      if (!estimate.cores[c].stale) sum_known[c] = known;
+    }
+    interval.commit(estimate, estimate.pkg_power, estimate.current, p.config);
+    last_known     = known;
+    averages_known = averages_known && known;
+
+    // Peak-current compare with hysteresis
+    const IntervalConfig& config  = p.config;
+    uint32_t              release = config.peak_current > config.current_hyst ? config.peak_current - config.current_hyst : 0;
+    if (!current_en) {
+      current_state = 0;
+    } else if (!known) {
+      current_state = -1;
+    } else if (estimate.current > config.peak_current) {
+      current_state = 1;
+    } else if (estimate.current < release) {
+      current_state = 0;
+    }
+    intervals.erase(intervals.begin(), std::next(it));
+    figures_intervals_known += current_state >= 0 ? 1 : 0;
+    return current_state;
+  }
+
+  // Cycle b + 1 of boundary b: the run starts after the delay that the
+  // CORE_REQ weights sampled now give, and its cap level follows the held
+  // set. The level before the run is passed in as the checker knows it.
+  Run run(uint64_t boundary, int level_before) {
+    ++figures_runs;
+    bool every_zero = std::all_of(core_weight.begin(), core_weight.end(), [](unsigned w) { return w == 0; });
+    int  column     = std::min(std::max(n, kMinCores), kMaxCores) - kMinCores;
+    Run  result;
+    result.start = boundary + static_cast<uint64_t>(kRunDelay[every_zero ? 1 : 0][column]);
+
+    const HeldSet&          held   = interval.held();
+    LimitGroup              limits = LimitGroup::from_words(limit_active);
+    std::optional<uint32_t> mf;
+    if (held_known) mf = min_feasible(held);
+    if (cap_known && mf && held_averages_known && max_temp_known) {
+      CapInputs inputs;
+      inputs.short_avg = held.short_avg;
+      inputs.long_avg  = held.long_avg;
+      inputs.max_temp  = held_max_temp;
+      result.level     = static_cast<int>(cap.run(inputs, limits, *mf).cap_level);
+      ++figures_runs_predicted;
+      return result;
+    }
+
+    // Without the trims a level known to be zero still stays zero while the
+    // held SHORT_AVG is not above SHORT_LIMIT
+    cap_known = false;
+    if (level_before == 0 && held_averages_known && held.short_avg <= limits.short_limit) {
+      result.level = 0;
+      ++figures_runs_predicted;
+    }
+    return result;
+  }
+
+  uint64_t figures_intervals       = 0;
+  uint64_t figures_intervals_known = 0;
+  uint64_t figures_runs            = 0;
+  uint64_t figures_runs_predicted  = 0;
+
+ private:
+  struct Pending {
+    IntervalSample              sample;
+    IntervalConfig              config;
+    bool                        temps_known = true;
+    std::optional<SnapInterval> record;
+  };
+
+  void show_ports() {
+    rail_req_shown  = h.rail_req();
+    rail_code_shown = h.rail_vcode();
+    ratio_req_shown.resize(n);
+    ratio_shown.resize(n);
+    for (int c = 0; c < n; ++c) {
+      ratio_req_shown[c] = h.ratio_req(c);
+      ratio_shown[c]     = h.ratio(c);
+    }
+  }
+
+  // Interval settings as they are now
+  IntervalConfig config() const {
+    const RefModel& m      = h.model();
+    IntervalConfig  result = IntervalConfig::reset_values();
+    uint32_t        window = m.plain_reg(MVP_WINDOW_CFG);
+    uint32_t        coef   = m.plain_reg(MVP_LEAK_COEF);
+    uint32_t        ref    = m.plain_reg(MVP_LEAK_REF);
+    result.weights         = weight_active;
+    result.power_scale     = MVP_FIELD_GET(window, MVP_WINDOW_CFG_POWER_SCALE);
+    result.short_shift     = MVP_FIELD_GET(window, MVP_WINDOW_CFG_SHORT_SHIFT);
+    result.long_shift      = MVP_FIELD_GET(window, MVP_WINDOW_CFG_LONG_SHIFT);
+    result.l0              = MVP_FIELD_GET(m.plain_reg(MVP_LEAK_L0), MVP_LEAK_L0_L0);
+    result.coef_t          = signed16(MVP_FIELD_GET(coef, MVP_LEAK_COEF_COEF_T));
+    result.coef_v          = signed16(MVP_FIELD_GET(coef, MVP_LEAK_COEF_COEF_V));
+    result.t0              = MVP_FIELD_GET(ref, MVP_LEAK_REF_T0);
+    result.v0              = MVP_FIELD_GET(ref, MVP_LEAK_REF_V0);
+    result.peak_current    = limit_active[MVP_LIM_PEAK_CURRENT] & MVP_LIM_POWER_MASK;
+    result.current_hyst    = limit_active[MVP_LIM_CURRENT_HYST] & MVP_LIM_POWER_MASK;
+    return result;
+  }
+
+  // MF under each V/F group the run can sample: the active one and, while a
+  // commit is pending, the committed one. Empty when the two differ.
+  std::optional<uint32_t> min_feasible(const HeldSet& held) const {
+    const RefModel& m  = h.model();
+    AllocInputs     in = AllocInputs::reset_values(n);
+    for (int c = 0; c < n; ++c) {
+      in.act_sum[c] = held.cores[c].act_sum;
+      in.leak[c]    = held.cores[c].leak;
+    }
+    in.held_vcode  = held.vcode;
+    in.power_scale = MVP_FIELD_GET(m.plain_reg(MVP_WINDOW_CFG), MVP_WINDOW_CFG_POWER_SCALE);
+    in.coef_v      = signed16(MVP_FIELD_GET(m.plain_reg(MVP_LEAK_COEF), MVP_LEAK_COEF_COEF_V));
+
+    for (int r = 0; r < AllocInputs::kRatios; ++r) in.code[r] = m.table_code(static_cast<unsigned>(r));
+    in.guard       = m.guard();
+    in.vmax        = m.vmax();
+    in.ratio_min   = m.ratio_min();
+    uint32_t value = alloc.min_feasible(in);
+    if (!m.vf_pending()) return value;
+
+    for (int r = 0; r < AllocInputs::kRatios; ++r) in.code[r] = m.shadow_code(static_cast<unsigned>(r));
+    in.guard     = m.shadow_guard();
+    in.vmax      = m.shadow_vmax();
+    in.ratio_min = m.shadow_ratio_min();
+    if (alloc.min_feasible(in) != value) return std::nullopt;
+    return value;
+  }
+
+  Harness&    h;
+  int         n;
+  bool        current_en;
+  RefInterval interval;
+  AllocModel  alloc;
+  CapModel    cap;
+  bool        cap_known = true;
+
+  // Registers
+  std::array<uint32_t, kEvents>         weight_shadow{};
+  std::array<uint32_t, kEvents>         weight_active{};
+  std::array<uint32_t, MVP_LIMIT_WORDS> limit_shadow{};
+  std::array<uint32_t, MVP_LIMIT_WORDS> limit_active{};
+  uint32_t                              pending_groups = 0;
+  std::vector<unsigned>                 core_weight;
+
+  // Acknowledged operating point and the handshake ports of the last cycle
+  unsigned              ack_vcode = RefModel::kBootVcode;
+  std::vector<unsigned> ack_ratio;
+  bool                  rail_req_shown  = false;
+  unsigned              rail_code_shown = RefModel::kBootVcode;
+  bool                  rail_both       = false;
+  std::vector<bool>     ratio_req_shown;
+  std::vector<unsigned> ratio_shown;
+  std::vector<bool>     ratio_both;
+
+  // Intervals and the held set
+  std::map<uint64_t, Pending> intervals;
+  std::vector<bool>           sum_known;
+  bool                        averages_known      = true;
+  bool                        last_known          = true;
+  bool                        held_known          = true;
+  bool                        held_averages_known = true;
+  bool                        max_temp_known      = true;
+  uint32_t                    held_max_temp       = 0;
+  int                         current_state       = 0;
+};
 
 }  // namespace
 
@@ -151,22 +466,21 @@ struct ThrottleChecker::Impl {
     uint64_t                         cycle = 0;
     std::array<uint8_t, kMaxCores>   level{};    // throttle_o
     std::array<uint8_t, kMaxCores>   droop{};    // droop request at the arbiter
-    std::array<Mask, kMaxCores>      thermal{};  // thermal request at the arbiter
+    std::array<uint8_t, kMaxCores>   thermal{};  // thermal request at the arbiter
     std::array<uint16_t, kMaxCores>  held{};     // cycles the level has been on throttle_o
     uint32_t                         droop_active = 0;
-    Mask                             current_level = 0;
-    Either                           dwell;
+    unsigned                         current_level = 0;
+    unsigned                         dwell         = 0;
   };
 
-  // Cap level between capping runs, or the run window between two of them
+  // Cap level from the cycle in which a capping run changes the cap request
+  // at the arbiters to the next such cycle
   struct CapSegment {
-    uint64_t          start  = 0;
-    bool              window = false;
-    int               level  = -1;  // stable stretch, -1 until known
-    uint64_t          boundary = 0;
-    std::vector<bool> alive;        // window: change cycles still possible
-    uint64_t          killed_at = 0;
-    int               killed_core = -1;
+    uint64_t start     = 0;
+    int      level     = -1;  // -1 until predicted or read
+    bool     predicted = false;
+    bool     run       = false;  // starts with a run's change cycle
+    uint64_t boundary  = 0;
   };
 
   struct StatusRead {
@@ -206,7 +520,8 @@ struct ThrottleChecker::Impl {
     std::deque<std::string> writes;
   };
 
-  Impl(Harness& harness) : h(harness), model(harness.build()), n(harness.build().num_cores), cores(n) {}
+  Impl(Harness& harness)
+      : h(harness), model(harness.build()), n(harness.build().num_cores), cores(n), package(harness) {}
 
   Harness&          h;
   RefModel          model;
@@ -214,6 +529,7 @@ struct ThrottleChecker::Impl {
   bool              full          = false;
   bool              was_in_reset  = false;
   std::vector<Core> cores;
+  PackageModel      package;
 
   // Outputs of the last cycles, for reads
   std::array<std::array<uint8_t, kMaxCores>, kRing> ring_level{};
@@ -223,13 +539,13 @@ struct ThrottleChecker::Impl {
   std::deque<Record>                  records;
   std::multimap<uint64_t, StatusRead> reads;  // by the cycle of the requests
   std::vector<int8_t>                 spans;  // current throttle per span: -1 unknown, 0 off, 1 on
+  std::vector<bool>                   spans_predicted;
   std::vector<CapSegment>             segments;
   int64_t                             status_clear[2] = {-1, -1};  // CURRENT, CAP
+  int64_t                             run_boundary    = -1;        // boundary whose run is not yet placed
 
-  // Registers around their last write
+  // Registers the arbiters decide with
   uint32_t throttle_cfg = 0, thermal_cfg = 0;
-  uint32_t throttle_cfg_old = 0, thermal_cfg_old = 0;
-  int64_t  throttle_cfg_write = -100, thermal_cfg_write = -100;
   uint64_t last_droop_write = UINT64_MAX / 2;
 
   DroopFigures    droop;
@@ -243,35 +559,30 @@ struct ThrottleChecker::Impl {
   // --------------------------------------------------------------------------
   void restart() {
     model.reset();
+    package.restart();
     for (auto& core : cores) core = Core{};
     ring_level   = {};
     ring_stretch = {};
     records.clear();
     reads.clear();
     spans.clear();
+    spans_predicted.clear();
     segments.clear();
-    // The first run after reset cannot move the cap level: the held average
-    // is zero, which is above no limit, and the level is already zero
     CapSegment first;
     first.level = 0;
     segments.push_back(first);
+    run_boundary    = 0;
     status_clear[0] = status_clear[1] = -1;
-    throttle_cfg      = h.model().plain_reg(MVP_THROTTLE_CFG);
-    thermal_cfg       = h.model().plain_reg(MVP_THERMAL_CFG);
-    throttle_cfg_old  = throttle_cfg;
-    thermal_cfg_old   = thermal_cfg;
-    throttle_cfg_write = thermal_cfg_write = -100;
-    last_droop_write  = UINT64_MAX / 2;
+    throttle_cfg     = h.model().plain_reg(MVP_THROTTLE_CFG);
+    thermal_cfg      = h.model().plain_reg(MVP_THERMAL_CFG);
+    last_droop_write = UINT64_MAX / 2;
 
     // Outputs of cycle 0 are the reset values
     Record zero;
     zero.cycle = 0;
-    for (int c = 0; c < n; ++c) {
-      zero.thermal[c] = only(0);
-      zero.held[c]    = 1;
-    }
-    zero.current_level = only(MVP_FIELD_GET(throttle_cfg, MVP_THROTTLE_CFG_CURRENT_LEVEL));
-    zero.dwell.value[0] = MVP_FIELD_GET(throttle_cfg, MVP_THROTTLE_CFG_DWELL);
+    for (int c = 0; c < n; ++c) zero.held[c] = 1;
+    zero.current_level = MVP_FIELD_GET(throttle_cfg, MVP_THROTTLE_CFG_CURRENT_LEVEL);
+    zero.dwell         = MVP_FIELD_GET(throttle_cfg, MVP_THROTTLE_CFG_DWELL);
     records.push_back(zero);
   }
 
@@ -289,17 +600,22 @@ struct ThrottleChecker::Impl {
     return static_cast<size_t>(span) < spans.size() ? spans[span] : -1;
   }
 
-  void set_span(int64_t span, bool on, uint64_t read_cycle, const char* source) {
+  // From a register read, or from the interval model when source is null
+  void set_span(int64_t span, bool on, uint64_t cycle, const char* source) {
     if (span < 0) {
-      if (on) h.fail("%s read in cycle %" PRIu64 " shows the current throttle on before the first current update", source,
-                     read_cycle);
+      if (on) h.fail("%s read in cycle %" PRIu64 " shows the current throttle on before the first current update",
+                     source, cycle);
       return;
     }
-    if (static_cast<size_t>(span) >= spans.size()) spans.resize(span + 1, -1);
-    if (spans[span] >= 0 && spans[span] != (on ? 1 : 0))
-      h.fail("%s read in cycle %" PRIu64 " shows the current throttle %s, another read showed it %s between the same "
-             "current updates",
-             source, read_cycle, on ? "on" : "off", spans[span] ? "on" : "off");
+    if (static_cast<size_t>(span) >= spans.size()) {
+      spans.resize(span + 1, -1);
+      spans_predicted.resize(span + 1, false);
+    }
+    if (spans[span] >= 0 && spans[span] != (on ? 1 : 0) && source)
+      h.fail("%s read in cycle %" PRIu64 " shows the current throttle %s, %s it %s from cycle %" PRIu64, source,
+             cycle, on ? "on" : "off", spans_predicted[span] ? "the interval model has" : "another read showed",
+             spans[span] ? "on" : "off", static_cast<uint64_t>(span) * kInterval + kCurrentStart);
+    if (spans[span] < 0) spans_predicted[span] = source == nullptr;
     spans[span] = on ? 1 : 0;
   }
 
@@ -307,7 +623,7 @@ struct ThrottleChecker::Impl {
     if (!h.build().current_limit_en) return only(0);
     int state = span_state(span_of(record.cycle));
     if (state < 0) return 0xFFu;
-    return state ? record.current_level : only(0);
+    return state ? only(record.current_level) : only(0);
   }
 
   size_t segment_of(uint64_t cycle) const {
@@ -316,88 +632,65 @@ struct ThrottleChecker::Impl {
     return static_cast<size_t>(it - segments.begin()) - 1;
   }
 
-  // Cap request: a known level, two levels around a change in a window, or
-  // unknown (before and after set to -1)
-  struct CapView {
-    Mask   mask   = 0xFFu;
-    bool   window = false;
-    int    before = -1;
-    int    after  = -1;
-    size_t index  = 0;
-  };
-
-  CapView cap_at(uint64_t cycle) const {
-    CapView view;
-    view.index              = segment_of(cycle);
-    const CapSegment& piece = segments[view.index];
-    if (!piece.window) {
-      if (piece.level >= 0) view.mask = only(piece.level);
-      return view;
-    }
-    int before = segments[view.index - 1].level;
-    int after  = view.index + 1 < segments.size() ? segments[view.index + 1].level : -1;
-    if (before < 0 || after < 0) return view;
-    if (before == after) {
-      view.mask = only(before);
-      return view;
-    }
-    view.window = true;
-    view.before = before;
-    view.after  = after;
-    return view;
+  Mask cap_mask(size_t index) const {
+    int level = segments[index].level;
+    return level < 0 ? 0xFFu : only(static_cast<unsigned>(level));
   }
 
   bool decided(const Record& record) const {
-    if (current_mask(record) == 0xFFu) return false;
-    CapView cap = cap_at(record.cycle);
-    return cap.window || cap.mask != 0xFFu;
+    return current_mask(record) != 0xFFu && cap_mask(segment_of(record.cycle)) != 0xFFu;
   }
 
-  // A capping run starts in the cycle after each boundary but the first
-  void boundary(uint64_t cycle) {
-    CapSegment window;
-    window.start    = cycle + kCapFirst;
-    window.window   = true;
-    window.boundary = cycle;
-    uint64_t last   = cycle + kCapLastBase + 2 * static_cast<uint64_t>(n);
-    window.alive.assign(last - window.start + 1, true);
-    CapSegment after;
-    after.start = last;
-    segments.push_back(window);
-    segments.push_back(after);
+  // The run of a boundary changes the cap request in cycle t + 8 and in no
+  // other cycle
+  void place_run(uint64_t boundary) {
+    const CapSegment&  last = segments.back();
+    PackageModel::Run  run  = package.run(boundary, last.level);
+    CapSegment         next;
+    next.start     = run.start + kCapSource;
+    next.level     = run.level;
+    next.predicted = run.level >= 0;
+    next.run       = true;
+    next.boundary  = boundary;
+    segments.push_back(next);
   }
 
   void learn_cap(uint64_t cycle, unsigned level) {
     if (segments.empty() || cycle < segments.front().start) return;
     CapSegment& piece = segments[segment_of(cycle)];
-    if (piece.window) return;
     if (piece.level >= 0 && piece.level != static_cast<int>(level))
-      h.fail("CAP_STATUS.CAP_LEVEL %u in cycle %" PRIu64 ", %d earlier with no capping run between", level, cycle,
-             piece.level);
+      h.fail("CAP_STATUS.CAP_LEVEL %u in cycle %" PRIu64 ", %s %d from cycle %" PRIu64, level, cycle,
+             piece.predicted ? "the capping model gives" : "another read showed", piece.level, piece.start);
     piece.level = static_cast<int>(level);
   }
 
-  // STATUS.CURRENT or STATUS.CAP read clear: the source has not been turned
-  // on or raised since it was last known off, up to two cycles before
+  // STATUS read clear. A hardware set in the cycle of a W1C wins over it, so
+  // CURRENT clear shows that the current throttle has not turned on in a
+  // span from the one after the clear to the one of the read, and CAP clear
+  // that no run changing the cap request from the clear cycle to the cycle
+  // before the read raised it. Either then holds the source at zero when it
+  // was known to be zero before the clear.
   void learn_status(uint64_t read, uint32_t data) {
-    if (read < 2) return;
-    uint64_t last = read - 2;
     if (h.build().current_limit_en && !(data & MVP_ST_CURRENT)) {
       int64_t from = status_clear[0];
-      if (from < 0 || span_state(span_of(static_cast<uint64_t>(from))) == 0) {
-        for (int64_t k = std::max<int64_t>(0, span_of(std::max<int64_t>(from, 0))); k <= span_of(last); ++k)
-          set_span(k, false, read, "STATUS");
+      int64_t base = from < 0 ? -1 : span_of(static_cast<uint64_t>(from));
+      if (span_state(base) == 0) {
+        for (int64_t k = std::max<int64_t>(0, base); k <= span_of(read); ++k) set_span(k, false, read, "STATUS");
       }
     }
     if (!(data & MVP_ST_CAP)) {
-      int64_t from  = status_clear[1];
-      size_t  first = from < 0 ? 0 : segment_of(static_cast<uint64_t>(from));
-      if (from < 0 || segments[first].level == 0) {
-        for (size_t i = first; i <= segment_of(last); ++i) {
-          if (segments[i].window) continue;
+      int64_t from = status_clear[1];
+      size_t  base = 0;
+      if (from >= 0) {
+        base = segment_of(static_cast<uint64_t>(from));
+        if (base > 0 && segments[base].start == static_cast<uint64_t>(from)) --base;
+      }
+      if (segments[base].level == 0) {
+        for (size_t i = base + 1; i < segments.size() && segments[i].start < read; ++i) {
           if (segments[i].level > 0)
-            h.fail("STATUS read in cycle %" PRIu64 " shows no cap rise, CAP_STATUS showed level %d from cycle %" PRIu64,
-                   read, segments[i].level, segments[i].start);
+            h.fail("STATUS read in cycle %" PRIu64 " shows no cap rise, %s cap level %d from cycle %" PRIu64, read,
+                   segments[i].predicted ? "the capping model gives" : "CAP_STATUS showed", segments[i].level,
+                   segments[i].start);
           segments[i].level = 0;
         }
       }
@@ -405,32 +698,11 @@ struct ThrottleChecker::Impl {
   }
 
   // --------------------------------------------------------------------------
-  // Register values seen by the arbiter, either value around a write
-  // --------------------------------------------------------------------------
-  Either field(uint32_t now, uint32_t old, int64_t write, uint64_t cycle, uint32_t mask, int shift) const {
-    Either value;
-    value.value[0] = (now & mask) >> shift;
-    if (write >= 0 && cycle > static_cast<uint64_t>(write) && cycle - static_cast<uint64_t>(write) <= kWriteEither) {
-      unsigned before = (old & mask) >> shift;
-      if (before != value.value[0]) {
-        value.value[1] = before;
-        value.count    = 2;
-      }
-    }
-    return value;
-  }
-
-  Mask either_mask(const Either& value) const {
-    Mask mask = only(value.value[0]);
-    if (value.count == 2) mask |= only(value.value[1]);
-    return mask;
-  }
-
-  // --------------------------------------------------------------------------
   // APB
   // --------------------------------------------------------------------------
   void on_apb(const ApbTransfer& t) {
     if (h.in_reset()) return;
+    package.on_apb(t);
     uint32_t addr = t.addr & 0xFFFu;
     if (t.write) {
       model.advance_to(std::max(model.now(), t.cycle));
@@ -438,16 +710,8 @@ struct ThrottleChecker::Impl {
       if (full && expect.slverr != t.result.slverr)
         h.fail("write 0x%03x: PSLVERR %d, model %d", addr, t.result.slverr, expect.slverr);
       if (t.result.slverr) return;
-      if (addr == MVP_THROTTLE_CFG) {
-        throttle_cfg_old   = throttle_cfg;
-        throttle_cfg       = h.model().plain_reg(MVP_THROTTLE_CFG);
-        throttle_cfg_write = static_cast<int64_t>(t.cycle);
-      }
-      if (addr == MVP_THERMAL_CFG) {
-        thermal_cfg_old   = thermal_cfg;
-        thermal_cfg       = h.model().plain_reg(MVP_THERMAL_CFG);
-        thermal_cfg_write = static_cast<int64_t>(t.cycle);
-      }
+      if (addr == MVP_THROTTLE_CFG) throttle_cfg = h.model().plain_reg(MVP_THROTTLE_CFG);
+      if (addr == MVP_THERMAL_CFG) thermal_cfg = h.model().plain_reg(MVP_THERMAL_CFG);
       if (addr == MVP_STATUS) {
         if (t.data & MVP_ST_CURRENT) status_clear[0] = static_cast<int64_t>(t.cycle);
         if (t.data & MVP_ST_CAP) status_clear[1] = static_cast<int64_t>(t.cycle);
@@ -480,8 +744,7 @@ struct ThrottleChecker::Impl {
     if (t.result.slverr) return;
     if (addr == MVP_CAP_STATUS) {
       learn_cap(read, MVP_FIELD_GET(t.data, MVP_CAP_STATUS_CAP_LEVEL));
-      uint64_t phase = read % kInterval;
-      if (h.build().current_limit_en && phase != kCurrentStart - 1 && phase != kCurrentStart)
+      if (h.build().current_limit_en)
         set_span(span_of(read), MVP_FIELD_GET(t.data, MVP_CAP_STATUS_CURRENT_THROTTLE) != 0, read, "CAP_STATUS");
     }
     if (addr == MVP_STATUS) learn_status(read, t.data);
@@ -526,24 +789,36 @@ struct ThrottleChecker::Impl {
     const uint64_t sample = now - 1;
     if (now == 0) return;
 
+    // Package sources
+    const uint64_t phase    = now % kInterval;
+    const bool     boundary = phase == 0 && h.model().is_boundary(now);
+    package.handshakes();
+    if (phase == 0) package.interval_start(now, boundary);
+    if (boundary) run_boundary = static_cast<int64_t>(now);
+    if (phase == kCurrentUpdate) {
+      int state = package.close(now / kInterval);
+      if (state >= 0) set_span(static_cast<int64_t>(now / kInterval), state != 0, now, nullptr);
+    }
+    if (run_boundary >= 0 && now == static_cast<uint64_t>(run_boundary) + 1) {
+      place_run(static_cast<uint64_t>(run_boundary));
+      run_boundary = -1;
+    }
+
     bool busy = h.rail_req() || h.rail_ack();
     for (int c = 0; c < n && !busy; ++c) busy = h.ratio_req(c) || h.ratio_ack(c);
     bool near_write = sample <= last_droop_write + kLatency && sample + kLatency >= last_droop_write;
 
-    // Thermal requests of this cycle
+    // Thermal requests of this cycle. THROTTLE_CFG and THERMAL_CFG hold every
+    // write up to the last access cycle, which is what the arbiters use now.
     const TelemetryModel& tm = h.telemetry();
     bool critical = false;
     for (int c = 0; c < n; ++c) critical = critical || tm.critical(c);
-    Either hot_throttle = field(thermal_cfg, thermal_cfg_old, thermal_cfg_write, now, MVP_THERMAL_CFG_HOT_THROTTLE_MASK,
-                                MVP_THERMAL_CFG_HOT_THROTTLE_SHIFT);
+    unsigned hot_throttle = MVP_FIELD_GET(thermal_cfg, MVP_THERMAL_CFG_HOT_THROTTLE);
 
     Record record;
     record.cycle         = now;
-    record.dwell         = field(throttle_cfg, throttle_cfg_old, throttle_cfg_write, now, MVP_THROTTLE_CFG_DWELL_MASK,
-                                 MVP_THROTTLE_CFG_DWELL_SHIFT);
-    record.current_level = either_mask(field(throttle_cfg, throttle_cfg_old, throttle_cfg_write, now,
-                                             MVP_THROTTLE_CFG_CURRENT_LEVEL_MASK,
-                                             MVP_THROTTLE_CFG_CURRENT_LEVEL_SHIFT));
+    record.dwell         = MVP_FIELD_GET(throttle_cfg, MVP_THROTTLE_CFG_DWELL);
+    record.current_level = MVP_FIELD_GET(throttle_cfg, MVP_THROTTLE_CFG_CURRENT_LEVEL);
     const Record& before = records.back();
     uint32_t      stretch_now = 0;
     for (int c = 0; c < n; ++c) {
@@ -598,16 +873,13 @@ struct ThrottleChecker::Impl {
       record.level[c]     = static_cast<uint8_t>(level);
       record.droop[c]     = static_cast<uint8_t>(core.out[1].droop_level);
       record.droop_active |= core.out[1].stretch ? 1u << c : 0u;
-      Mask hot            = either_mask(hot_throttle);
-      record.thermal[c]   = critical ? only(7) : tm.hot(c) ? hot : only(0);
+      record.thermal[c]   = static_cast<uint8_t>(critical ? 7u : tm.hot(c) ? hot_throttle : 0u);
       record.held[c]      = level == before.level[c] ? static_cast<uint16_t>(std::min(0xFFFF, before.held[c] + 1)) : 1;
       level_latency(core, now, level);
     }
     ring_level[now % kRing]   = record.level;
     ring_stretch[now % kRing] = stretch_now;
     records.push_back(record);
-
-    if (now % kInterval == 0 && h.model().is_boundary(now)) boundary(now);
     evaluate(false);
   }
 
@@ -695,38 +967,30 @@ struct ThrottleChecker::Impl {
     }
   }
 
+
   void judge(const Record& record, const Record& next) {
     const uint64_t x       = record.cycle;
     const Mask     current = current_mask(record);
-    CapView        cap     = cap_at(x);
-    const bool     exact   = current != 0xFFu && (cap.window || cap.mask != 0xFFu);
-    CapSegment*    window  = cap.window ? &segments[cap.index] : nullptr;
+    const size_t   index   = segment_of(x);
+    const Mask     cap     = cap_mask(index);
+    const bool     exact   = current != 0xFFu && cap != 0xFFu;
 
     for (int c = 0; c < n; ++c) {
       unsigned applied = record.level[c];
       uint64_t held    = record.held[c];
       unsigned got     = next.level[c];
       Mask     droop   = only(record.droop[c]);
-      Mask     thermal = record.thermal[c];
-
-      if (window) {
-        Mask before = next_mask(applied, held, target_mask(droop, current, thermal, only(cap.before)), record.dwell);
-        Mask after  = next_mask(applied, held, target_mask(droop, current, thermal, only(cap.after)), record.dwell);
-        constrain(*window, x, (before & only(got)) != 0, (after & only(got)) != 0, c);
-        ++figures.exact;
-        continue;
-      }
-
-      Mask targets = target_mask(droop, current, thermal, cap.mask);
-      Mask next    = next_mask(applied, held, targets, record.dwell);
-      if (!(next & only(got))) {
+      Mask     thermal = only(record.thermal[c]);
+      Mask     targets = target_mask(droop, current, thermal, cap);
+      Mask     allowed = next_mask(applied, held, targets, record.dwell);
+      if (!(allowed & only(got))) {
         ++mismatches;
         if (mismatches <= kDetail)
           h.fail("core %d cycle %" PRIu64 ": throttle_o %u, expected %s (throttle_o %u for %" PRIu64
-                 " cycles in cycle %" PRIu64 ", requests droop %u%s current %s thermal %s cap %s, DWELL %s)",
-                 c, x + 1, got, levels(next).c_str(), applied, held, x, record.droop[c],
-                 (record.droop_active >> c) & 1u ? " active" : "", levels(current).c_str(), levels(thermal).c_str(),
-                 levels(cap.mask).c_str(), levels(either_mask(record.dwell)).c_str());
+                 " cycles in cycle %" PRIu64 ", requests droop %u%s current %s thermal %u cap %s, DWELL %u)",
+                 c, x + 1, got, levels(allowed).c_str(), applied, held, x, record.droop[c],
+                 (record.droop_active >> c) & 1u ? " active" : "", levels(current).c_str(), record.thermal[c],
+                 levels(cap).c_str(), record.dwell);
         trace(c);
       }
       if (!exact) {
@@ -734,7 +998,7 @@ struct ThrottleChecker::Impl {
         continue;
       }
       ++figures.exact;
-      int sources = (record.droop[c] != 0) + (lowest(current) != 0) + (lowest(thermal) != 0) + (lowest(cap.mask) != 0);
+      int sources = (record.droop[c] != 0) + (lowest(current) != 0) + (record.thermal[c] != 0) + (lowest(cap) != 0);
       figures.overlap2 += sources >= 2;
       figures.overlap3 += sources >= 3;
       figures.overlap4 += sources >= 4;
@@ -744,67 +1008,40 @@ struct ThrottleChecker::Impl {
       requests.droop_active = (record.droop_active >> c) & 1u;
       requests.droop        = record.droop[c];
       requests.current      = static_cast<unsigned>(lowest(current));
-      requests.thermal      = static_cast<unsigned>(lowest(thermal));
-      requests.cap          = static_cast<unsigned>(lowest(cap.mask));
+      requests.thermal      = record.thermal[c];
+      requests.cap          = static_cast<unsigned>(lowest(cap));
       ++figures.cause_cycles[ThrottleArbiter::cause(requests)];
     }
 
     // CAUSE of the reads whose outputs are those of the next cycle
     auto range = reads.equal_range(x);
     for (auto it = range.first; it != range.second; ++it) {
-      int      c       = it->second.core;
-      unsigned cause   = it->second.cause;
-      bool     active  = (record.droop_active >> c) & 1u;
-      if (window) {
-        bool before = (cause_mask(active, current, record.thermal[c], only(cap.before)) >> cause) & 1u;
-        bool after  = (cause_mask(active, current, record.thermal[c], only(cap.after)) >> cause) & 1u;
-        constrain(*window, x, before, after, c);
-        continue;
-      }
-      uint8_t causes = cause_mask(active, current, record.thermal[c], cap.mask);
+      int      c      = it->second.core;
+      unsigned cause  = it->second.cause;
+      bool     active = (record.droop_active >> c) & 1u;
+      uint8_t  causes = cause_mask(active, current, only(record.thermal[c]), cap);
       if (single(causes)) ++figures.causes_predicted;
       if (!((causes >> cause) & 1u))
         h.fail("core %d THROTTLE_STATUS read in cycle %" PRIu64 ": CAUSE %u, expected %s (droop %s, current %s, thermal "
-               "%s, cap %s in cycle %" PRIu64 ")",
+               "%u, cap %s in cycle %" PRIu64 ")",
                c, x + 1, cause, levels(causes).c_str(), active ? "active" : "idle", levels(current).c_str(),
-               levels(record.thermal[c]).c_str(), levels(cap.mask).c_str(), x);
+               record.thermal[c], levels(cap).c_str(), x);
     }
     reads.erase(range.first, range.second);
 
-    // A window is judged with its last cycle
-    bool window_end = segments[cap.index].window && x + 1 == segments[cap.index + 1].start;
-    if (window_end && window) close_window(*window, cap);
-    if (window_end && !window && cap.mask == 0xFFu) ++figures.windows_open;
-  }
-
-  // A change cycle is kept while every observation agrees with it: the cap
-  // request is the old level before it and the new one from it on
-  void constrain(CapSegment& window, uint64_t x, bool before_ok, bool after_ok, int core) {
-    for (size_t i = 0; i < window.alive.size(); ++i) {
-      uint64_t change = window.start + i;
-      bool     ok     = change <= x ? after_ok : before_ok;
-      if (!ok && window.alive[i]) {
-        window.alive[i]    = false;
-        window.killed_at   = x;
-        window.killed_core = core;
+    // A capping run's change, compared in its own cycle
+    const CapSegment& piece = segments[index];
+    if (piece.run && piece.start == x) {
+      int before = segments[index - 1].level;
+      if (before < 0 || piece.level < 0) {
+        ++figures.windows_open;
+      } else if (before != piece.level) {
+        ++figures.windows;
+        int offset           = static_cast<int>(x - piece.boundary);
+        figures.window_first = std::min(figures.window_first, offset);
+        figures.window_last  = std::max(figures.window_last, offset);
       }
     }
-  }
-
-  void close_window(CapSegment& window, const CapView& cap) {
-    auto first = std::find(window.alive.begin(), window.alive.end(), true);
-    if (first == window.alive.end()) {
-      ++mismatches;
-      h.fail("cap level %d to %d in the run after boundary %" PRIu64 ": no change cycle from %" PRIu64 " to %" PRIu64
-             " explains throttle_o and CAUSE, the last candidate failing on core %d in cycle %" PRIu64,
-             cap.before, cap.after, window.boundary, window.start, window.start + window.alive.size() - 1,
-             window.killed_core, window.killed_at + 1);
-      return;
-    }
-    ++figures.windows;
-    int offset = static_cast<int>(window.start + (first - window.alive.begin()) - window.boundary);
-    figures.window_first = std::min(figures.window_first, offset);
-    figures.window_last  = std::max(figures.window_last, offset);
   }
 
   void settle() {
@@ -824,6 +1061,7 @@ ThrottleChecker::ThrottleChecker(Harness& h) : impl_(new Impl(h)) {
   s.restart();
   h.add_apb_observer([this](Harness&, const ApbTransfer& t) { impl_->on_apb(t); });
   h.add_checker([this](Harness&) { impl_->on_edge(); });
+  h.telemetry().add_interval_listener([this](const SnapInterval& record) { impl_->package.on_record(record); });
 }
 
 ThrottleChecker::~ThrottleChecker() = default;
@@ -842,21 +1080,28 @@ void ThrottleChecker::settle() { impl_->settle(); }
 void ThrottleChecker::finish() {
   Impl& s = *impl_;
   s.settle();
-  const DroopFigures&    d = s.droop;
-  const ThrottleFigures& f = s.figures;
-  char latency[64]         = "";
+  ThrottleFigures& f = s.figures;
+  f.current_updates   = s.package.figures_intervals;
+  f.current_predicted = s.package.figures_intervals_known;
+  f.cap_runs          = s.package.figures_runs;
+  f.cap_predicted     = s.package.figures_runs_predicted;
+  const DroopFigures& d = s.droop;
+  char latency[64]      = "";
   if (d.trips > 0) snprintf(latency, sizeof(latency), ", latency min %d max %d", d.min, d.max);
   s.h.info("droop: stretch_o in %" PRIu64 " core-cycles, %" PRIu64 " trips%s; throttle_o exact in %" PRIu64
            " core-cycles, bounded in %" PRIu64 "; THROTTLE_STATUS reads %" PRIu64 ", cause predicted in %" PRIu64
-           "; cap level changes placed %" PRIu64 ", capping runs with the level unread %" PRIu64,
-           s.stretch_cycles, d.trips, latency, f.exact, f.bounded, f.reads, f.causes_predicted, f.windows,
-           f.windows_open);
+           "; current throttle predicted in %" PRIu64 " of %" PRIu64 " intervals, cap level in %" PRIu64 " of %" PRIu64
+           " capping runs; cap level changes compared %" PRIu64 ", runs with a level unknown %" PRIu64,
+           s.stretch_cycles, d.trips, latency, f.exact, f.bounded, f.reads, f.causes_predicted, f.current_predicted,
+           f.current_updates, f.cap_predicted, f.cap_runs, f.windows, f.windows_open);
   if (s.mismatches > kDetail) s.h.fail("%" PRIu64 " droop and throttle mismatches in all", s.mismatches);
   Totals& sum = totals();
   sum.stretch_cycles += s.stretch_cycles;
   sum.exact += f.exact;
   sum.bounded += f.bounded;
   sum.trips += d.trips;
+  sum.runs += f.cap_runs;
+  sum.runs_predicted += f.cap_predicted;
   if (d.trips > 0) {
     sum.min = std::min(sum.min, d.min);
     sum.max = std::max(sum.max, d.max);

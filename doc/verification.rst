@@ -164,10 +164,10 @@ clear after a commit. After a reset of the block the model starts again with
 zero trims, cap level 0, the reset limit group and V/F group and a zero held
 set at the boundary in cycle 0.
 
-The interface datasheet gives only the latest cycle of MF and of the
-publication, so control_reset_mid_run places its resets from the run before.
-The cap level change on ``throttle_o`` of that run follows its budget, and the
-rise of ``irq_o`` with IRQ_EN.FLOOR_CONFLICT follows its publication. The test
+The interface datasheet gives only the latest cycle of the publication, so
+control_reset_mid_run places its resets from the run before. The cap level
+change on ``throttle_o`` of that run follows its budget, and the rise of
+``irq_o`` with IRQ_EN.FLOOR_CONFLICT follows its publication. The test
 fails when the ports show a reset on the wrong side of either mark. The stages
 between the budget and the publication are not seen at the ports, so a reset
 in the rail code search is placed midway between the two marks and a reset in

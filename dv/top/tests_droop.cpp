@@ -869,8 +869,8 @@ MVP_TEST(throttle_merge) {
          static_cast<unsigned long long>(cause[1]), static_cast<unsigned long long>(cause[2]),
          static_cast<unsigned long long>(cause[3]), static_cast<unsigned long long>(cause[4]),
          static_cast<unsigned long long>(f.held_back), static_cast<unsigned long long>(f.falls));
-  h.info("throttle merge: %llu THROTTLE_STATUS reads, cause predicted in %llu; %llu cap level changes placed, first "
-         "possible change cycle from boundary + %d to + %d; %d CAP_LEVEL reads against the cap throttle rule",
+  h.info("throttle merge: %llu THROTTLE_STATUS reads, cause predicted in %llu; %llu cap level changes, each in "
+         "its exact cycle, at boundary + %d to + %d; %d CAP_LEVEL reads against the cap throttle rule",
          static_cast<unsigned long long>(f.reads), static_cast<unsigned long long>(f.causes_predicted),
          static_cast<unsigned long long>(f.windows), f.windows ? f.window_first : 0, f.windows ? f.window_last : 0,
          plan_checks);

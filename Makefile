@@ -13,10 +13,29 @@ PARAMS_default := -GCURRENT_LIMIT_EN=1 -GRESIDENCY_EN=1
 PARAMS_minimal := -GCURRENT_LIMIT_EN=0 -GRESIDENCY_EN=0
 
 VERILATOR       ?= verilator
-VERILATOR_FLAGS := --binary --timing --assert -j $(JOBS) -Wall -Wno-fatal \
+CCACHE          ?= $(shell command -v ccache 2>/dev/null)
+
+# C++ build of every Verilator model. The evaluation code and the runtime
+# library are built at -O1 and the set-up code at -O0, which is run once and
+# is most of the compile time of a coverage build. The model is split into a
+# fixed number of files whatever JOBS is, so that a mutant copy built with
+# one job compiles the same files as the main build and hits its object cache.
+VERILATOR_GROUPS ?= 8
+VERILATOR_BUILD  := -j $(JOBS) --output-groups $(VERILATOR_GROUPS) \
+                    -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O1
+
+# ccache through the generated makefile's OBJCACHE, with its cache in the
+# build folder. Paths below MVP_ROOT are hashed relative to the build folder,
+# so the mutant copies hit the objects of the main build.
+ifneq ($(CCACHE),)
+VERILATOR_BUILD       += -MAKEFLAGS OBJCACHE=$(CCACHE)
+export CCACHE_DIR     ?= $(BUILD)/ccache
+export CCACHE_BASEDIR ?= $(MVP_ROOT)
+endif
+
+VERILATOR_FLAGS := --binary --timing --assert $(VERILATOR_BUILD) -Wall -Wno-fatal \
                    -Wno-DECLFILENAME -Wno-UNUSEDSIGNAL \
-                   --x-assign unique --x-initial unique \
-                   -CFLAGS -O1
+                   --x-assign unique --x-initial unique
 # Every run starts from random initial state
 SIM_PLUSARGS    := +verilator+rand+reset+2
 

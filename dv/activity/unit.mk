@@ -7,9 +7,10 @@ ACTIVITY_DIR   := $(MVP_ROOT)/dv/activity
 ACTIVITY_WORK   = $(BUILD)/activity
 ACTIVITY_NET    = $(ACTIVITY_WORK)/mvp_pcu_net.v
 ACTIVITY_SRCS   = $(filter-out $(TOP_DIR)/tests_%,$(TOP_SRCS)) $(ACTIVITY_DIR)/test_activity.cpp
-ACTIVITY_VFLAGS = --cc --exe --build -j 2 --x-assign unique --x-initial unique +define+SIMLIB_VERILATOR_COMPAT \
+ACTIVITY_VFLAGS = --cc --exe --build $(VERILATOR_BUILD) --x-assign unique --x-initial unique \
+                  +define+SIMLIB_VERILATOR_COMPAT \
                   -Wno-fatal -Wno-lint -Wno-style -Wno-MULTIDRIVEN -Wno-UNOPTFLAT \
-                  -CFLAGS "-O1 -std=c++17 -I$(TOP_DIR) -I$(MVP_ROOT)/sw $(TOP_DEFS_default)" \
+                  -CFLAGS "-std=c++17 -I$(TOP_DIR) -I$(MVP_ROOT)/sw $(TOP_DEFS_default)" \
                   --top-module mvp_pcu
 
 .PHONY: activity

@@ -15,9 +15,9 @@ ALLOC_SRCS := $(ALLOC_RTL) $(ALLOC_DIR)/tb_alloc_top.sv $(ALLOC_DIR)/tb_alloc.cp
               $(ALLOC_TOP_DIR)/ref_control.cpp $(ALLOC_TOP_DIR)/func_eval_model.cpp
 
 ALLOC_VFLAGS := --cc --exe --build --assert --x-assign unique --x-initial unique \
-                -Wno-fatal -Wno-DECLFILENAME -Wno-UNUSEDSIGNAL -j 2 \
+                -Wno-fatal -Wno-DECLFILENAME -Wno-UNUSEDSIGNAL $(VERILATOR_BUILD) \
                 -I$(MVP_ROOT)/rtl --top-module tb_alloc_top \
-                -CFLAGS "-O1 -std=c++17 -I$(ALLOC_TOP_DIR)"
+                -CFLAGS "-std=c++17 -I$(ALLOC_TOP_DIR)"
 
 TEST_TARGETS += test-alloc
 

@@ -15,8 +15,8 @@ TOP_TESTS  ?= all
 
 # Verilator in C++ mode: the harness owns main() and the clock
 TOP_VFLAGS := --cc --exe --build --assert --x-assign unique --x-initial unique \
-              -Wno-fatal -Wno-DECLFILENAME -Wno-UNUSEDSIGNAL -j 2 \
-              -CFLAGS "-O1 -std=c++17 -I$(TOP_DIR) -I$(MVP_ROOT)/sw" \
+              -Wno-fatal -Wno-DECLFILENAME -Wno-UNUSEDSIGNAL $(VERILATOR_BUILD) \
+              -CFLAGS "-std=c++17 -I$(TOP_DIR) -I$(MVP_ROOT)/sw" \
               -f $(RTL_F) --top-module mvp_pcu
 
 # Parameters and the matching harness build configuration

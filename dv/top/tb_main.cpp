@@ -31,12 +31,27 @@ bool selected(const std::string& list, const std::string& name) {
   return false;
 }
 
+// Parses K/N of +shard=K/N, with K below N
+bool parse_shard(const char* text, int& index, int& count) {
+  char* end   = nullptr;
+  long  first = strtol(text, &end, 10);
+  if (end == text || *end != '/') return false;
+  const char* rest   = end + 1;
+  long        second = strtol(rest, &end, 10);
+  if (end == rest || *end != '\0' || second < 1 || first < 0 || first >= second) return false;
+  index = static_cast<int>(first);
+  count = static_cast<int>(second);
+  return true;
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
-  std::string tests = "all";
-  uint64_t    seed  = 1;
-  bool        list  = false;
+  std::string tests       = "all";
+  uint64_t    seed        = 1;
+  bool        list        = false;
+  int         shard_index = 0;
+  int         shard_count = 1;
   for (int i = 1; i < argc; ++i) {
     const char* arg = argv[i];
     if (!strncmp(arg, "+test=", 6)) {
@@ -47,6 +62,11 @@ int main(int argc, char** argv) {
       seed = strtoull(arg + 16, nullptr, 0);
     } else if (!strcmp(arg, "+list")) {
       list = true;
+    } else if (!strncmp(arg, "+shard=", 7)) {
+      if (!parse_shard(arg + 7, shard_index, shard_count)) {
+        printf("bad +shard=%s, expected K/N with K below N\n", arg + 7);
+        return 2;
+      }
     }
   }
 
@@ -58,10 +78,14 @@ int main(int argc, char** argv) {
     return 0;
   }
 
-  int                      run = 0;
+  // A shard runs every Nth selected test, so the shards of one list share
+  // out its tests and each test keeps its seed
+  int                      run   = 0;
+  int                      index = 0;
   std::vector<std::string> failed;
   for (const auto& entry : entries) {
     if (!selected(tests, entry.name)) continue;
+    if (index++ % shard_count != shard_index) continue;
     ++run;
     uint64_t test_seed = (seed * 0x9E3779B97F4A7C15ull) ^ name_hash(entry.name);
     test_seed &= 0x7FFFFFFFull;
@@ -88,12 +112,12 @@ int main(int argc, char** argv) {
   }
 
   if (run == 0) {
-    printf("no test matches +test=%s\n", tests.c_str());
+    printf("no test matches +test=%s in shard %d/%d\n", tests.c_str(), shard_index, shard_count);
     return 2;
   }
   for (auto& hook : summary_hooks()) hook();
-  printf("SUMMARY %d tests run, %zu failed, base seed %llu\n", run, failed.size(),
-         static_cast<unsigned long long>(seed));
+  printf("SUMMARY %d tests run, %zu failed, base seed %llu, shard %d/%d\n", run, failed.size(),
+         static_cast<unsigned long long>(seed), shard_index, shard_count);
   for (const auto& name : failed) printf("  FAILED %s\n", name.c_str());
   return failed.empty() ? 0 : 1;
 }

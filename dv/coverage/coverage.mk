@@ -21,22 +21,30 @@ COV_VFLAGS := --coverage-line --coverage-user
 # ----------------------------------------------------------------------------
 # Build and run each top-level build
 # ----------------------------------------------------------------------------
-# The run folder is emptied first, and every test that ran must have left its
-# data file, so a crash or a lost file cannot pass as low coverage.
+# The tests run in the shards of the top-level tests. The data folder is
+# emptied after the build, and every test that ran in any shard must have left
+# its data file, so a crash or a lost file cannot pass as low coverage.
 define COV_TOP_RULES
-coverage-top-$(1):
+coverage-build-$(1):
 	mkdir -p $(COV_WORK)/top-$(1)/obj
 	$(VERILATOR) $(TOP_VFLAGS) $(COV_VFLAGS) $(TOP_PARAMS_$(1)) -CFLAGS "$(TOP_DEFS_$(1))" \
 	  --Mdir $(COV_WORK)/top-$(1)/obj -o Vmvp_pcu $(TOP_CONFIG) $(TOP_COVER) $(TOP_SRCS)
-	rm -rf $(COV_WORK)/top-$(1)/data
+	rm -rf $(COV_WORK)/top-$(1)/data $(COV_WORK)/top-$(1)/run-*.log
 	mkdir -p $(COV_WORK)/top-$(1)/data
-	cd $(COV_WORK)/top-$(1)/data && ../obj/Vmvp_pcu $(SIM_PLUSARGS) \
-	  +verilator+seed+$(TOP_SEED) +test=$(TOP_TESTS) > ../run.log 2>&1; \
-	  status=$$$$?; grep -E '^(SUMMARY|  FAILED)' ../run.log; \
-	  test $$$$status -eq 0 || { echo "coverage-top-$(1): run failed with status $$$$status"; exit 1; }
-	@run=$$$$(sed -n 's/^SUMMARY \([0-9]*\) tests run.*/\1/p' $(COV_WORK)/top-$(1)/run.log); \
+
+COV_SHARDS_$(1) := $$(addprefix coverage-top-$(1)-shard-,$$(TOP_SHARD_ID))
+.PHONY: coverage-build-$(1) $$(COV_SHARDS_$(1))
+
+$$(COV_SHARDS_$(1)): coverage-top-$(1)-shard-%: coverage-build-$(1)
+	$$(call top_shard_run,$(COV_WORK)/top-$(1)/data,../obj/Vmvp_pcu,$$*,../run-$$*.log); \
+	  grep -E '^(SUMMARY|  FAILED)' ../run-$$*.log; \
+	  test $$$$status -eq 0 || { echo "coverage-top-$(1): shard $$* failed with status $$$$status"; exit 1; }
+
+coverage-top-$(1): $$(COV_SHARDS_$(1))
+	@$$(call top_shard_check,coverage-top-$(1),$$(patsubst %,$(COV_WORK)/top-$(1)/run-%.log,$$(TOP_SHARD_ID)),$(COV_WORK)/top-$(1)/obj/Vmvp_pcu)
+	@run=$$$$(sed -n 's/^SUMMARY \([0-9]*\) tests run.*/\1/p' $(COV_WORK)/top-$(1)/run-*.log | awk '{sum += $$$$1} END {print sum + 0}'); \
 	  files=$$$$(ls $(COV_WORK)/top-$(1)/data | grep -c '^coverage-.*\.dat$$$$'); \
-	  test -n "$$$$run" && test "$$$$run" -gt 0 && test "$$$$files" = "$$$$run" \
+	  test "$$$$run" -gt 0 && test "$$$$files" = "$$$$run" \
 	  || { echo "coverage-top-$(1): $$$$run tests run, $$$$files data files"; exit 1; }
 endef
 $(foreach build,$(COV_BUILDS),$(eval $(call COV_TOP_RULES,$(build))))

@@ -25,16 +25,72 @@ TOP_DEFS_default   := -DMVP_NUM_CORES=16 -DMVP_CURRENT_LIMIT_EN=1 -DMVP_RESIDENC
 TOP_PARAMS_minimal := -GNUM_CORES=4 -GCURRENT_LIMIT_EN=0 -GRESIDENCY_EN=0
 TOP_DEFS_minimal   := -DMVP_NUM_CORES=4 -DMVP_CURRENT_LIMIT_EN=0 -DMVP_RESIDENCY_EN=0
 
+# ----------------------------------------------------------------------------
+# Shards
+# ----------------------------------------------------------------------------
+# The whole list runs as TOP_SHARDS processes of one build, each its own make
+# target, so that make -j spreads them. A named list runs as one process.
+TOP_SHARDS   ?= 8
+TOP_SHARD_N  := $(if $(filter all,$(TOP_TESTS)),$(TOP_SHARDS),1)
+TOP_SHARD_ID := $(shell seq 0 $$(($(TOP_SHARD_N) - 1)))
+
+# Runs in folder $(1) with the binary $(2) and shard $(3), into the log $(4),
+# and leaves the exit status in status
+top_shard_run = cd $(1) && $(2) $(SIM_PLUSARGS) +verilator+seed+$(TOP_SEED) +test=$(TOP_TESTS) \
+  +shard=$(3)/$(TOP_SHARD_N) > $(4) 2>&1; status=$$?
+
+# Checks the SUMMARY lines of the logs $(2) of target $(1): one per shard, and
+# with the whole list, as many tests run as the binary $(3) lists
+top_shard_check = logs="$(2)"; \
+  summaries=$$(cat $$logs | grep -c '^SUMMARY '); \
+  run=$$(sed -n 's/^SUMMARY \([0-9]*\) tests run.*/\1/p' $$logs | awk '{sum += $$1} END {print sum + 0}'); \
+  test "$$summaries" = $(TOP_SHARD_N) && test "$$run" -gt 0 \
+  || { echo "$(1): $$summaries of $(TOP_SHARD_N) shards summarised, $$run tests run"; exit 1; }; \
+  if test "$(TOP_TESTS)" = all; then \
+    listed=$$($(3) +list | grep -c .); \
+    test "$$run" = "$$listed" || { echo "$(1): $$run tests run of $$listed listed"; exit 1; }; \
+  fi; \
+  echo "$(1): $$run tests run in $(if $(filter 1,$(TOP_SHARD_N)),one process,$(TOP_SHARD_N) shards)"
+
+# Run-wide totals of the harness, which each shard prints for its own tests,
+# summed over the logs $(1)
+top_shard_totals = awk ' \
+  /^fv invariant held over / {cycles += $$5; guard += $$NF; runs++} \
+  /^fv invariant violated in / {violated += $$5; cycles += $$7; runs++} \
+  /^throttle checker over all tests: / {stretch += $$8; exact += $$13; bounded += $$17; trips += $$18} \
+  /^throttle checker over all tests: .* latency min / {low = (low == "" || $$23 < low) ? $$23 : low; \
+    high = ($$25 > high) ? $$25 : high} \
+  END { \
+    if (runs) printf "fv invariant over all shards: %d core-cycles, %d violated, guard band over %d\n", \
+      cycles, violated, guard; \
+    if (stretch) printf "throttle checker over all shards: stretch_o in %d core-cycles, throttle_o exact " \
+      "in %d and bounded in %d, %d droop trips, latency min %s max %s\n", \
+      stretch, exact, bounded, trips, low, high; \
+  }' $(1)
+
+# ----------------------------------------------------------------------------
+# Build and run
+# ----------------------------------------------------------------------------
 TEST_TARGETS += test-top-default test-top-minimal
 
-.PHONY: test-top-default test-top-minimal
+.PHONY: test-top-default test-top-minimal top-build-default top-build-minimal
 
 # Verilator rebuilds only what changed, so the build runs on every call
 define TOP_BUILD_RULES
-test-top-$(1):
+top-build-$(1):
 	mkdir -p $(BUILD)/top-$(1)
 	$(VERILATOR) $(TOP_VFLAGS) $(TOP_PARAMS_$(1)) -CFLAGS "$(TOP_DEFS_$(1))" \
 	  --Mdir $(BUILD)/top-$(1) -o Vmvp_pcu $(TOP_CONFIG) $(TOP_COVER) $(TOP_SRCS)
-	$(BUILD)/top-$(1)/Vmvp_pcu $(SIM_PLUSARGS) +verilator+seed+$(TOP_SEED) +test=$(TOP_TESTS)
+
+TOP_SHARDS_$(1) := $$(addprefix test-top-$(1)-shard-,$$(TOP_SHARD_ID))
+.PHONY: $$(TOP_SHARDS_$(1))
+
+$$(TOP_SHARDS_$(1)): test-top-$(1)-shard-%: top-build-$(1)
+	$$(call top_shard_run,$(BUILD)/top-$(1),./Vmvp_pcu,$$*,shard-$$*.log); \
+	  cat shard-$$*.log; exit $$$$status
+
+test-top-$(1): $$(TOP_SHARDS_$(1))
+	@$$(call top_shard_totals,$$(patsubst %,$(BUILD)/top-$(1)/shard-%.log,$$(TOP_SHARD_ID)))
+	@$$(call top_shard_check,test-top-$(1),$$(patsubst %,$(BUILD)/top-$(1)/shard-%.log,$$(TOP_SHARD_ID)),$(BUILD)/top-$(1)/Vmvp_pcu)
 endef
 $(foreach build,default minimal,$(eval $(call TOP_BUILD_RULES,$(build))))

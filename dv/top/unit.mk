@@ -75,12 +75,16 @@ TEST_TARGETS += test-top-default test-top-minimal
 
 .PHONY: test-top-default test-top-minimal top-build-default top-build-minimal
 
-# Verilator rebuilds only what changed, so the build runs on every call
+# Verilator rebuilds only what changed, so the build runs on every call. It
+# reads the sources by paths relative to MVP_ROOT, so the model of a mutant
+# copy differs from that of the main build only in the files that the mutated
+# line reaches, and the other files hit the object cache.
 define TOP_BUILD_RULES
 top-build-$(1):
 	mkdir -p $(BUILD)/top-$(1)
-	$(VERILATOR) $(TOP_VFLAGS) $(TOP_PARAMS_$(1)) -CFLAGS "$(TOP_DEFS_$(1))" \
-	  --Mdir $(BUILD)/top-$(1) -o Vmvp_pcu $(TOP_CONFIG) $(TOP_COVER) $(TOP_SRCS)
+	cd $(MVP_ROOT) && MVP_ROOT=. $(VERILATOR) $(TOP_VFLAGS) $(TOP_PARAMS_$(1)) -CFLAGS "$(TOP_DEFS_$(1))" \
+	  --Mdir $(BUILD)/top-$(1) -o Vmvp_pcu \
+	  $(patsubst $(MVP_ROOT)/%,%,$(TOP_CONFIG) $(TOP_COVER) $(TOP_SRCS))
 
 TOP_SHARDS_$(1) := $$(addprefix test-top-$(1)-shard-,$$(TOP_SHARD_ID))
 .PHONY: $$(TOP_SHARDS_$(1))

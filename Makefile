@@ -128,5 +128,8 @@ clean:
 # ----------------------------------------------------------------------------
 .PHONY: mutants
 
-mutants:
+# The default top-level build goes first and fills the object cache that the
+# top-level rows build from. Under make -j the rows take their job slots from
+# make, so mutants can run in the same call as the tests.
+mutants: top-build-default
 	python3 $(MVP_ROOT)/dv/mutants/run.py -j $(JOBS)

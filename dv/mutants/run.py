@@ -25,6 +25,7 @@ import re
 import shutil
 import subprocess
 import sys
+import threading
 
 ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", ".."))
 TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
@@ -53,6 +54,38 @@ opt_clean
 use sat
 depth 2
 """
+
+
+class Slots:
+    """Job slots of the make jobserver this run was started under. The run
+    holds one slot of its own and takes a token from the jobserver's fifo for
+    each further row, so that the rows share make's -j with the other targets.
+    Without a fifo jobserver every worker runs at once."""
+
+    def __init__(self):
+        self.fifo = None
+        self.own = 1
+        self.lock = threading.Lock()
+        for flag in os.environ.get("MAKEFLAGS", "").split():
+            if flag.startswith("--jobserver-auth=fifo:"):
+                try:
+                    self.fifo = os.open(flag[len("--jobserver-auth=fifo:"):], os.O_RDWR)
+                except OSError:
+                    self.fifo = None
+
+    def take(self):
+        with self.lock:
+            if self.fifo is None or self.own:
+                self.own -= 1
+                return None
+        return os.read(self.fifo, 1)
+
+    def give(self, token):
+        if token is None:
+            with self.lock:
+                self.own += 1
+        else:
+            os.write(self.fifo, token)
 
 
 def rtl_sources(base):
@@ -153,10 +186,23 @@ def main():
                 if row.get("proof"):
                     proofs[row["id"]] = row["proof"]
 
+    # The copies share the main build's object cache
+    os.environ.setdefault("CCACHE_DIR", os.path.join(ROOT, "build", "ccache"))
+    slots = Slots()
+
+    def run_row(row):
+        token = slots.take()
+        try:
+            return run_one(row, proofs.get(row["id"]))
+        finally:
+            slots.give(token)
+
+    # Rows that build the whole block start first, because they take longest
+    order = sorted(rows, key=lambda row: not row["test"].startswith("test-top-"))
     failed = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        runs = pool.map(lambda row: run_one(row, proofs.get(row["id"])), rows)
-        for row, outcome, _ in runs:
+        futures = {row["id"]: pool.submit(run_row, row) for row in order}
+        for row, outcome, _ in (futures[row["id"]].result() for row in rows):
             note = ""
             if outcome == "equivalent":
                 note = "proved by eqy"

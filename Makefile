@@ -53,7 +53,8 @@ include dv/formal/formal.mk
 # Line and branch coverage of the top-level tests
 include dv/coverage/coverage.mk
 
-test: $(TEST_TARGETS)
+# The top-level tests run longest, so under make -j they are started first
+test: $(filter test-top-%,$(TEST_TARGETS)) $(filter-out test-top-%,$(TEST_TARGETS))
 
 # ----------------------------------------------------------------------------
 # Lint: Verilator -Wall and slang on each build

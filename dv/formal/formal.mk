@@ -11,13 +11,14 @@ FORMAL_TIMEOUT ?= 1200
 
 # Proof runs as sby file and task. The top-level invariant and the two
 # sequencer covers have a target of their own, because each takes longer than
-# CI allows.
-FORMAL_RUNS       := droop_top.stretch \
+# CI allows. The sequencer proof is the longest run, so it is listed first and
+# starts first under make -j.
+FORMAL_RUNS       := dvfs_seq.prove \
+                     droop_top.stretch \
                      droop_top.throttle \
                      droop_path.default \
                      droop_path.minimal \
-                     vf_rising.lemma \
-                     dvfs_seq.prove
+                     vf_rising.lemma
 FORMAL_EXTRA_RUNS := dvfs_seq.cover_fixed \
                      dvfs_seq.cover_free \
                      dvfs_top.prove

@@ -127,10 +127,28 @@ clean:
 # ----------------------------------------------------------------------------
 # Mutants: each row of dv/mutants/mutants.tsv on its own copy
 # ----------------------------------------------------------------------------
-.PHONY: mutants
+MUTANT_RUN := python3 $(MVP_ROOT)/dv/mutants/run.py
+
+# Rows in start order, read only when mutants are asked for
+ifneq ($(filter mutants mutant-%,$(MAKECMDGOALS)),)
+MUTANT_ROWS := $(shell $(MUTANT_RUN) --list)
+endif
+MUTANT_TARGETS := $(addprefix mutant-,$(MUTANT_ROWS))
+
+.PHONY: mutants $(MUTANT_TARGETS)
 
 # The default top-level build goes first and fills the object cache that the
-# top-level rows build from. Under make -j the rows take their job slots from
-# make, so mutants can run in the same call as the tests.
+# top-level rows build from. Under make -j every row is a target of its own,
+# so make hands out its job slots to the targets named before mutants first
+# and to the rows as slots come free. Without -j the rows run in run.py's own
+# pool of JOBS workers.
+ifneq ($(filter-out -j1,$(filter -j%,$(MAKEFLAGS))),)
+mutants: $(MUTANT_TARGETS)
+	$(MUTANT_RUN) --report
+else
 mutants: top-build-default
-	python3 $(MVP_ROOT)/dv/mutants/run.py -j $(JOBS)
+	$(MUTANT_RUN) -j $(JOBS)
+endif
+
+$(MUTANT_TARGETS): mutant-%: top-build-default
+	$(MUTANT_RUN) --row $*

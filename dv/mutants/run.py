@@ -25,7 +25,6 @@ import re
 import shutil
 import subprocess
 import sys
-import threading
 
 ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", ".."))
 TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
@@ -54,38 +53,6 @@ opt_clean
 use sat
 depth 2
 """
-
-
-class Slots:
-    """Job slots of the make jobserver this run was started under. The run
-    holds one slot of its own and takes a token from the jobserver's fifo for
-    each further row, so that the rows share make's -j with the other targets.
-    Without a fifo jobserver every worker runs at once."""
-
-    def __init__(self):
-        self.fifo = None
-        self.own = 1
-        self.lock = threading.Lock()
-        for flag in os.environ.get("MAKEFLAGS", "").split():
-            if flag.startswith("--jobserver-auth=fifo:"):
-                try:
-                    self.fifo = os.open(flag[len("--jobserver-auth=fifo:"):], os.O_RDWR)
-                except OSError:
-                    self.fifo = None
-
-    def take(self):
-        with self.lock:
-            if self.fifo is None or self.own:
-                self.own -= 1
-                return None
-        return os.read(self.fifo, 1)
-
-    def give(self, token):
-        if token is None:
-            with self.lock:
-                self.own += 1
-        else:
-            os.write(self.fifo, token)
 
 
 def rtl_sources(base):
@@ -158,9 +125,36 @@ def run_one(row, proof=None):
     return row, "killed", log
 
 
+def start_order(rows, waived):
+    """Rows that build the whole block start first, because they take
+    longest, and among them the waived rows, which run every test to the end
+    where a killed mutant stops at its first failing check."""
+    return sorted(rows, key=lambda row: (not row["test"].startswith("test-top-"), row["id"] not in waived))
+
+
+def verdict(row, outcome, waived, proofs):
+    """Note and failure of a row's outcome"""
+    if outcome == "equivalent":
+        return "proved by eqy", False
+    if outcome == "killed":
+        return "", False
+    if row["id"] in waived and row["id"] not in proofs:
+        return "waived: " + waived[row["id"]], False
+    return "", True
+
+
+def row_line(row, outcome, note):
+    return "%-4s %-18s %-10s %-12s %s %s" % (row["id"], row["unit"], row["kind"], outcome, row["test"], note)
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("-j", "--jobs", type=int, default=os.cpu_count() or 1)
+    parser.add_argument("--list", action="store_true", help="print the rows to run in start order")
+    parser.add_argument("--row", action="store_true",
+                        help="run the rows given and keep each outcome for --report")
+    parser.add_argument("--report", action="store_true",
+                        help="report the kept outcomes of the rows given, or of every row")
     parser.add_argument("ids", nargs="*")
     args = parser.parse_args()
 
@@ -173,6 +167,10 @@ def main():
             dropped = {row["id"] for row in csv.DictReader(handle, delimiter="\t")}
     rows = [row for row in rows if row["id"] not in dropped]
     if args.ids:
+        unknown = sorted(set(args.ids) - {row["id"] for row in rows})
+        if unknown:
+            print("not rows to run (unknown or dropped): " + " ".join(unknown))
+            return 1
         rows = [row for row in rows if row["id"] in args.ids]
     if not rows:
         print("no mutants to run")
@@ -186,33 +184,44 @@ def main():
                 if row.get("proof"):
                     proofs[row["id"]] = row["proof"]
 
+    if args.list:
+        print(" ".join(row["id"] for row in start_order(rows, waived)))
+        return 0
+
     # The copies share the main build's object cache
     os.environ.setdefault("CCACHE_DIR", os.path.join(ROOT, "build", "ccache"))
-    slots = Slots()
 
-    def run_row(row):
-        token = slots.take()
-        try:
-            return run_one(row, proofs.get(row["id"]))
-        finally:
-            slots.give(token)
+    # Under make each row is a target of its own, so that make -j schedules
+    # the rows with its other targets. The outcome is kept in the row's copy,
+    # which the next run of the row removes first.
+    if args.row:
+        for row in rows:
+            _, outcome, _ = run_one(row, proofs.get(row["id"]))
+            with open(os.path.join(WORK, row["id"], "outcome"), "w") as handle:
+                handle.write(outcome + "\n")
+            print(row_line(row, outcome, verdict(row, outcome, waived, proofs)[0]))
+        return 0
 
-    # Rows that build the whole block start first, because they take longest
-    order = sorted(rows, key=lambda row: not row["test"].startswith("test-top-"))
+    if args.report:
+        outcomes = {}
+        for row in rows:
+            try:
+                with open(os.path.join(WORK, row["id"], "outcome")) as handle:
+                    outcomes[row["id"]] = handle.read().strip()
+            except OSError:
+                outcomes[row["id"]] = "not-run"
+        results = ((row, outcomes[row["id"]]) for row in rows)
+    else:
+        pool = concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs)
+        futures = {row["id"]: pool.submit(run_one, row, proofs.get(row["id"]))
+                   for row in start_order(rows, waived)}
+        results = (futures[row["id"]].result()[:2] for row in rows)
+
     failed = 0
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = {row["id"]: pool.submit(run_row, row) for row in order}
-        for row, outcome, _ in (futures[row["id"]].result() for row in rows):
-            note = ""
-            if outcome == "equivalent":
-                note = "proved by eqy"
-            elif outcome != "killed":
-                if row["id"] in waived and row["id"] not in proofs:
-                    note = "waived: " + waived[row["id"]]
-                else:
-                    failed += 1
-            print("%-4s %-18s %-10s %-12s %s %s" % (row["id"], row["unit"], row["kind"], outcome,
-                                                    row["test"], note))
+    for row, outcome in results:
+        note, fails = verdict(row, outcome, waived, proofs)
+        failed += fails
+        print(row_line(row, outcome, note))
     print("mutants: %d run, %d not killed without a waiver" % (len(rows), failed))
     return 1 if failed else 0
 

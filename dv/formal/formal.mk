@@ -4,7 +4,6 @@
 
 FORMAL_BUILD   := $(BUILD)/formal
 FORMAL_DIR     := $(MVP_ROOT)/dv/formal
-FORMAL_RTL_F   := $(FORMAL_BUILD)/rtl_formal.f
 SBY            ?= sby
 # Seconds per run; a run cut off by the limit fails
 FORMAL_TIMEOUT ?= 1200
@@ -32,22 +31,21 @@ formal-extra: $(addprefix formal-,$(FORMAL_EXTRA_RUNS))
 # The top-level invariant alone takes about fifteen minutes
 $(addprefix formal-,$(FORMAL_EXTRA_RUNS)): FORMAL_TIMEOUT := 1800
 
-# The proofs read the clock-gate cell model in place of rtl/mvp_clock_gate.sv
-$(FORMAL_RTL_F): $(RTL_F)
-	mkdir -p $(FORMAL_BUILD)
-	{ grep -v -e '^//' -e '/mvp_clock_gate\.sv$$' $(RTL_F); \
-	  echo '$${MVP_ROOT}/dv/formal/mvp_fv_clock_gate.sv'; } \
-	  | sed 's#$${MVP_ROOT}#$(MVP_ROOT)#g' > $@
-
 # Proof and task of a formal-PROOF.TASK target
 formal_proof = $(basename $*)
 formal_task  = $(subst .,,$(suffix $*))
 
-# Each run has its own sby file and work folder. It passes only when sby exits
-# cleanly and its status reads PASS, so a failure, an UNKNOWN, a time-out or a
-# missing tool fails the target.
-formal-%: $(FORMAL_RTL_F)
-	sed -e 's#@MVP_ROOT@#$(MVP_ROOT)#g' -e 's#@FORMAL_F@#$(FORMAL_RTL_F)#g' \
+# Each run has its own source list, sby file and work folder, so a run waits
+# for no other target and make can start the sequencer proof at once. The
+# proofs read the clock-gate cell model in place of rtl/mvp_clock_gate.sv. A
+# run passes only when sby exits cleanly and its status reads PASS, so a
+# failure, an UNKNOWN, a time-out or a missing tool fails the target.
+formal-%:
+	mkdir -p $(FORMAL_BUILD)
+	{ grep -v -e '^//' -e '/mvp_clock_gate\.sv$$' $(RTL_F); \
+	  echo '$${MVP_ROOT}/dv/formal/mvp_fv_clock_gate.sv'; } \
+	  | sed 's#$${MVP_ROOT}#$(MVP_ROOT)#g' > $(FORMAL_BUILD)/$*.f
+	sed -e 's#@MVP_ROOT@#$(MVP_ROOT)#g' -e 's#@FORMAL_F@#$(FORMAL_BUILD)/$*.f#g' \
 	  $(FORMAL_DIR)/$(formal_proof).sby > $(FORMAL_BUILD)/$*.sby
 	cd $(FORMAL_BUILD) && \
 	  timeout $(FORMAL_TIMEOUT) $(SBY) -f -d $* $*.sby $(formal_task) > $*.log 2>&1; \

@@ -138,10 +138,13 @@ MUTANT_TARGETS := $(addprefix mutant-,$(MUTANT_ROWS))
 .PHONY: mutants $(MUTANT_TARGETS)
 
 # The default top-level build goes first and fills the object cache that the
-# top-level rows build from. Under make -j every row is a target of its own,
-# so make hands out its job slots to the targets named before mutants first
-# and to the rows as slots come free. Without -j the rows run in run.py's own
-# pool of JOBS workers.
+# top-level rows build from. Under make -j every row is a target of its own
+# and takes a job slot from make. Make starts a target in its first pass over
+# the goals after the target's prerequisites are done, so the rows also wait
+# for the targets in MUTANTS_AFTER, which keeps the slots for those targets'
+# own runs first. Without -j the rows run in run.py's own pool of JOBS workers.
+MUTANTS_AFTER ?=
+
 ifneq ($(filter-out -j1,$(filter -j%,$(MAKEFLAGS))),)
 mutants: $(MUTANT_TARGETS)
 	$(MUTANT_RUN) --report
@@ -150,5 +153,5 @@ mutants: top-build-default
 	$(MUTANT_RUN) -j $(JOBS)
 endif
 
-$(MUTANT_TARGETS): mutant-%: top-build-default
+$(MUTANT_TARGETS): mutant-%: top-build-default | $(MUTANTS_AFTER)
 	$(MUTANT_RUN) --row $*

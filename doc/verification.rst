@@ -362,6 +362,25 @@ each energy deposit. The build without the residency counters has no
 ``residency_q`` to deposit, and there counters_residency_saturate checks that
 every RES_* register reads zero while each source is active.
 
+Builds and shards
+-----------------
+
+Verilator compiles the evaluation code of every model and its runtime
+library at -O1 and the set-up code, which runs once, at -O0. The harness is
+compiled at -O1. Compiles go through ccache when it is installed, with the
+cache in the build folder. The top-level builds read their sources by paths
+relative to the repository root, so a mutant copy (see *Mutants*) compiles
+only the model files that its mutated line changes.
+
+Each top-level build runs its test list in eight shards, each a process and
+a make target of its own, so ``make -j`` runs them side by side after one
+build. Shard K of N runs the tests whose index in name order is K modulo N.
+A test's seed is drawn from its name, so it gives the same result in any
+shard. The target fails when a shard fails or runs no test, or when the
+shards together run fewer tests than the build lists with ``+list``. It
+prints the harness totals summed over the shards. A named list
+(``TOP_TESTS=a,b``) runs as one process.
+
 Assertions
 ==========
 
@@ -552,7 +571,9 @@ Coverage
 ========
 
 ``make coverage`` builds both top-level builds with Verilator line and user
-coverage and runs every top-level test in each. For each build,
+coverage and runs every top-level test in each, in the shards of the
+top-level tests. Every test that ran in any shard must have left its data
+file. For each build,
 ``verilator_coverage`` merges the data of its tests, writes one info file of
 the line points and one of the branch points, and annotates the sources with
 the cover points. ``dv/coverage/report.py`` merges the two builds, applies
@@ -778,7 +799,11 @@ Mutants
 =======
 
 ``make mutants`` applies each row of ``dv/mutants/mutants.tsv`` to its own
-copy of the source and runs the row's test there. The rows are deliberate
+copy of the source and runs the row's test there. The default top-level build
+is made first, and the top-level rows build from its object cache. Under
+``make -j`` every row is a make target of its own, so the rows share make's
+job slots with the other targets, and the top-level rows start first. CI
+starts the rows after the top-level tests (``MUTANTS_AFTER``). The rows are deliberate
 test bugs. They are drawn by ``dv/mutants/draw.py`` with ``shuf`` from a fixed
 source, per unit, half in control logic, from synthesized lines only (no
 assertion code, no ``ifndef SYNTHESIS`` block and no enumeration member). A

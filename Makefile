@@ -26,11 +26,17 @@ VERILATOR_BUILD  := -j $(JOBS) --output-groups $(VERILATOR_GROUPS) \
 
 # ccache through the generated makefile's OBJCACHE, with its cache in the
 # build folder. Paths below MVP_ROOT are hashed relative to the build folder,
-# so the mutant copies hit the objects of the main build.
+# so the mutant copies hit the objects of the main build. Verilator writes the
+# model headers just before the compile starts, and ccache would take such a
+# header as too new to hash by content and fall back to the preprocessed
+# text, which holds the absolute header paths of each copy. The include file
+# times are therefore left out, with Verilator's own pch_defines and
+# time_macros.
 ifneq ($(CCACHE),)
-VERILATOR_BUILD       += -MAKEFLAGS OBJCACHE=$(CCACHE)
-export CCACHE_DIR     ?= $(BUILD)/ccache
-export CCACHE_BASEDIR ?= $(MVP_ROOT)
+VERILATOR_BUILD          += -MAKEFLAGS OBJCACHE=$(CCACHE)
+export CCACHE_DIR        ?= $(BUILD)/ccache
+export CCACHE_BASEDIR    ?= $(MVP_ROOT)
+export CCACHE_SLOPPINESS ?= pch_defines,time_macros,include_file_mtime,include_file_ctime
 endif
 
 VERILATOR_FLAGS := --binary --timing --assert $(VERILATOR_BUILD) -Wall -Wno-fatal \

@@ -31,7 +31,10 @@ TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
 WAIVERS = os.path.join(ROOT, "dv", "mutants", "waivers.tsv")
 DROPPED = os.path.join(ROOT, "dv", "mutants", "dropped.tsv")
 WORK = os.path.join(ROOT, "build", "mutants")
-TIMEOUT_S = 600
+# Wall-clock limit of a row's build and run, and of its proof, as a backstop
+# for a hung tool or run. The rows with the energy-carry test run for about
+# four minutes on an idle machine, and the limit leaves room for a loaded one.
+TIMEOUT_S = 1200
 BUILD_ERROR = re.compile(r"Exiting due to \d+ error|: error:|No rule to make target")
 RTL_LIST = os.path.join(ROOT, "rtl", "mvp_pcu.f")
 

@@ -30,13 +30,14 @@ VERILATOR_BUILD  := -j $(JOBS) --output-groups $(VERILATOR_GROUPS) \
 # model headers just before the compile starts, and ccache would take such a
 # header as too new to hash by content and fall back to the preprocessed
 # text, which holds the absolute header paths of each copy. The include file
-# times are therefore left out, with Verilator's own pch_defines and
-# time_macros.
+# times are therefore left out, and so is the locale, because Python sets
+# LC_CTYPE for the mutant builds when it starts in the C locale. Verilator's
+# own pch_defines and time_macros stay.
 ifneq ($(CCACHE),)
 VERILATOR_BUILD          += -MAKEFLAGS OBJCACHE=$(CCACHE)
 export CCACHE_DIR        ?= $(BUILD)/ccache
 export CCACHE_BASEDIR    ?= $(MVP_ROOT)
-export CCACHE_SLOPPINESS ?= pch_defines,time_macros,include_file_mtime,include_file_ctime
+export CCACHE_SLOPPINESS ?= pch_defines,time_macros,include_file_mtime,include_file_ctime,locale
 endif
 
 VERILATOR_FLAGS := --binary --timing --assert $(VERILATOR_BUILD) -Wall -Wno-fatal \

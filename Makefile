@@ -13,10 +13,36 @@ PARAMS_default := -GCURRENT_LIMIT_EN=1 -GRESIDENCY_EN=1
 PARAMS_minimal := -GCURRENT_LIMIT_EN=0 -GRESIDENCY_EN=0
 
 VERILATOR       ?= verilator
-VERILATOR_FLAGS := --binary --timing --assert -j $(JOBS) -Wall -Wno-fatal \
+CCACHE          ?= $(shell command -v ccache 2>/dev/null)
+
+# C++ build of every Verilator model. The evaluation code and the runtime
+# library are built at -O1 and the set-up code at -O0, which is run once and
+# is most of the compile time of a coverage build. The model is split into a
+# fixed number of files whatever JOBS is, so that a mutant copy built with
+# one job compiles the same files as the main build and hits its object cache.
+VERILATOR_GROUPS ?= 8
+VERILATOR_BUILD  := -j $(JOBS) --output-groups $(VERILATOR_GROUPS) \
+                    -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O1
+
+# ccache through the generated makefile's OBJCACHE, with its cache in the
+# build folder. Paths below MVP_ROOT are hashed relative to the build folder,
+# so the mutant copies hit the objects of the main build. Verilator writes the
+# model headers just before the compile starts, and ccache would take such a
+# header as too new to hash by content and fall back to the preprocessed
+# text, which holds the absolute header paths of each copy. The include file
+# times are therefore left out, and so is the locale, because Python sets
+# LC_CTYPE for the mutant builds when it starts in the C locale. Verilator's
+# own pch_defines and time_macros stay.
+ifneq ($(CCACHE),)
+VERILATOR_BUILD          += -MAKEFLAGS OBJCACHE=$(CCACHE)
+export CCACHE_DIR        ?= $(BUILD)/ccache
+export CCACHE_BASEDIR    ?= $(MVP_ROOT)
+export CCACHE_SLOPPINESS ?= pch_defines,time_macros,include_file_mtime,include_file_ctime,locale
+endif
+
+VERILATOR_FLAGS := --binary --timing --assert $(VERILATOR_BUILD) -Wall -Wno-fatal \
                    -Wno-DECLFILENAME -Wno-UNUSEDSIGNAL \
-                   --x-assign unique --x-initial unique \
-                   -CFLAGS -O1
+                   --x-assign unique --x-initial unique
 # Every run starts from random initial state
 SIM_PLUSARGS    := +verilator+rand+reset+2
 
@@ -34,7 +60,8 @@ include dv/formal/formal.mk
 # Line and branch coverage of the top-level tests
 include dv/coverage/coverage.mk
 
-test: $(TEST_TARGETS)
+# The top-level tests run longest, so under make -j they are started first
+test: $(filter test-top-%,$(TEST_TARGETS)) $(filter-out test-top-%,$(TEST_TARGETS))
 
 # ----------------------------------------------------------------------------
 # Lint: Verilator -Wall and slang on each build
@@ -107,7 +134,31 @@ clean:
 # ----------------------------------------------------------------------------
 # Mutants: each row of dv/mutants/mutants.tsv on its own copy
 # ----------------------------------------------------------------------------
-.PHONY: mutants
+MUTANT_RUN := python3 $(MVP_ROOT)/dv/mutants/run.py
 
-mutants:
-	python3 $(MVP_ROOT)/dv/mutants/run.py -j $(JOBS)
+# Rows in start order, read only when mutants are asked for
+ifneq ($(filter mutants mutant-%,$(MAKECMDGOALS)),)
+MUTANT_ROWS := $(shell $(MUTANT_RUN) --list)
+endif
+MUTANT_TARGETS := $(addprefix mutant-,$(MUTANT_ROWS))
+
+.PHONY: mutants $(MUTANT_TARGETS)
+
+# The default top-level build goes first and fills the object cache that the
+# top-level rows build from. Under make -j every row is a target of its own
+# and takes a job slot from make. Make starts a target in its first pass over
+# the goals after the target's prerequisites are done, so the rows also wait
+# for the targets in MUTANTS_AFTER, which keeps the slots for those targets'
+# own runs first. Without -j the rows run in run.py's own pool of JOBS workers.
+MUTANTS_AFTER ?=
+
+ifneq ($(filter-out -j1,$(filter -j%,$(MAKEFLAGS))),)
+mutants: $(MUTANT_TARGETS)
+	$(MUTANT_RUN) --report
+else
+mutants: top-build-default
+	$(MUTANT_RUN) -j $(JOBS)
+endif
+
+$(MUTANT_TARGETS): mutant-%: top-build-default | $(MUTANTS_AFTER)
+	$(MUTANT_RUN) --row $*

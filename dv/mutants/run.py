@@ -31,7 +31,10 @@ TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
 WAIVERS = os.path.join(ROOT, "dv", "mutants", "waivers.tsv")
 DROPPED = os.path.join(ROOT, "dv", "mutants", "dropped.tsv")
 WORK = os.path.join(ROOT, "build", "mutants")
-TIMEOUT_S = 600
+# Wall-clock limit of a row's build and run, and of its proof, as a backstop
+# for a hung tool or run. The rows with the energy-carry test run for about
+# four minutes on an idle machine, and the limit leaves room for a loaded one.
+TIMEOUT_S = 1200
 BUILD_ERROR = re.compile(r"Exiting due to \d+ error|: error:|No rule to make target")
 RTL_LIST = os.path.join(ROOT, "rtl", "mvp_pcu.f")
 
@@ -125,9 +128,36 @@ def run_one(row, proof=None):
     return row, "killed", log
 
 
+def start_order(rows, waived):
+    """Rows that build the whole block start first, because they take
+    longest, and among them the waived rows, which run every test to the end
+    where a killed mutant stops at its first failing check."""
+    return sorted(rows, key=lambda row: (not row["test"].startswith("test-top-"), row["id"] not in waived))
+
+
+def verdict(row, outcome, waived, proofs):
+    """Note and failure of a row's outcome"""
+    if outcome == "equivalent":
+        return "proved by eqy", False
+    if outcome == "killed":
+        return "", False
+    if row["id"] in waived and row["id"] not in proofs:
+        return "waived: " + waived[row["id"]], False
+    return "", True
+
+
+def row_line(row, outcome, note):
+    return "%-4s %-18s %-10s %-12s %s %s" % (row["id"], row["unit"], row["kind"], outcome, row["test"], note)
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("-j", "--jobs", type=int, default=os.cpu_count() or 1)
+    parser.add_argument("--list", action="store_true", help="print the rows to run in start order")
+    parser.add_argument("--row", action="store_true",
+                        help="run the rows given and keep each outcome for --report")
+    parser.add_argument("--report", action="store_true",
+                        help="report the kept outcomes of the rows given, or of every row")
     parser.add_argument("ids", nargs="*")
     args = parser.parse_args()
 
@@ -140,6 +170,10 @@ def main():
             dropped = {row["id"] for row in csv.DictReader(handle, delimiter="\t")}
     rows = [row for row in rows if row["id"] not in dropped]
     if args.ids:
+        unknown = sorted(set(args.ids) - {row["id"] for row in rows})
+        if unknown:
+            print("not rows to run (unknown or dropped): " + " ".join(unknown))
+            return 1
         rows = [row for row in rows if row["id"] in args.ids]
     if not rows:
         print("no mutants to run")
@@ -153,20 +187,44 @@ def main():
                 if row.get("proof"):
                     proofs[row["id"]] = row["proof"]
 
+    if args.list:
+        print(" ".join(row["id"] for row in start_order(rows, waived)))
+        return 0
+
+    # The copies share the main build's object cache
+    os.environ.setdefault("CCACHE_DIR", os.path.join(ROOT, "build", "ccache"))
+
+    # Under make each row is a target of its own, so that make -j schedules
+    # the rows with its other targets. The outcome is kept in the row's copy,
+    # which the next run of the row removes first.
+    if args.row:
+        for row in rows:
+            _, outcome, _ = run_one(row, proofs.get(row["id"]))
+            with open(os.path.join(WORK, row["id"], "outcome"), "w") as handle:
+                handle.write(outcome + "\n")
+            print(row_line(row, outcome, verdict(row, outcome, waived, proofs)[0]))
+        return 0
+
+    if args.report:
+        outcomes = {}
+        for row in rows:
+            try:
+                with open(os.path.join(WORK, row["id"], "outcome")) as handle:
+                    outcomes[row["id"]] = handle.read().strip()
+            except OSError:
+                outcomes[row["id"]] = "not-run"
+        results = ((row, outcomes[row["id"]]) for row in rows)
+    else:
+        pool = concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs)
+        futures = {row["id"]: pool.submit(run_one, row, proofs.get(row["id"]))
+                   for row in start_order(rows, waived)}
+        results = (futures[row["id"]].result()[:2] for row in rows)
+
     failed = 0
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        runs = pool.map(lambda row: run_one(row, proofs.get(row["id"])), rows)
-        for row, outcome, _ in runs:
-            note = ""
-            if outcome == "equivalent":
-                note = "proved by eqy"
-            elif outcome != "killed":
-                if row["id"] in waived and row["id"] not in proofs:
-                    note = "waived: " + waived[row["id"]]
-                else:
-                    failed += 1
-            print("%-4s %-18s %-10s %-12s %s %s" % (row["id"], row["unit"], row["kind"], outcome,
-                                                    row["test"], note))
+    for row, outcome in results:
+        note, fails = verdict(row, outcome, waived, proofs)
+        failed += fails
+        print(row_line(row, outcome, note))
     print("mutants: %d run, %d not killed without a waiver" % (len(rows), failed))
     return 1 if failed else 0
 

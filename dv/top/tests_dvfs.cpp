@@ -1439,7 +1439,8 @@ void alone_setup(Harness& h, AloneBench& b) {
   h.write(kRegIrqEn, b.fault);
   p.regulator.slew_codes  = 1;
   p.regulator.slew_cycles = 2;
-  if (!rail) request(h, 2, 30);
+  // Core 0 holds the rail above what the clock rounds of core 1 need
+  if (!rail) request(h, 0, 30);
   b.at = b.low;
   request(h, b.core, b.at);
   settle(h);
@@ -1642,7 +1643,6 @@ void alone_idle(Harness& h, AloneBench& b) {
 void reset_alone(Harness& h, TimeoutPort port) {
   Plants&    p    = h.plants();
   const bool rail = port == TimeoutPort::kRail;
-  if (h.build().num_cores < 3) return h.fail("needs three cores");
   AloneBench b;
   b.port    = port;
   b.core    = rail ? 0 : 1;

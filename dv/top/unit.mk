@@ -1,5 +1,5 @@
 # ============================================================================
-# unit.mk : top-level C++ harness tests, default and minimal builds
+# unit.mk : top-level C++ harness tests in four builds
 # ============================================================================
 
 TOP_DIR    := $(MVP_ROOT)/dv/top
@@ -24,6 +24,13 @@ TOP_PARAMS_default := -GNUM_CORES=16 -GCURRENT_LIMIT_EN=1 -GRESIDENCY_EN=1
 TOP_DEFS_default   := -DMVP_NUM_CORES=16 -DMVP_CURRENT_LIMIT_EN=1 -DMVP_RESIDENCY_EN=1
 TOP_PARAMS_minimal := -GNUM_CORES=4 -GCURRENT_LIMIT_EN=0 -GRESIDENCY_EN=0
 TOP_DEFS_minimal   := -DMVP_NUM_CORES=4 -DMVP_CURRENT_LIMIT_EN=0 -DMVP_RESIDENCY_EN=0
+
+# The smallest core count and an odd one, each with one option
+TOP_PARAMS_two     := -GNUM_CORES=2 -GCURRENT_LIMIT_EN=1 -GRESIDENCY_EN=0
+TOP_DEFS_two       := -DMVP_NUM_CORES=2 -DMVP_CURRENT_LIMIT_EN=1 -DMVP_RESIDENCY_EN=0
+TOP_PARAMS_odd     := -GNUM_CORES=7 -GCURRENT_LIMIT_EN=0 -GRESIDENCY_EN=1
+TOP_DEFS_odd       := -DMVP_NUM_CORES=7 -DMVP_CURRENT_LIMIT_EN=0 -DMVP_RESIDENCY_EN=1
+TOP_BUILDS         := default minimal two odd
 
 # ----------------------------------------------------------------------------
 # Shards
@@ -57,23 +64,24 @@ top_shard_check = logs="$(2)"; \
 top_shard_totals = awk ' \
   /^fv invariant held over / {cycles += $$5; guard += $$NF; runs++} \
   /^fv invariant violated in / {violated += $$5; cycles += $$7; runs++} \
-  /^throttle checker over all tests: / {stretch += $$8; exact += $$13; bounded += $$17; trips += $$18} \
-  /^throttle checker over all tests: .* latency min / {low = (low == "" || $$23 < low) ? $$23 : low; \
-    high = ($$25 > high) ? $$25 : high} \
+  /^throttle checker over all tests: / {stretch += $$8; exact += $$13; bounded += $$17; predicted += $$22; \
+    capping += $$24; trips += $$27} \
+  /^throttle checker over all tests: .* latency min / {low = (low == "" || $$32 < low) ? $$32 : low; \
+    high = ($$34 > high) ? $$34 : high} \
   END { \
     if (runs) printf "fv invariant over all shards: %d core-cycles, %d violated, guard band over %d\n", \
       cycles, violated, guard; \
     if (stretch) printf "throttle checker over all shards: stretch_o in %d core-cycles, throttle_o exact " \
-      "in %d and bounded in %d, %d droop trips, latency min %s max %s\n", \
-      stretch, exact, bounded, trips, low, high; \
+      "in %d and bounded in %d, cap level predicted in %d of %d capping runs, %d droop trips, " \
+      "latency min %s max %s\n", stretch, exact, bounded, predicted, capping, trips, low, high; \
   }' $(1)
 
 # ----------------------------------------------------------------------------
 # Build and run
 # ----------------------------------------------------------------------------
-TEST_TARGETS += test-top-default test-top-minimal
+TEST_TARGETS += $(addprefix test-top-,$(TOP_BUILDS))
 
-.PHONY: test-top-default test-top-minimal top-build-default top-build-minimal
+.PHONY: $(addprefix test-top-,$(TOP_BUILDS)) $(addprefix top-build-,$(TOP_BUILDS))
 
 # Verilator rebuilds only what changed, so the build runs on every call. It
 # reads the sources by paths relative to MVP_ROOT, so the model of a mutant
@@ -97,4 +105,4 @@ test-top-$(1): $$(TOP_SHARDS_$(1))
 	@$$(call top_shard_totals,$$(patsubst %,$(BUILD)/top-$(1)/shard-%.log,$$(TOP_SHARD_ID)))
 	@$$(call top_shard_check,test-top-$(1),$$(patsubst %,$(BUILD)/top-$(1)/shard-%.log,$$(TOP_SHARD_ID)),$(BUILD)/top-$(1)/Vmvp_pcu)
 endef
-$(foreach build,default minimal,$(eval $(call TOP_BUILD_RULES,$(build))))
+$(foreach build,$(TOP_BUILDS),$(eval $(call TOP_BUILD_RULES,$(build))))

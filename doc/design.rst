@@ -555,46 +555,45 @@ table below gives the result of each unit from ``make pnr``, in ps at
 ======================= ====== ===== ======== ======= ======== ======= === ==========
 Unit                    Cells  Util  WC setup WC hold BC setup BC hold DRC Result
 ======================= ====== ===== ======== ======= ======== ======= === ==========
-``mvp_budget_alloc``    18,558 49.0% +58.3    +32.1   +910.4   +31.1   0   pass
+``mvp_budget_alloc``    18,271 49.6% +59.1    +30.2   +861.1   +31.1   0   pass
 ``mvp_regfile``                                                            not routed
-``mvp_dvfs_seq``        6,998  51.8% +96.3    +35.0   +632.2   +30.9   0   pass
-``mvp_cap_ctrl``        6,169  47.8% +142.3   +33.3   +922.6   +35.0   0   pass
-``mvp_leak_current``    6,100  49.8% +353.1   +37.7   +882.8   +26.3   0   pass
-``mvp_power_est``       5,013  51.8% +203.2   +28.1   +711.6   +31.5   0   pass
-``mvp_telemetry_in``    3,604  49.7% +423.9   +23.0   +732.3   +26.7   0   pass
-``mvp_window_mon``      3,478  50.6% +781.7   +25.3   +1,076.7 +27.6   0   pass
-``mvp_func_eval``       2,421  46.0% +673.4   +60.6   +1,112.7 +35.1   0   pass
-``mvp_held_set``        3,771  14.0% +386.5   +24.0   +480.0   +27.5   0   pass
-``mvp_sensor_fe``       1,585  49.4% +526.3   +44.6   +801.5   +34.8   0   pass
-``mvp_throttle_arb``    1,598  55.1% +866.3   +30.1   +1,120.5 +27.8   0   pass
-``mvp_droop_det``       305    52.9% +974.3   +24.7   +1,111.0 +24.2   0   pass
+``mvp_dvfs_seq``        7,061  51.7% +154.5   +47.3   +591.0   +29.8   0   pass
+``mvp_cap_ctrl``        6,169  47.8% +142.3   +33.3   +922.6   +35.0   0   pass (1)
+``mvp_leak_current``    6,096  50.0% +521.8   +37.9   +995.1   +23.6   0   pass
+``mvp_power_est``       5,013  51.8% +203.2   +28.1   +711.6   +31.5   0   pass (1)
+``mvp_telemetry_in``    3,463  50.4% +357.1   +40.1   +712.1   +32.1   0   pass
+``mvp_window_mon``      3,478  50.6% +781.7   +25.3   +1,076.7 +27.6   0   pass (1)
+``mvp_func_eval``       2,268  45.7% +670.3   +54.8   +1,087.9 +35.2   0   pass
+``mvp_held_set``        3,771  14.0% +386.5   +24.0   +480.0   +27.5   0   pass (1)
+``mvp_sensor_fe``       @SFE@
+``mvp_throttle_arb``    1,598  55.1% +866.3   +30.1   +1,120.5 +27.8   0   pass (1)
+``mvp_droop_det``       305    52.9% +974.4   +24.7   +1,111.1 +24.2   0   pass
 ``mvp_timebase``        277    59.0% +367.2   +51.1   +525.3   +34.0   0   pass
 ======================= ====== ===== ======== ======= ======== ======= === ==========
 
 Cells are the standard cells of the routed unit without the well taps, and
-utilization is the cell area over the core area. The rows come from runs on
-three states of the design, and only the timebase row is from the present
-RTL and the present ``syn/unit_budgets.tcl``. The telemetry input was routed
-on the RTL before its first-beat flags were put behind a clock gate, with the
-previous budget file. The other passing rows are from the RTL before the
-allocator, register file, leakage unit and sequencer were split into
-smaller modules, before the sequencer's target stages and the evaluator's
-stage registers were given load conditions and clock gates, and with earlier
-budget files. The leakage split was proved equivalent with eqy, and the
-sequencer's new load conditions were checked cycle by cycle against the
-earlier sequencer in its testbench, but their layouts have not been run
-again to the end.
+utilization is the cell area over the core area. Rows without a note are
+from runs on the present RTL and the present ``syn/unit_budgets.tcl``. Rows
+marked (1) are from runs on the same RTL of that unit with an earlier budget
+file, because their new runs did not finish in the time given to layout.
+The allocator was routed after its detailed router started from 3,534
+violations at the end of the first pass.
 
 The register file has not been routed. Its first run, at 20% utilization,
 was stopped in detailed routing with 4,299 violations left. Its second, at
 12% utilization, had 7,200 violations after the first pass of detailed
 routing (42 minutes at 10 GB) and was stopped in the second pass, with
-global routing showing no overflow on any layer. Its third, on the present
-RTL at 12% utilization and a placement density of 0.30, had 4,233 violations
-at 80% of the first pass of detailed routing after 39 minutes at 10 GB, and
-was stopped there. The allocator and the evaluator were started again on the
-present RTL and budgets beside it, and were stopped in the second pass of
-detailed routing with 3,755 and 540 violations left after the first pass.
+global routing showing no overflow on any layer. Its third, at 12%
+utilization and a placement density of 0.30, had 4,233 violations at 80% of
+the first pass of detailed routing after 39 minutes at 10 GB. Its fourth
+spread the 3,844 pins over M4 and M6 and over M5 and M7 (10,604 pin slots)
+and kept a 10 um band inside the die edge free of cells. It had no violation
+at 20% of the first pass and 1,641 at 30%, as against 1,589 in the third, so
+the violations do not come from the crowding of pins along the edge, and it
+was stopped there. That setting is not kept in ``syn/config.mk``. Since these
+runs its gated registers were moved into a wrapper module, which eqy showed
+equivalent to the earlier RTL at 4 and 16 cores in a run outside the make
+targets.
 
 The layout flow was first run on the whole first-release design, before the
 interval and control paths were added. Every net was routed with no router

@@ -698,25 +698,29 @@ The results of ``make coverage`` on seed 1 are below.
 ======================= ======================= =====================
 Measure                 Covered                 Share
 ======================= ======================= =====================
-Lines                   1,311 of 1,313          99.8%
-Branches                827 of 838              98.7%
-Total                   2,138 of 2,151          99.4% (target 90%)
+Lines                   1,291 of 1,291          100%
+Branches                993 of 1,002            99.1%
+Total                   2,284 of 2,293          99.6% (target 90%)
 Cover points            113 of 113              100%, none excluded
 ======================= ======================= =====================
 
-Of the 11 branches not covered, nine are if arms that end in ``return``
-inside a function, which Verilator 5.052 never counts although the tests
-reach them (the counts of the enclosing function show it). The two other
-branches and the two lines not covered were waits in the allocator's
-sequencer that no input can reach. They are listed below and have been
-removed from the RTL. Each is replaced by an assertion, whose condition the
+The nine branches not covered are if arms that end in ``return`` inside a
+function (``mvp_cap_ctrl.sv`` lines 106, 109 and 116, ``mvp_leak_current.sv``
+101 and 104, ``mvp_sensor_fe.sv`` 75 and 78, ``mvp_throttle_arb.sv`` 62 and
+65), which Verilator 5.052 never counts although the tests reach them (the
+counts of the enclosing function show it). Verilator counts the points of a
+parameterized module once for each parameter set, so every width and reset
+value of ``mvp_gated_reg`` adds its own two branches.
+
+Two more branches and two lines were not covered before, in waits of the
+allocator's sequencer that no input can reach. They are listed below and have
+been removed from the RTL. Each is replaced by an assertion, whose condition the
 allocator testbench counts and fails on when it never occurs, and which
 ``make formal-alloc`` proves at two cores as part of ``make formal``. A SymbiYosys miter of the
 sequencer before and after the removal, inside the allocator with the
 evaluator at two cores and with the datapath results that steer the sequencer
 left free, proved every output of the two equal. The miter reads the earlier
-source and is not part of the flow. The results above were taken
-before the removal, and ``make coverage`` has not been run since.
+source and is not part of the flow.
 
 =============================== ======================== ===================================
 Point                           Logic                    Reason it cannot be reached

@@ -1449,8 +1449,8 @@ void alone_setup(Harness& h, AloneBench& b) {
 // Bits that a read in cycle t must show, for a request that rose in r and
 // whose acknowledge is first seen in cycle ack (UINT64_MAX for none). The
 // acknowledged field takes the request in the cycle after the acknowledge,
-// and PENDING holds up to it. TIMED_OUT is judged only before it, because
-// the datasheet does not give the cycle in which it clears.
+// and PENDING holds up to it. TIMED_OUT and PENDING are judged only up to
+// the acknowledge.
 std::pair<uint32_t, uint32_t> alone_expect(const AloneBench& b, uint32_t addr, uint64_t t, uint64_t r, uint64_t ack,
                                            unsigned old_ack, unsigned new_ack) {
   const uint64_t timeout   = r + b.to;

@@ -69,7 +69,8 @@ rail voltage.
 - Capping controller with three PI loops (short and long window power with
   feed-forward, temperature), clamped trims with back-calculation, and a cap
   throttle. Budget allocator that searches the rail code, splits the budget
-  by weight over floors and requests, and never grants more than the budget.
+  by weight over floors and requests, and grants more than the budget only
+  when the leakage at the chosen rail code alone is above it.
 - DVFS sequencer with four-phase handshakes, voltage-first going up and
   frequency-first going down under a guard band, one shared table search,
   regulator and clock-generator timeouts with a safe state, V/F table
@@ -80,7 +81,8 @@ rail voltage.
   and the sequencer's targets load on configuration write strobes from the
   register file.
 - Build options `CURRENT_LIMIT_EN` and `RESIDENCY_EN`, and `NUM_CORES` from
-  2 to 16.
+  2 to 16. The top-level tests run at 16, 4, 2 and 7 cores with both options,
+  neither, and each one alone.
 
 ## Layout
 
@@ -94,18 +96,30 @@ rail voltage.
 
 ## Running
 
-The test command, which CI runs through `.ci/run`:
+The test command, which CI runs through `.ci/run` in one make call so that
+every run shares the job slots:
 
 ```
-make -j"$(nproc)" --output-sync=target lint test elab formal coverage && make mutants
+make -j"$(nproc)" --output-sync=target \
+  MUTANTS_AFTER="test-top-default test-top-minimal test-top-two test-top-odd" \
+  formal coverage test lint elab mutants
 ```
 
-`make format` formats the RTL with Verible and the aligned-column options of
-`syn/verible.flags`. `make formal` runs the SymbiYosys proofs at two cores.
-`make coverage` builds both top-level builds with line and user coverage,
-runs every top-level test, reports the covered share of the RTL's lines and
-branches against 90% and the hit count of every cover point, and fails on a
-cover point that is neither hit nor excluded.
+`make test` runs the unit tests and the top-level tests in four builds: 16
+cores with both options (`test-top-default`), 4 cores with neither
+(`test-top-minimal`), 2 cores with `CURRENT_LIMIT_EN` only (`test-top-two`)
+and 7 cores with `RESIDENCY_EN` only (`test-top-odd`). Each build runs its
+tests in eight shards side by side, and `TOP_TESTS=a,b` runs a named list in
+one process. Verilator models are compiled through ccache when it is
+installed, with the cache in the build folder. `make format` formats the RTL
+with Verible and the aligned-column options of `syn/verible.flags`.
+`make formal` runs the SymbiYosys proofs at two cores. `make coverage` builds
+the default and minimal builds with line and user coverage, runs every
+top-level test, reports the covered share of the RTL's lines and branches
+against 90% and the hit count of every cover point, and fails on a cover
+point that is neither hit nor excluded. `make mutants` runs every mutant row
+on its own copy; under `make -j` each row is a make target of its own, and
+without it the rows run in a pool of `JOBS` workers.
 
 These targets run outside CI. `make formal-extra` adds the unbounded
 top-level invariant proof (about fifteen minutes) and two covers. `make synth` synthesizes and times

@@ -565,7 +565,7 @@ Unit                    Cells  Util  WC setup WC hold BC setup BC hold DRC Resul
 ``mvp_window_mon``      3,478  50.6% +781.7   +25.3   +1,076.7 +27.6   0   pass (1)
 ``mvp_func_eval``       2,268  45.7% +670.3   +54.8   +1,087.9 +35.2   0   pass
 ``mvp_held_set``        3,771  14.0% +386.5   +24.0   +480.0   +27.5   0   pass (1)
-``mvp_sensor_fe``       @SFE@
+``mvp_sensor_fe``       1,585  49.4% +527.2   +31.2   +801.5   +24.9   0   pass
 ``mvp_throttle_arb``    1,598  55.1% +866.3   +30.1   +1,120.5 +27.8   0   pass (1)
 ``mvp_droop_det``       305    52.9% +974.4   +24.7   +1,111.1 +24.2   0   pass
 ``mvp_timebase``        277    59.0% +367.2   +51.1   +525.3   +34.0   0   pass

@@ -294,13 +294,55 @@ D10  The latency of ``irq_o`` behind STATUS   Minor    Both stated in the interf
      several cycles
 D11  A regulator or clock generator reset on  Medium   Both stated in the interface datasheet   top: telem_wrapper_reset_request,
      its own, and a wrapper reset spanning                                                      telem_beat_after_wrapper_reset,
-     the request cycle, are not specified or                                                    telem_thermal_cycle0
-     tested
+     the request cycle, are not specified or                                                    telem_thermal_cycle0, dvfs_reg_reset_alone,
+     tested                                                                                     dvfs_clk_reset_alone (finding E2)
 D12  Findings 1 and 4 are covered at the top  Minor    Worst first beats with stalls at the     top: telem_first_beat_and_stalls,
      level only in part                                limit and one core past it, and an       regs_vf_uncommitted
                                                        uncommitted V/F group across a boundary
 D13  Detailed routing of the register file    Serious  Die at 12% utilization and cells placed  ``make pnr`` (``mvp_regfile``): 4,233
-     keeps thousands of violations at 20% and          at a density of 0.30; not yet routed     violations at 80% of the first
-     at 12% utilization with no global-route                                                    detailed-routing pass, stopped
-     overflow
+     keeps thousands of violations at 20% and          at a density of 0.30; pins over two      violations at 80% of the first
+     at 12% utilization with no global-route           layers each way and a cell-free band     detailed-routing pass, stopped; not routed,
+     overflow                                          tried and not kept; not routed           listed in README Known Issues
+==== ======================================== ======== ======================================== ============================================
+
+Review of Release 1.0
+=====================
+
+Release 1.0 was audited against the requirements' features, corner cases,
+resets and results table, by reading the datasheets, the test sources and the
+logs of the last runs. The findings are these.
+
+==== ======================================== ======== ======================================== ============================================
+No.  Failing case                             Severity Fix                                      Test or run
+==== ======================================== ======== ======================================== ============================================
+E1   The top-level tests run only at 16 cores Medium   Two more top-level builds, at 2 cores    ``make test-top-two``, ``make test-top-odd``
+     with both options and at 4 cores with             with CURRENT_LIMIT_EN and at 7 cores     (100 tests each); tests take their core
+     neither, although NUM_CORES runs from 2           with RESIDENCY_EN, and tests that        roles from the build
+     to 16 and the options are independent             assumed a core count fixed
+E2   No top-level test resets the regulator   Medium   Plant reset modes that lose a request,   top: dvfs_reg_reset_alone,
+     or a clock generator on its own                   and the acknowledge held low in a        dvfs_clk_reset_alone, plants_reset_alone
+                                                       plant's reset stated
+E3   No top-level test resets the block in    Medium   Resets at seven points of a capping and  top: control_reset_mid_run
+     the middle of a control run                       allocator run, reset values of BUDGET,
+                                                       GRANTED_SUM and MIN_FEASIBLE and the
+                                                       held set after reset stated
+E4   The throttle checker accepts a cap level Medium   Exact cycles of the capping run, the     every top-level test (throttle checker);
+     change over 50 cycles, either value for           register writes and the current state    top: throttle_merge
+     two cycles after a throttle field write,          stated, and the checker predicts the
+     and no value at CAP_STATUS reads in               cap and current levels from its models
+     cycles 560 and 561
+E5   Two lines and two arms of the allocator  Minor    Shown unreachable and removed, with an   ``make formal`` (formal-alloc),
+     sequencer are never covered                       assertion for each                       ``make test-alloc``, ``make coverage``
+E6   The register file keeps its own decode   Minor    Types in mvp_regfile_pkg, gated          ``make test-regfile``, top: the regs_*
+     types and repeats its gated-register              registers through mvp_gated_reg          tests, ``make lint``, ``make elab``; eqy run
+     pattern                                                                                    outside the make targets
+E7   ``.ci/run`` takes 2,816 s against its    Serious  Set-up code at -O0, shards, ccache, one  ``.ci/run``: 953 s
+     30-minute aim, and one test is 65% of             make call; power_energy_carry reaches
+     the 16-core run                                   its carries from deposited values
+E8   PENDING and TIMED_OUT clearing are not   Minor    Stated in the interface datasheet        top: dvfs_reg_reset_alone,
+     stated                                                                                     dvfs_clk_reset_alone (judged up to the
+                                                                                                acknowledge only)
+E9   README overstates the mutant counts and  Minor    Counts from the last run, the exception  ``make mutants``, ``make formal``
+     the allocator's budget rule, and the              named, the formal row made exact
+     formal row's builds
 ==== ======================================== ======== ======================================== ============================================

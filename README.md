@@ -3,10 +3,10 @@
 Murnavo-PCU is the droop-response and power-capping controller of a compute
 tile of up to 16 cores on one shared voltage rail. It is written in
 SystemVerilog for one clock at 575 MHz, with a C++ Verilator testbench. This
-is the candidate for release 1.0, whose ID register reads VERSION 1. Every
-feature of the requirements is in the RTL and tested at the top level in both
-builds, and the release waits for the register file's layout and a CI time
-measured on an idle machine, which Known Issues lists. The droop path
+is release 1.0, whose ID register reads VERSION 1. Every feature of the
+requirements is in the RTL, and the top-level tests run in the default and
+minimal builds and at 2 and 7 cores. What is not met or not measured is
+listed under Known Issues, among it the layout of the register file. The droop path
 takes each core from a sensor trip to a clock stretch in three cycles, the
 interval path estimates every core's power each microsecond from 24
 activity counts, and the control path holds package power over two windows
@@ -142,31 +142,34 @@ cycle in steady state.
 ## Measured Results
 
 Every target of the requirements stands below beside its measured figure and
-the make target that printed it, on seed 1. The top-level tests run at 16
-cores in the default build and at 4 cores with both options left out.
+the make target that printed it, on seed 1. The top-level tests run 100 tests
+in each of four builds: 16 cores with both options (default), 4 cores with
+neither (minimal), 2 cores with `CURRENT_LIMIT_EN` only and 7 cores with
+`RESIDENCY_EN` only.
 
 | Target | Requirement | Measured | Make target |
 |---|---|---|---|
-| Droop latency, sample to `stretch_o` and `throttle_o` | within 3 cycles, every time | min 3, max 3 cycles over 25,325 trips in 96 tests (16 cores) and 6,524 trips (4 cores, options left out), checked in every test | `make test-top-default`, `make test-top-minimal` |
-| Frequency and voltage invariant in simulation | every cycle | held over 114,994,144 core-cycles at 16 cores and 28,462,264 at 4 cores, with the guard band from BOOT_DONE | `make test-top-default`, `make test-top-minimal` |
+| Droop latency, sample to `stretch_o` and `throttle_o` | within 3 cycles, every time | min 3, max 3 cycles in every build, over 25,325 trips (16 cores), 6,524 (4 cores), 3,737 (2 cores) and 11,106 (7 cores), checked in every test | `make test-top-default`, `-minimal`, `-two`, `-odd` |
+| Frequency and voltage invariant in simulation | every cycle | held over 45,679,280 core-cycles at 16 cores, 11,124,312 at 4, 5,561,224 at 2 and 19,531,127 at 7, with the guard band from BOOT_DONE | `make test-top-default`, `-minimal`, `-two`, `-odd` |
 | Function evaluator, 2^x, all 65,536 inputs | faithful | 0 not faithful, 16.73% rounded to next-nearest, max error 0.960 ulp | `make test-func-eval` |
 | Function evaluator, 1/x, all 65,536 inputs | faithful | 0 not faithful, 15.80% rounded to next-nearest, max error 0.978 ulp | `make test-func-eval` |
 | Estimator bit-exact against the model, with leakage, package power and current, averages and energy | bit-exact | 4,365 register values over 93 intervals, each against one value | `make test-top-default` (power_estimator_exact) |
-| Energy counter equals the sum of interval estimates | every interval | 8,197 intervals with two carries into the high half | `make test-top-default` (power_energy_carry) |
+| Energy counter equals the sum of interval estimates | every interval | 410 intervals checked, with two carries into the high half reached from values deposited 200 intervals short of each | `make test-top-default` (power_energy_carry) |
 | Granted sum never above the package budget | every control period | every control period of every control test and every allocator run | `make test-top-default`, `make test-alloc` |
 | Capping loop, 30% to 100% step, short window 256 us, control period 8 us, 16 cores, limit 165.3 W | peak at most +5%, within 2% in 12 periods, steady mean within 1% below | peak +0.14%, within 2% after 3.5 periods, steady mean -0.78% | `make test-top-default` (control_cap_target) |
 | Capping loop, 4 cores, limit 39.8 W | as above | peak +0.08%, within 2% after 3.4 periods, steady mean -0.36% | `make test-top-minimal` (control_cap_target) |
-| Enable activity, 16 cores, steady state with no trips | at most 15% of flop bits per cycle | 7.16% of 18,188 flop bits (1,302.9 bits per cycle) | `make activity` |
-| Droop latency by SymbiYosys, 2 cores | proved | `stretch_o` and `throttle_o` proved unbounded (PDR) at the top level and on the droop path in both builds | `make formal` |
+| Capping loop, 2 and 7 cores | as above | 2 cores: peak +0.14%, 3.4 periods, mean -0.36%; 7 cores: peak +0.19%, 3.5 periods, mean -0.75% | `make test-top-two`, `make test-top-odd` (control_cap_target) |
+| Enable activity, 16 cores, steady state with no trips | at most 15% of flop bits per cycle | @ACT@ | `make activity` |
+| Droop latency by SymbiYosys, 2 cores | proved | `stretch_o` and `throttle_o` proved unbounded (PDR) at the top level with both options, and on the droop path in both the default and the minimal build | `make formal` |
 | Frequency and voltage invariant by SymbiYosys, 2 cores | proved | proved unbounded (k-induction) on the sequencer with any V/F group the commit check accepts, shadow writes, commits and adoption at any boundary | `make formal` |
 | Frequency and voltage invariant at the top level, 2 cores | proved | proved unbounded (k-induction) on `mvp_pcu` with an APB master bound only by the APB4 rules | `make formal-extra` |
-| Coverage, top-level tests, both builds | 90% of lines and branches, and the test plan's cover points | lines 1,311 of 1,313 (99.8%), branches 827 of 838 (98.7%), 113 of 113 cover points hit, none excluded | `make coverage` |
-| Mutants | 30 one-line faults, each killed or proved, at most two waived | 30 active rows: 25 killed, 3 proved equivalent by eqy (M15, M25, M29), 2 waived as equivalent without proof (M24, M28); 8 rows dropped (5 lines gone, 3 do not build) | `make mutants` |
-| Full design at 16 cores, ASAP7, slow corner, before placement | clean at 1,739 ps | 122,870 cells, worst setup slack +53.1 ps, no timing exception, 133 endpoints within 10% of the period | `make synth` |
-| Layout, unit by unit at 4 cores, WC and BC corners | every net routed, no router DRC violation, no negative setup or hold slack | 13 of 14 units routed clean at both corners in their last runs, worst setup +58.3 ps (allocator, WC), worst hold +23.0 ps (telemetry input, WC); only the timebase's run is on the present RTL and budgets; the register file not routed after three attempts, best 4,233 violations at 80% of the first detailed-routing pass (design datasheet, *Layout*) | `make pnr` |
-| 4-core netlist from unknown state in Icarus | every control output known after reset | every control output known in all 9,265 samples over two control periods | `make gls` |
-| 4-core netlist under the top-level harness | one top-level test passes | `dvfs_targets` and `droop_rail` pass, droop latency 3 cycles over 315 trips | `make gls-top` |
-| CI: lint, test, elab, formal, coverage and mutants on 8 cores | 30 minutes | not measured to the end for this release: a run on a clean clone with an empty HOME passed lint, test, elab and formal in 24 min 17 s and coverage after about 48 minutes while layout flows and synthesis shared the machine for its first part, and was running the mutants when this table was written (see Known Issues) | `.ci/run` |
+| Coverage, top-level tests, default and minimal builds | 90% of lines and branches, and the test plan's cover points | lines 1,291 of 1,291 (100%), branches 993 of 1,002 (99.1%), 113 of 113 cover points hit, none excluded | `make coverage` |
+| Mutants | 30 one-line faults, each killed or proved, at most two waived | 32 active rows: 27 killed, 3 proved equivalent by eqy (M15, M25, M29), 2 waived as equivalent without proof (M24, M28); 6 rows dropped (3 lines gone, 3 do not build) | `make mutants` |
+| Full design at 16 cores, ASAP7, slow corner, before placement | clean at 1,739 ps | @SYN@ | `make synth` |
+| Layout, unit by unit at 4 cores, WC and BC corners | every net routed, no router DRC violation, no negative setup or hold slack | @PNR@ | `make pnr` |
+| 4-core netlist from unknown state in Icarus | every control output known after reset | @GLS@ | `make gls` |
+| 4-core netlist under the top-level harness | one top-level test passes | @GLSTOP@ | `make gls-top` |
+| CI: lint, test, elab, formal, coverage and mutants on 8 cores | 30 minutes | passed in 953 s (15 min 53 s) on a clean clone with an empty HOME, while two layout flows ran on the same machine | `.ci/run` |
 
 Sizes per unit (`make gates`, `make synth-hier`) and the layout of each unit
 are in the design datasheet.
@@ -175,20 +178,13 @@ are in the design datasheet.
 
 These are open. Each line gives the reason.
 
-- Layout: the register file has not been routed after three attempts, at
-  20% utilization, at 12%, and at 12% with a placement density of 0.30 on the
-  present RTL. Each was stopped in detailed routing with thousands of
-  violations left although global routing showed no overflow, the best with
-  4,233 at 80% of the first pass. Of the other thirteen units, each routed
-  clean at both corners in its last run, only the timebase's run is on the
-  present RTL and port budgets. The allocator, sequencer, leakage unit,
-  evaluator and telemetry input have changed since their runs by module
-  splits, load conditions and clock gates. The leakage split and the new
-  clock gates were proved equivalent, and the sequencer's load conditions
-  matched the earlier sequencer cycle by cycle in its testbench. The re-runs
-  of the allocator and the evaluator were stopped in detailed routing so that
-  CI could run. The other units were
-  routed with earlier budget files. Layout is unit by unit, so the top's own
+- Layout: the register file has not been routed after four attempts, at 20%
+  utilization, at 12%, at 12% with a placement density of 0.30, and with its
+  pins spread over two layers each way and a band free of cells inside the
+  die edge. Each was stopped in detailed routing with thousands of violations
+  although global routing showed no overflow, the best with 4,233 at 80% of
+  the first pass. The fourth attempt showed that the violations do not come
+  from the crowding of pins. @PNRKI@ Layout is unit by unit, so the top's own
   logic (7 cells) and the wiring between units are not laid out, and the port
   budgets come from the synthesis timing of the 4-core netlist.
 - `make gls-top` runs the netlist with the platform's combinational cell
@@ -196,26 +192,32 @@ These are open. Each line gives the reason.
   (`syn/seq_cells_verilator.v`), because Verilator updates the platform's
   sequential primitives with blocking assignments and flop-to-flop paths race.
 - Coverage: `make coverage` counts Verilator's line and branch points over the
-  top-level tests only, so continuous assignments, condition terms and
-  toggles are not measured, and Verilator counts a cover point once over every
-  instance, so a per-core point shows the event on some core. DROOP_COUNT1,
-  DROOP_COUNT2, the residency counters and the energy counter reach their ends
-  in the tests only by a deposit from the testbench, because counting up to
-  2^32 takes 7.5 s of block time.
+  top-level tests of the default and minimal builds only, so continuous
+  assignments, condition terms and toggles are not measured, and the 2-core
+  and 7-core builds are not measured at all. Verilator counts a cover point
+  once over every instance, so a per-core point shows the event on some core.
+  DROOP_COUNT1, DROOP_COUNT2, the residency counters and the energy counter
+  reach their ends in the tests only by a deposit from the testbench, because
+  counting up to 2^32 takes 7.5 s of block time.
 - Formal: every proof runs at two cores. The top-level invariant proof runs
   only in `make formal-extra` (about fifteen minutes), so in CI the
   sequencer-level proof stands for it. The invariant proofs assume the
   rising-table lemma at the ratios the sequencer holds, which `vf_rising.lemma`
   proves on its own. The proofs read a model of the clock-gate cell that must
   be kept in step with the RTL.
+- The allocator posts its evaluator requests without waiting, because the
+  leakage unit never requests in two consecutive cycles and the evaluator
+  answers in a fixed three cycles. Both sides assert this in every
+  simulation, and `make formal` proves the allocator's side at two cores
+  under the leakage unit's spacing as an assumption.
+- A collision of the evaluator's two clients in one cycle cannot be seen at
+  the ports, so only `make test-func-eval` checks its arbitration.
 - Mutants: two survivors are waived as equivalent without an eqy proof (M24
   and M28), the two waivers the requirements allow. M24 depends on the
   datasheet's rule that a reset covers a clock edge, and M28 on the leakage
-  unit holding the package power from cycle 558. The eqy proofs of M15 and
-  M29 rest on the induction step, because eqy's sat strategy checks no base
-  case once a partition holds a flop. M04 lies in an assertion reference
-  function and is kept, with M17 drawn from the sensor front end's logic in
-  its place.
+  unit holding the package power from cycle 558. The eqy proofs of M15, M25
+  and M29 rest on the induction step, because eqy's sat strategy checks no
+  base case once a partition holds a flop.
 - The capping-loop target is met with SHORT_MARGIN at 1/128 of the limit.
   With a margin of 1/256 of the limit the 4-core build's steady mean came out
   0.03% above the limit in that run.
@@ -224,22 +226,17 @@ These are open. Each line gives the reason.
   runs RATIO_MIN. The interface datasheet states this exception to the rule
   that the quantized budgets never sum above the budget, and the tests check
   the rule everywhere else.
-- The throttle checker that runs in every top-level test compares
-  `throttle_o` exactly only where it knows every source. In tests that never
-  read CAP_STATUS or STATUS it holds `throttle_o` only at or above the droop
-  level (87.2 of 115.0 million core-cycles at 16 cores). The datasheet gives
-  no exact cycle for a change of the cap throttle level (accepted from
-  boundary + 9 to boundary + 59 + 2N), for DWELL, CURRENT_LEVEL and
-  HOT_THROTTLE after a write (either value for two cycles), or for
-  CAP_STATUS.CURRENT_THROTTLE (reads in cycles 560 and 561 not judged).
+- The throttle checker that runs in every top-level test predicts the cap and
+  current throttle levels from its own models and compares `throttle_o`
+  exactly in 45,235,472 of 45,667,552 core-cycles at 16 cores. The rest lie
+  in regs_random_traffic after a random V/F commit whose adoption cycle the
+  test does not know, where `throttle_o` is only held at or above the droop
+  level. No test writes DWELL in a cycle where the old and new value give
+  different outputs, so the cycle from which a DWELL write applies is
+  compared but not told apart.
 - The clock timeout with a tick of more than one cycle is checked against its
   earliest and latest cycle, because the phase of the shared tick is not seen
-  at the ports.
-- CI time: the full time of `.ci/run` for this release has not been measured.
-  The one run made on a clean clone with an empty HOME shared the machine
-  with two layout flows, synthesis and a coverage run for its first 24
-  minutes, passed lint, test, elab and formal in 24 min 17 s and
-  `make coverage` after about 48 minutes, and was running `make mutants`
-  when this was written. The top-level tests with coverage are the longest
-  part, and the 16-core coverage build took 20 minutes to compile on the
-  loaded machine.
+  at the ports. The tests of a regulator or clock generator reset on its own
+  judge PENDING and TIMED_OUT only up to the acknowledge.
+- CI time: the 953 s of `.ci/run` were measured on this machine while two
+  layout flows ran beside it, not on an idle machine.

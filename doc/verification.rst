@@ -207,7 +207,8 @@ runs the stalls of core 2 on core 1 in a second pass. Two cores cannot fill
 the drain even at the largest STALL_LIMIT, so power_worst_schedule holds
 their last beat to the end of the longest drain they allow. Below four cores
 the drained-frame cuts of telem_wrapper_reset_request are placed at the last
-core of the drain order.
+core of the drain order. In the clock rounds of dvfs_clk_reset_alone core 0
+holds the rail above what core 1 needs, at every core count.
 
 Tests
 -----
@@ -667,8 +668,8 @@ cores, but no proof runs above two.
 Coverage
 ========
 
-``make coverage`` builds both top-level builds with Verilator line and user
-coverage and runs every top-level test in each, in the shards of the
+``make coverage`` builds the default and minimal top-level builds with
+Verilator line and user coverage and runs every top-level test in each, in the shards of the
 top-level tests. Every test that ran in any shard must have left its data
 file. For each build,
 ``verilator_coverage`` merges the data of its tests, writes one info file of

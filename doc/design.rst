@@ -205,15 +205,18 @@ The allocator holds one evaluator request at a time in one register. The
 leakage unit never requests the evaluator in two consecutive cycles, so a
 request waits there for at most two cycles and a request left by an abandoned
 run is accepted by cycle start + 2. A run posts nothing before the weight
-reciprocal in cycle start + NUM_CORES + 5, and the cap pass before the
-reciprocal of the freed weight posts nothing for at least NUM_CORES + 1
-cycles, so both reciprocals are posted without a check of the register. The
-weight reciprocal returns by cycle start + NUM_CORES + 10, which is still in
-the minimum context, so the first split is entered without a wait for it. A
-turn of the final check's fit lasts five cycles and a cost takes four, so the
-check publishes at the end of its last turn without a wait for the cost
-pipeline.
-``mvp_alloc_seq`` asserts each of these four facts, and ``make formal-alloc``
+reciprocal in cycle start + NUM_CORES + 5, so that request is posted without
+a check of the register. The cap pass before the reciprocal of the freed
+weight posts nothing for at least NUM_CORES + 1 cycles, the weight reciprocal
+returns by cycle start + NUM_CORES + 10, which is still in the minimum
+context, and a turn of the final check's fit lasts five cycles while a cost
+takes four. The sequencer still holds for a busy evaluator before the freed
+reciprocal, for the weight reciprocal before the first split and for the cost
+pipeline at the end of the last fit turn, although none of these waits can be
+taken. Without them the 16-core netlist of ``make synth`` came out with a
+worst setup slack of -98.2 ps on the allocator's freed-budget update, against
++83.1 ps with them, because synthesis restructured the logic around them.
+``mvp_alloc_seq`` asserts each of the four facts, and ``make formal-alloc``
 proves them at two cores with the leakage unit's spacing as the assumption.
 
 The capping controller evaluates its three loops on one shared multiplier in
@@ -417,28 +420,28 @@ Size and Timing
 
 The reference flow is ASAP7 at 575 MHz (1,739 ps). The full design at 16
 cores is synthesized and timed at the slow corner before placement by
-``make synth``, with the port delays of ``syn/constraint.sdc``. It has 122,870
-cells and a worst setup slack of +53.1 ps, with no timing exception. Every
+``make synth``, with the port delays of ``syn/constraint.sdc``. It has 122,876
+cells and a worst setup slack of +83.1 ps, with no timing exception. Every
 endpoint within 10% of the period (174 ps) is listed, one per line with its
 start point, in ``synth_timing_near.rpt`` beside the timing report. There are
-133 of them, between +53.1 ps and +173.4 ps, in these groups:
+57 of them, between +83.1 ps and +173.7 ps, in these groups:
 
-* the allocator (64): its phase and context registers to the floor maximum,
-  the granted sum, the leakage sum and the cost issue tag (53), and its
-  leakage sum, share multiplicand and cost shifter into single multiply
-  stages (11),
-* the capping controller's step register to its trim registers (37) and its
-  product register to its step register (11),
+* the capping controller's step register to its trim registers (26),
 * ``temp_code_i`` through the filter add to the thermal filter registers
-  ``u_telemetry_in.u_thermal.g_core[*].temp_q`` (17),
-* the timebase cycle counter (3) and the window monitor's long average (1).
+  ``u_telemetry_in.u_thermal.g_core[*].temp_q`` (14),
+* the allocator (12): its phase register to the floor maximum and the
+  granted sum (7), its step core to the granted sum (2), and its share
+  multiplicand and leakage sum into single multiply stages (3),
+* the timebase cycle counter into the estimator (3) and the leakage unit's
+  operands into its partial product (2).
 
 The allocator had 432 endpoints in this band while its phase register was
 decoded in front of every per-core write select. Its phase is now also kept
 one-hot and the slot compares that the phases act on are registered beside
 the slot counter, so the selects read flops. Figures from ``make synth`` move
-by some tens of picoseconds between RTL revisions that do not touch the
-paths concerned, because synthesis and buffering change around them.
+between RTL revisions that do not touch the paths concerned, because
+synthesis and buffering change around them, by as much as 181 ps on the
+allocator's freed-budget update (see *Control Path*).
 
 The first full synthesis failed by 247 ps on three groups of paths, each
 fixed in the RTL. The thermal trips were evaluated in the same cycle as the
@@ -558,7 +561,7 @@ table below gives the result of each unit from ``make pnr``, in ps at
 ======================= ====== ===== ======== ======= ======== ======= === ==========
 Unit                    Cells  Util  WC setup WC hold BC setup BC hold DRC Result
 ======================= ====== ===== ======== ======= ======== ======= === ==========
-``mvp_budget_alloc``    18,271 49.6% +59.1    +30.2   +861.1   +31.1   0   pass
+``mvp_budget_alloc``    18,271 49.6% +59.1    +30.2   +861.1   +31.1   0   pass (2)
 ``mvp_regfile``                                                            not routed
 ``mvp_dvfs_seq``        7,061  51.7% +154.5   +47.3   +591.0   +29.8   0   pass
 ``mvp_cap_ctrl``        6,169  47.8% +142.3   +33.3   +922.6   +35.0   0   pass (1)
@@ -569,7 +572,7 @@ Unit                    Cells  Util  WC setup WC hold BC setup BC hold DRC Resul
 ``mvp_func_eval``       2,268  45.7% +670.3   +54.8   +1,087.9 +35.2   0   pass
 ``mvp_held_set``        3,771  14.0% +386.5   +24.0   +480.0   +27.5   0   pass (1)
 ``mvp_sensor_fe``       1,585  49.4% +527.2   +31.2   +801.5   +24.9   0   pass
-``mvp_throttle_arb``    1,598  55.1% +866.3   +30.1   +1,120.5 +27.8   0   pass (1)
+``mvp_throttle_arb``    1,598  55.1% +866.3   +30.1   +1,120.5 +27.8   0   pass
 ``mvp_droop_det``       305    52.9% +974.4   +24.7   +1,111.1 +24.2   0   pass
 ``mvp_timebase``        277    59.0% +367.2   +51.1   +525.3   +34.0   0   pass
 ======================= ====== ===== ======== ======= ======== ======= === ==========
@@ -579,6 +582,10 @@ utilization is the cell area over the core area. Rows without a note are
 from runs on the present RTL and the present ``syn/unit_budgets.tcl``. Rows
 marked (1) are from runs on the same RTL of that unit with an earlier budget
 file, because their new runs did not finish in the time given to layout.
+The allocator's row (2) is from its RTL without the three sequencer waits
+that no input reaches (see *Control Path*), which were put back afterwards
+for the 16-core synthesis. A SymbiYosys miter showed the outputs of the
+sequencer with and without them equal, in a run outside the make targets.
 The allocator was routed after its detailed router started from 3,534
 violations at the end of the first pass.
 

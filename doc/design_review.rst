@@ -229,13 +229,13 @@ C6   About twenty registers load only when    Medium   Compare enables removed. 
      activity`` count a register clocked               enables load on a configuration write
      every cycle as idle                               strobe from the register file
 C7   The package-current path of the leakage  Serious  Pipeline stage in the current multiply   ``make pnr`` (``mvp_leak_current``): WC
-     unit misses setup by 241.8 ps after               and in the shared multiplier's add,      setup +353.1 ps after routing
+     unit misses setup by 241.8 ps after               and in the shared multiplier's add,      setup +521.8 ps after routing
      global routing                                    package results still final before
                                                        cycle 558
-C8   The allocator's phase decode reaches 432 Medium   Phase kept one-hot and slot compares     ``make synth``: 133 endpoints within 10%
-     of 528 endpoints within 10% of the                registered beside the slot counter, so   of the period, 64 in the allocator;
+C8   The allocator's phase decode reaches 432 Medium   Phase kept one-hot and slot compares     ``make synth``: 57 endpoints within 10%
+     of 528 endpoints within 10% of the                registered beside the slot counter, so   of the period, 12 in the allocator;
      period before placement                           every select reads flops                 ``make pnr`` (``mvp_budget_alloc``): WC
-                                                                                                setup +58.3 ps after routing
+                                                                                                setup +59.1 ps after routing
 ==== ======================================== ======== ======================================== ============================================
 
 Second Review of the Release Candidate
@@ -331,8 +331,9 @@ E4   The throttle checker accepts a cap level Medium   Exact cycles of the cappi
      two cycles after a throttle field write,          stated, and the checker predicts the
      and no value at CAP_STATUS reads in               cap and current levels from its models
      cycles 560 and 561
-E5   Two lines and two arms of the allocator  Minor    Shown unreachable and removed, with an   ``make formal`` (formal-alloc),
-     sequencer are never covered                       assertion for each                       ``make test-alloc``, ``make coverage``
+E5   Two lines and two arms of the allocator  Minor    Shown unreachable, with an assertion     ``make formal`` (formal-alloc),
+     sequencer are never covered                       for each; kept, because synthesis        ``make test-alloc``, ``make synth``
+                                                       without them missed timing               (-98.2 ps without, +83.1 ps with)
 E6   The register file keeps its own decode   Minor    Types in mvp_regfile_pkg, gated          ``make test-regfile``, top: the regs_*
      types and repeats its gated-register              registers through mvp_gated_reg          tests, ``make lint``, ``make elab``; eqy run
      pattern                                                                                    outside the make targets

@@ -713,15 +713,16 @@ counts of the enclosing function show it). Verilator counts the points of a
 parameterized module once for each parameter set, so every width and reset
 value of ``mvp_gated_reg`` adds its own two branches.
 
-Two more branches and two lines were not covered before, in waits of the
-allocator's sequencer that no input can reach. They are listed below and have
-been removed from the RTL. Each is replaced by an assertion, whose condition the
-allocator testbench counts and fails on when it never occurs, and which
-``make formal-alloc`` proves at two cores as part of ``make formal``. A SymbiYosys miter of the
-sequencer before and after the removal, inside the allocator with the
-evaluator at two cores and with the datapath results that steer the sequencer
-left free, proved every output of the two equal. The miter reads the earlier
-source and is not part of the flow.
+Two more branches and the two lines not covered are waits of the
+allocator's sequencer that no input can reach. They are listed below and are
+not excluded. Each has an assertion that it is never taken, whose condition
+the allocator testbench counts and fails on when it never occurs, and which
+``make formal-alloc`` proves at two cores as part of ``make formal``. The
+waits stay in the RTL because the 16-core synthesis without them missed
+timing (design datasheet, *Control Path*). A SymbiYosys miter of the
+sequencer with and without them, inside the allocator with the evaluator at
+two cores and with the datapath results that steer the sequencer left free,
+proved every output of the two equal. The miter is not part of the flow.
 
 =============================== ======================== ===================================
 Point                           Logic                    Reason it cannot be reached

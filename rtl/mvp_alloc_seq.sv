@@ -116,6 +116,8 @@ module mvp_alloc_seq
   logic           conflict_d;
   logic           budget_wait_q;
   logic           budget_seen_q;
+  logic           weights_ready_q;
+  logic           weights_ready_d;
   logic           freed_ready_q;
   logic           freed_ready_d;
   logic           code_load;
@@ -157,19 +159,20 @@ module mvp_alloc_seq
   // Sequence
   // ==========================================================================
   always_comb begin
-    state_d       = state_q;
-    context_d     = context_q;
-    slot_op       = SlotStep;
-    bit_d         = bit_q;
-    code_d        = code_q;
-    lo_d          = lo_q;
-    hi_d          = hi_q;
-    conflict_d    = conflict_q;
-    freed_ready_d = freed_ready_q;
-    code_load     = 1'b0;
-    leak_load     = 1'b0;
-    eval_post     = 1'b0;
-    mf_publish    = 1'b0;
+    state_d         = state_q;
+    context_d       = context_q;
+    slot_op         = SlotStep;
+    bit_d           = bit_q;
+    code_d          = code_q;
+    lo_d            = lo_q;
+    hi_d            = hi_q;
+    conflict_d      = conflict_q;
+    weights_ready_d = weights_ready_q;
+    freed_ready_d   = freed_ready_q;
+    code_load       = 1'b0;
+    leak_load       = 1'b0;
+    eval_post       = 1'b0;
+    mf_publish      = 1'b0;
 
     unique case (state_q)
       PhaseIdle: begin
@@ -186,7 +189,11 @@ module mvp_alloc_seq
           context_d = CtxMin;
           code_d    = code_lo_i;
           slot_op   = SlotClear;
-          eval_post = !weights_zero_i;
+          if (weights_zero_i) begin
+            weights_ready_d = 1'b1;
+          end else begin
+            eval_post = 1'b1;
+          end
         end
       end
 
@@ -226,9 +233,10 @@ module mvp_alloc_seq
                 if ((context_q == CtxTrial) && over_budget_i) begin
                   hi_d    = code_q - vcode_t'(1);
                   state_d = PhaseSearch;
-                end else begin
-                  // The weight reciprocal returned in the minimum context
+                end else if (weights_ready_q) begin
                   state_d = PhaseShare1;
+                end else begin
+                  slot_op = SlotHold;
                 end
               end
             endcase
@@ -284,10 +292,12 @@ module mvp_alloc_seq
         if (freed_ready_q) begin
           state_d = PhaseShare2;
         end else if (slot_flags_q.zero) begin
-          // Posted without a check, because the cap pass posts nothing and
-          // outlasts the two cycles a request can wait
-          eval_post = 1'b1;
-          slot_op   = SlotFirst;
+          eval_post = eval_free_i;
+          if (!eval_free_i) begin
+            slot_op = SlotHold;
+          end else begin
+            slot_op = SlotFirst;
+          end
         end else begin
           slot_op = SlotHold;
         end
@@ -352,9 +362,10 @@ module mvp_alloc_seq
             bit_d   = bit_q - bit_t'(1);
           end
         end else if (slot_flags_q.turn_past) begin
-          // The turn outlasts the cost pipeline, so the last fit is written
           slot_op = SlotHold;
-          state_d = PhasePublish;
+          if (cost_idle_i) begin
+            state_d = PhasePublish;
+          end
         end
       end
 
@@ -368,17 +379,21 @@ module mvp_alloc_seq
       end
     endcase
 
+    if (weights_return_i) begin
+      weights_ready_d = 1'b1;
+    end
     if (freed_return_i) begin
       freed_ready_d = 1'b1;
     end
 
     // A new held set abandons the run in progress
     if (start_i) begin
-      state_d       = PhasePrep;
-      slot_op       = SlotClear;
-      conflict_d    = 1'b0;
-      freed_ready_d = 1'b0;
-      mf_publish    = 1'b0;
+      state_d         = PhasePrep;
+      slot_op         = SlotClear;
+      conflict_d      = 1'b0;
+      weights_ready_d = 1'b0;
+      freed_ready_d   = 1'b0;
+      mf_publish      = 1'b0;
     end
   end
 
@@ -410,26 +425,28 @@ module mvp_alloc_seq
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q       <= PhaseIdle;
-      phase_q       <= phase_bit(PhaseIdle);
-      context_q     <= CtxMin;
-      slot_q        <= '0;
-      slot_flags_q  <= decode_slot('0);
-      bit_q         <= '0;
-      generation_q  <= 1'b0;
-      conflict_q    <= 1'b0;
-      freed_ready_q <= 1'b0;
-      budget_wait_q <= 1'b0;
-      budget_seen_q <= 1'b0;
+      state_q         <= PhaseIdle;
+      phase_q         <= phase_bit(PhaseIdle);
+      context_q       <= CtxMin;
+      slot_q          <= '0;
+      slot_flags_q    <= decode_slot('0);
+      bit_q           <= '0;
+      generation_q    <= 1'b0;
+      conflict_q      <= 1'b0;
+      weights_ready_q <= 1'b0;
+      freed_ready_q   <= 1'b0;
+      budget_wait_q   <= 1'b0;
+      budget_seen_q   <= 1'b0;
     end else begin
-      state_q       <= state_d;
-      phase_q       <= phase_bit(state_d);
-      context_q     <= context_d;
-      slot_q        <= slot_d;
-      slot_flags_q  <= slot_flags_d;
-      bit_q         <= bit_d;
-      conflict_q    <= conflict_d;
-      freed_ready_q <= freed_ready_d;
+      state_q         <= state_d;
+      phase_q         <= phase_bit(state_d);
+      context_q       <= context_d;
+      slot_q          <= slot_d;
+      slot_flags_q    <= slot_flags_d;
+      bit_q           <= bit_d;
+      conflict_q      <= conflict_d;
+      weights_ready_q <= weights_ready_d;
+      freed_ready_q   <= freed_ready_d;
       if (start_i) begin
         generation_q  <= !generation_q;
         budget_wait_q <= 1'b0;
@@ -467,22 +484,6 @@ module mvp_alloc_seq
   `MVP_ASSERT(a_slot_flags, slot_flags_q == decode_slot(slot_q), clk_i, rst_ni)
 
   `MVP_ASSERT(a_budget_after_mf, budget_valid_i |-> budget_wait_q, clk_i, rst_ni)
-
-  // Weight reciprocal of this run returned, or none needed
-  logic weights_none;
-  logic weights_ready_q;
-
-  assign weights_none = phase_q[PhasePrep] && slot_flags_q.prep_end && weights_zero_i;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      weights_ready_q <= 1'b0;
-    end else if (start_i) begin
-      weights_ready_q <= 1'b0;
-    end else if (weights_return_i || weights_none) begin
-      weights_ready_q <= 1'b1;
-    end
-  end
 
   // Request register empty for the weight reciprocal
   `MVP_ASSERT(a_weights_post_free, phase_q[PhasePrep] && slot_flags_q.prep_end |-> eval_free_i,

@@ -165,10 +165,10 @@ neither (minimal), 2 cores with `CURRENT_LIMIT_EN` only and 7 cores with
 | Frequency and voltage invariant at the top level, 2 cores | proved | proved unbounded (k-induction) on `mvp_pcu` with an APB master bound only by the APB4 rules | `make formal-extra` |
 | Coverage, top-level tests, default and minimal builds | 90% of lines and branches, and the test plan's cover points | lines 1,291 of 1,291 (100%), branches 993 of 1,002 (99.1%), 113 of 113 cover points hit, none excluded | `make coverage` |
 | Mutants | 30 one-line faults, each killed or proved, at most two waived | 32 active rows: 27 killed, 3 proved equivalent by eqy (M15, M25, M29), 2 waived as equivalent without proof (M24, M28); 6 rows dropped (3 lines gone, 3 do not build) | `make mutants` |
-| Full design at 16 cores, ASAP7, slow corner, before placement | clean at 1,739 ps | @SYN@ | `make synth` |
-| Layout, unit by unit at 4 cores, WC and BC corners | every net routed, no router DRC violation, no negative setup or hold slack | @PNR@ | `make pnr` |
-| 4-core netlist from unknown state in Icarus | every control output known after reset | @GLS@ | `make gls` |
-| 4-core netlist under the top-level harness | one top-level test passes | @GLSTOP@ | `make gls-top` |
+| Full design at 16 cores, ASAP7, slow corner, before placement | clean at 1,739 ps | 122,876 cells, worst setup slack +83.1 ps, no timing exception, 57 endpoints within 10% of the period | `make synth` |
+| Layout, unit by unit at 4 cores, WC and BC corners | every net routed, no router DRC violation, no negative setup or hold slack | 13 of 14 units routed clean at both corners, worst setup +59.1 ps (allocator, WC), worst hold +23.6 ps (leakage unit, BC); nine on the present RTL and port budgets, the allocator without three sequencer waits that no input reaches, and four on the same RTL with an earlier budget file; the register file not routed after four attempts, best 4,233 violations at 80% of the first detailed-routing pass (design datasheet, *Layout*) | `make pnr` |
+| 4-core netlist from unknown state in Icarus | every control output known after reset | every control output known in all 9,265 samples over two control periods | `make gls` |
+| 4-core netlist under the top-level harness | one top-level test passes | `dvfs_targets` and `droop_rail` pass, droop latency 3 cycles over 315 trips | `make gls-top` |
 | CI: lint, test, elab, formal, coverage and mutants on 8 cores | 30 minutes | passed in 953 s (15 min 53 s) on a clean clone with an empty HOME, while two layout flows ran on the same machine | `.ci/run` |
 
 Sizes per unit (`make gates`, `make synth-hier`) and the layout of each unit
@@ -184,7 +184,12 @@ These are open. Each line gives the reason.
   die edge. Each was stopped in detailed routing with thousands of violations
   although global routing showed no overflow, the best with 4,233 at 80% of
   the first pass. The fourth attempt showed that the violations do not come
-  from the crowding of pins. @PNRKI@ Layout is unit by unit, so the top's own
+  from the crowding of pins. Nine of the other thirteen units were routed
+  clean on the present RTL and port budgets, the allocator without three
+  sequencer waits that no input reaches (a SymbiYosys miter outside the make
+  targets showed the outputs equal). The capping controller, estimator,
+  window monitor and held set were routed clean on the same RTL with an
+  earlier budget file, because their new runs did not finish in time. Layout is unit by unit, so the top's own
   logic (7 cells) and the wiring between units are not laid out, and the port
   budgets come from the synthesis timing of the 4-core netlist.
 - `make gls-top` runs the netlist with the platform's combinational cell
@@ -205,11 +210,15 @@ These are open. Each line gives the reason.
   rising-table lemma at the ratios the sequencer holds, which `vf_rising.lemma`
   proves on its own. The proofs read a model of the clock-gate cell that must
   be kept in step with the RTL.
-- The allocator posts its evaluator requests without waiting, because the
-  leakage unit never requests in two consecutive cycles and the evaluator
-  answers in a fixed three cycles. Both sides assert this in every
-  simulation, and `make formal` proves the allocator's side at two cores
-  under the leakage unit's spacing as an assumption.
+- The allocator posts its weight reciprocal without a check of its request
+  register, because the leakage unit never requests in two consecutive
+  cycles. Three other waits of its sequencer can never be taken, which
+  assertions state and `make formal` proves at two cores under the leakage
+  unit's spacing as an assumption. They are the two lines and two of the
+  branches that `make coverage` leaves uncovered, and they stay in the RTL
+  because the 16-core synthesis without them came out at -98.2 ps on the
+  allocator's freed-budget update, against +83.1 ps with them. The allocator
+  was laid out without them (design datasheet, *Layout*).
 - A collision of the evaluator's two clients in one cycle cannot be seen at
   the ports, so only `make test-func-eval` checks its arbitration.
 - Mutants: two survivors are waived as equivalent without an eqy proof (M24

@@ -699,23 +699,27 @@ The results of ``make coverage`` on seed 1 are below.
 ======================= ======================= =====================
 Measure                 Covered                 Share
 ======================= ======================= =====================
-Lines                   1,291 of 1,291          100%
-Branches                993 of 1,002            99.1%
-Total                   2,284 of 2,293          99.6% (target 90%)
+Lines                   1,291 of 1,293          99.8%
+Branches                996 of 1,006            99.0%
+Total                   2,287 of 2,299          99.5% (target 90%)
 Cover points            113 of 113              100%, none excluded
 ======================= ======================= =====================
 
-The nine branches not covered are if arms that end in ``return`` inside a
-function (``mvp_cap_ctrl.sv`` lines 106, 109 and 116, ``mvp_leak_current.sv``
+Of the ten branches not covered, nine are if arms that end in ``return``
+inside a function (``mvp_cap_ctrl.sv`` lines 106, 109 and 116, ``mvp_leak_current.sv``
 101 and 104, ``mvp_sensor_fe.sv`` 75 and 78, ``mvp_throttle_arb.sv`` 62 and
 65), which Verilator 5.052 never counts although the tests reach them (the
 counts of the enclosing function show it). Verilator counts the points of a
 parameterized module once for each parameter set, so every width and reset
 value of ``mvp_gated_reg`` adds its own two branches.
 
-Two more branches and the two lines not covered are waits of the
-allocator's sequencer that no input can reach. They are listed below and are
-not excluded. Each has an assertion that it is never taken, whose condition
+The tenth branch and the two lines not covered are waits of the allocator's
+sequencer that no input can reach. They are listed below with a third, the
+else arm at line 366, which this run counted once, in dvfs_clk_reset_alone,
+in the cycle in which a reset of the block arrived during the final check.
+Verilator evaluated the sequencer's next-state logic there before the reset
+took effect, and ``a_step_fit_drained``, which holds outside reset, did not
+fail. None of the three is excluded. Each has an assertion that it is never taken, whose condition
 the allocator testbench counts and fails on when it never occurs, and which
 ``make formal-alloc`` proves at two cores as part of ``make formal``. The
 waits stay in the RTL because the 16-core synthesis without them missed

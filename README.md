@@ -163,7 +163,7 @@ neither (minimal), 2 cores with `CURRENT_LIMIT_EN` only and 7 cores with
 | Droop latency by SymbiYosys, 2 cores | proved | `stretch_o` and `throttle_o` proved unbounded (PDR) at the top level with both options, and on the droop path in both the default and the minimal build | `make formal` |
 | Frequency and voltage invariant by SymbiYosys, 2 cores | proved | proved unbounded (k-induction) on the sequencer with any V/F group the commit check accepts, shadow writes, commits and adoption at any boundary | `make formal` |
 | Frequency and voltage invariant at the top level, 2 cores | proved | proved unbounded (k-induction) on `mvp_pcu` with an APB master bound only by the APB4 rules | `make formal-extra` |
-| Coverage, top-level tests, default and minimal builds | 90% of lines and branches, and the test plan's cover points | lines 1,291 of 1,291 (100%), branches 993 of 1,002 (99.1%), 113 of 113 cover points hit, none excluded | `make coverage` |
+| Coverage, top-level tests, default and minimal builds | 90% of lines and branches, and the test plan's cover points | lines 1,291 of 1,293 (99.8%), branches 996 of 1,006 (99.0%), 113 of 113 cover points hit, none excluded | `make coverage` |
 | Mutants | 30 one-line faults, each killed or proved, at most two waived | 32 active rows: 27 killed, 3 proved equivalent by eqy (M15, M25, M29), 2 waived as equivalent without proof (M24, M28); 6 rows dropped (3 lines gone, 3 do not build) | `make mutants` |
 | Full design at 16 cores, ASAP7, slow corner, before placement | clean at 1,739 ps | 122,876 cells, worst setup slack +83.1 ps, no timing exception, 57 endpoints within 10% of the period | `make synth` |
 | Layout, unit by unit at 4 cores, WC and BC corners | every net routed, no router DRC violation, no negative setup or hold slack | 13 of 14 units routed clean at both corners, worst setup +59.1 ps (allocator, WC), worst hold +23.6 ps (leakage unit, BC); nine on the present RTL and port budgets, the allocator without three sequencer waits that no input reaches, and four on the same RTL with an earlier budget file; the register file not routed after four attempts, best 4,233 violations at 80% of the first detailed-routing pass (design datasheet, *Layout*) | `make pnr` |
@@ -214,7 +214,7 @@ These are open. Each line gives the reason.
   register, because the leakage unit never requests in two consecutive
   cycles. Three other waits of its sequencer can never be taken, which
   assertions state and `make formal` proves at two cores under the leakage
-  unit's spacing as an assumption. They are the two lines and two of the
+  unit's spacing as an assumption. They hold the two lines and one of the
   branches that `make coverage` leaves uncovered, and they stay in the RTL
   because the 16-core synthesis without them came out at -98.2 ps on the
   allocator's freed-budget update, against +83.1 ps with them. The allocator

@@ -716,10 +716,11 @@ value of ``mvp_gated_reg`` adds its own two branches.
 The tenth branch and the two lines not covered are waits of the allocator's
 sequencer that no input can reach. They are listed below with a third, the
 else arm at line 366, which this run counted once, in dvfs_clk_reset_alone,
-in the cycle in which a reset of the block arrived during the final check.
-Verilator evaluated the sequencer's next-state logic there before the reset
-took effect, and ``a_step_fit_drained``, which holds outside reset, did not
-fail. None of the three is excluded. Each has an assertion that it is never taken, whose condition
+in a test that resets the block while a run may be in its final check. The
+count is taken to come from an evaluation of the sequencer's next-state
+logic as the reset arrives, because ``a_step_fit_drained``, which holds
+outside reset, did not fail. This has not been traced further. None of the
+three is excluded. Each has an assertion that it is never taken, whose condition
 the allocator testbench counts and fails on when it never occurs, and which
 ``make formal-alloc`` proves at two cores as part of ``make formal``. The
 waits stay in the RTL because the 16-core synthesis without them missed

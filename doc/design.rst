@@ -386,7 +386,7 @@ flop bits, the bits loaded in every cycle and the enabled bits per cycle.
 ======================================= =====================
 Quantity                                Value
 ======================================= =====================
-Flop bits                               18,187
+Flop bits                               18,188
 Enabled flop bits per cycle, average    1,302.9
 Share                                   7.16% (target 15%)
 ======================================= =====================
@@ -401,7 +401,7 @@ Unit                      Flop bits  Every cycle  Enabled/cycle
 ``mvp_sensor_fe``             1,328          720          720.3
 ``mvp_throttle_arb``          3,520          144          144.0
 ``mvp_power_est``             1,443            7          129.4
-``mvp_budget_alloc``          2,857           42           97.7
+``mvp_budget_alloc``          2,858           42           97.7
 ``mvp_telemetry_in``            732           68           85.7
 ``mvp_leak_current``          1,246           12           33.4
 ``mvp_droop_det``               528           32           32.0

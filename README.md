@@ -159,7 +159,7 @@ neither (minimal), 2 cores with `CURRENT_LIMIT_EN` only and 7 cores with
 | Capping loop, 30% to 100% step, short window 256 us, control period 8 us, 16 cores, limit 165.3 W | peak at most +5%, within 2% in 12 periods, steady mean within 1% below | peak +0.14%, within 2% after 3.5 periods, steady mean -0.78% | `make test-top-default` (control_cap_target) |
 | Capping loop, 4 cores, limit 39.8 W | as above | peak +0.08%, within 2% after 3.4 periods, steady mean -0.36% | `make test-top-minimal` (control_cap_target) |
 | Capping loop, 2 and 7 cores | as above | 2 cores: peak +0.14%, 3.4 periods, mean -0.36%; 7 cores: peak +0.19%, 3.5 periods, mean -0.75% | `make test-top-two`, `make test-top-odd` (control_cap_target) |
-| Enable activity, 16 cores, steady state with no trips | at most 15% of flop bits per cycle | 7.16% of 18,187 flop bits (1,302.9 bits per cycle) | `make activity` |
+| Enable activity, 16 cores, steady state with no trips | at most 15% of flop bits per cycle | 7.16% of 18,188 flop bits (1,302.9 bits per cycle) | `make activity` |
 | Droop latency by SymbiYosys, 2 cores | proved | `stretch_o` and `throttle_o` proved unbounded (PDR) at the top level with both options, and on the droop path in both the default and the minimal build | `make formal` |
 | Frequency and voltage invariant by SymbiYosys, 2 cores | proved | proved unbounded (k-induction) on the sequencer with any V/F group the commit check accepts, shadow writes, commits and adoption at any boundary | `make formal` |
 | Frequency and voltage invariant at the top level, 2 cores | proved | proved unbounded (k-induction) on `mvp_pcu` with an APB master bound only by the APB4 rules | `make formal-extra` |

@@ -457,9 +457,7 @@ The table below gives the size of each unit. The generic gates are counted
 by ``make gates`` after ``synth -noabc`` with the hierarchy kept. The mapped
 cells come from ``make synth-hier``, which keeps every module, so no logic is
 optimized across a unit boundary and its total is above the flat netlist of
-``make synth``. The mapped cells were counted before three unreachable waits
-were removed from the allocator's sequencer, which took 37 generic gates.
-The generic count of a unit whose RTL has not changed can move by a few tens
+``make synth``. The generic count of a unit whose RTL has not changed can move by a few tens
 of gates when the file list changes, as ``mvp_cap_ctrl`` did here.
 
 ===================== ========= ============= ============
@@ -467,7 +465,7 @@ Unit                  Instances Generic gates Mapped cells
 ===================== ========= ============= ============
 ``mvp_regfile``       1         28,851        23,176
 ``mvp_sensor_fe``     16        23,424        22,848
-``mvp_budget_alloc``  1         19,241        23,397
+``mvp_budget_alloc``  1         19,278        23,397
 ``mvp_throttle_arb``  16        19,296        19,308
 ``mvp_telemetry_in``  1         14,978        12,534
 ``mvp_dvfs_seq``      1         11,159        10,675
@@ -480,7 +478,7 @@ Unit                  Instances Generic gates Mapped cells
 ``mvp_held_set``      1         1,383         4,043
 ``mvp_timebase``      1         215           184
 ``mvp_pcu`` own logic 1         47            18
-Total                           146,149       145,385
+Total                           146,186       145,385
 ===================== ========= ============= ============
 
 Units that decide once per control period or once per handshake share their

@@ -174,7 +174,7 @@ findings are these.
 ==== ======================================== ======== ======================================== ============================================
 No.  Failing case                             Severity Fix                                      Test or run
 ==== ======================================== ======== ======================================== ============================================
-F1   The allocator is 31,502 of 168,692       Serious  Two-level table search, one read port    ``make gates``: 19,241 generic gates;
+F1   The allocator is 31,502 of 168,692       Serious  Two-level table search, one read port    ``make gates``: 19,278 generic gates;
      generic gates at 16 cores although it             per per-core field, multipliers shared   ``test-alloc`` and top control tests exact
      works once per control period, mostly 64          between phases                           against the model
      parallel table compares, per-core

@@ -248,4 +248,9 @@ These are open. Each line gives the reason.
   at the ports. The tests of a regulator or clock generator reset on its own
   judge PENDING and TIMED_OUT only up to the acknowledge.
 - CI time: the 953 s of `.ci/run` were measured on this machine while two
-  layout flows ran beside it, not on an idle machine.
+  layout flows ran beside it, not on an idle machine, and on the commit
+  before the allocator's three unreachable waits were put back. The mutant
+  figures come from that run. Every other figure in the table was measured
+  again with the waits in place, except `make synth-hier`, whose mapped cells
+  per unit in the design datasheet predate this release's register-file and
+  allocator changes.

@@ -250,7 +250,9 @@ These are open. Each line gives the reason.
 - CI time: the 953 s of `.ci/run` were measured on this machine while two
   layout flows ran beside it, not on an idle machine, and on the commit
   before the allocator's three unreachable waits were put back. The mutant
-  figures come from that run. Every other figure in the table was measured
-  again with the waits in place, except `make synth-hier`, whose mapped cells
+  and `make formal` figures come from that run, and only the allocator's own
+  proof (`make formal-alloc`) was run again with the waits in place. Every
+  other figure in the table was measured again with the waits in place,
+  except the allocator's layout (see the first item) and `make synth-hier`, whose mapped cells
   per unit in the design datasheet predate this release's register-file and
   allocator changes.

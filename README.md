@@ -169,7 +169,7 @@ neither (minimal), 2 cores with `CURRENT_LIMIT_EN` only and 7 cores with
 | Layout, unit by unit at 4 cores, WC and BC corners | every net routed, no router DRC violation, no negative setup or hold slack | 13 of 14 units routed clean at both corners, worst setup +59.1 ps (allocator, WC), worst hold +23.6 ps (leakage unit, BC); nine on the present RTL and port budgets, the allocator without three sequencer waits that no input reaches, and four on the same RTL with an earlier budget file; the register file not routed after four attempts, best 4,233 violations at 80% of the first detailed-routing pass (design datasheet, *Layout*) | `make pnr` |
 | 4-core netlist from unknown state in Icarus | every control output known after reset | every control output known in all 9,265 samples over two control periods | `make gls` |
 | 4-core netlist under the top-level harness | one top-level test passes | `dvfs_targets` and `droop_rail` pass, droop latency 3 cycles over 315 trips | `make gls-top` |
-| CI: lint, test, elab, formal, coverage and mutants on 8 cores | 30 minutes | passed in 953 s (15 min 53 s) on a clean clone with an empty HOME, while two layout flows ran on the same machine | `.ci/run` |
+| CI: lint, test, elab, formal, coverage and mutants on 8 cores | 30 minutes | passed in 642 s (10 min 42 s) on a clean clone with an empty HOME, with no other work on the machine (953 s in an earlier run beside two layout flows) | `.ci/run` |
 
 Sizes per unit (`make gates`, `make synth-hier`) and the layout of each unit
 are in the design datasheet.
@@ -247,12 +247,7 @@ These are open. Each line gives the reason.
   earliest and latest cycle, because the phase of the shared tick is not seen
   at the ports. The tests of a regulator or clock generator reset on its own
   judge PENDING and TIMED_OUT only up to the acknowledge.
-- CI time: the 953 s of `.ci/run` were measured on this machine while two
-  layout flows ran beside it, not on an idle machine, and on the commit
-  before the allocator's three unreachable waits were put back. The mutant
-  and `make formal` figures come from that run, and only the allocator's own
-  proof (`make formal-alloc`) was run again with the waits in place. Every
-  other figure in the table was measured again with the waits in place,
-  except the allocator's layout (see the first item) and `make synth-hier`, whose mapped cells
-  per unit in the design datasheet predate this release's register-file and
-  allocator changes.
+- The mapped cells per unit of `make synth-hier` in the design datasheet
+  predate this release's register-file wrapper and were not measured again.
+  The allocator's layout is from its RTL without the three sequencer waits
+  (see the first item).

@@ -337,7 +337,7 @@ E5   Two lines and two arms of the allocator  Minor    Shown unreachable, with a
 E6   The register file keeps its own decode   Minor    Types in mvp_regfile_pkg, gated          ``make test-regfile``, top: the regs_*
      types and repeats its gated-register              registers through mvp_gated_reg          tests, ``make lint``, ``make elab``; eqy run
      pattern                                                                                    outside the make targets
-E7   ``.ci/run`` takes 2,816 s against its    Serious  Set-up code at -O0, shards, ccache, one  ``.ci/run``: 953 s
+E7   ``.ci/run`` takes 2,816 s against its    Serious  Set-up code at -O0, shards, ccache, one  ``.ci/run``: 642 s
      30-minute aim, and one test is 65% of             make call; power_energy_carry reaches
      the 16-core run                                   its carries from deposited values
 E8   PENDING and TIMED_OUT clearing are not   Minor    Stated in the interface datasheet        top: dvfs_reg_reset_alone,

@@ -136,12 +136,13 @@ def start_order(rows, waived):
 
 
 def verdict(row, outcome, waived, proofs):
-    """Note and failure of a row's outcome"""
+    """Note and failure of a row's outcome. A waiver covers a survivor only,
+    so a row that timed out, did not build or did not run fails."""
     if outcome == "equivalent":
         return "proved by eqy", False
     if outcome == "killed":
         return "", False
-    if row["id"] in waived and row["id"] not in proofs:
+    if outcome == "survived" and row["id"] in waived and row["id"] not in proofs:
         return "waived: " + waived[row["id"]], False
     return "", True
 

@@ -1723,15 +1723,21 @@ MVP_TEST(dvfs_reg_reset_alone) { reset_alone(h, TimeoutPort::kRail); }
 // The same for the clock generator of one core, with TIMED_OUT and CLK_FAULT
 MVP_TEST(dvfs_clk_reset_alone) { reset_alone(h, TimeoutPort::kRatio); }
 
+// Block outputs as the plants see them with every request low
+PlantView idle_view(int cores) {
+  PlantView view;
+  view.ratio_req.assign(cores, false);
+  view.ratio.assign(cores, kBootRatio);
+  view.snap_req.assign(cores, false);
+  view.snap_ready.assign(cores, false);
+  return view;
+}
+
 // Plant models on their own, without the block: handshakes, slew, the rail
 // droop, the sensor code and the snapshot responders
 MVP_TEST(plants_models) {
   Plants    p(4, h.seed());
-  PlantView view;
-  view.ratio_req.assign(4, false);
-  view.ratio.assign(4, kBootRatio);
-  view.snap_req.assign(4, false);
-  view.snap_ready.assign(4, false);
+  PlantView view = idle_view(4);
   PlantDrive drive;
 
   // Regulator: slew of one code per two cycles, acknowledge after the slew
@@ -1915,11 +1921,7 @@ MVP_TEST(plants_models) {
 // held, and each answer to a request that is still up as the reset ends
 MVP_TEST(plants_reset_alone) {
   Plants    p(2, h.seed());
-  PlantView view;
-  view.ratio_req.assign(2, false);
-  view.ratio.assign(2, kBootRatio);
-  view.snap_req.assign(2, false);
-  view.snap_ready.assign(2, false);
+  PlantView view = idle_view(2);
   PlantDrive drive;
   p.regulator.slew_codes  = 1;
   p.regulator.slew_cycles = 2;

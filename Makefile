@@ -7,10 +7,12 @@ BUILD    ?= $(MVP_ROOT)/build
 RTL_F    := $(MVP_ROOT)/rtl/mvp_pcu.f
 JOBS     ?= $(shell nproc)
 
-# Default build and the build with both options left out
-BUILDS       := default minimal
-PARAMS_default := -GCURRENT_LIMIT_EN=1 -GRESIDENCY_EN=1
-PARAMS_minimal := -GCURRENT_LIMIT_EN=0 -GRESIDENCY_EN=0
+# The four shipped builds of the top-level tests
+BUILDS         := default minimal two odd
+PARAMS_default := -GNUM_CORES=16 -GCURRENT_LIMIT_EN=1 -GRESIDENCY_EN=1 -GCORE_RAIL_EN=1
+PARAMS_minimal := -GNUM_CORES=4 -GCURRENT_LIMIT_EN=0 -GRESIDENCY_EN=0 -GCORE_RAIL_EN=0
+PARAMS_two     := -GNUM_CORES=2 -GCURRENT_LIMIT_EN=1 -GRESIDENCY_EN=0 -GCORE_RAIL_EN=0
+PARAMS_odd     := -GNUM_CORES=7 -GCURRENT_LIMIT_EN=0 -GRESIDENCY_EN=1 -GCORE_RAIL_EN=1
 
 VERILATOR       ?= verilator
 CCACHE          ?= $(shell command -v ccache 2>/dev/null)
@@ -69,6 +71,8 @@ test: $(filter test-top-%,$(TEST_TARGETS)) $(filter-out test-top-%,$(TEST_TARGET
 CHECK_TOPS         := $(BUILDS)
 TOP_default        := mvp_pcu
 TOP_minimal        := mvp_pcu
+TOP_two            := mvp_pcu
+TOP_odd            := mvp_pcu
 LINT_WAIVERS       := $(MVP_ROOT)/syn/lint_waivers.vlt
 
 lint: $(addprefix lint-,$(CHECK_TOPS))

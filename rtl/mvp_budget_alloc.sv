@@ -6,7 +6,8 @@ module mvp_budget_alloc
   import mvp_pkg::*;
   import mvp_alloc_pkg::*;
 #(
-    parameter int unsigned NUM_CORES = 16
+    parameter int unsigned NUM_CORES    = 16,
+    parameter bit          CORE_RAIL_EN = 1'b1
 ) (
     input  logic                        clk_i,
     /* verilator lint_off SYNCASYNCNET */
@@ -23,6 +24,8 @@ module mvp_budget_alloc
     input  vf_group_t                   vf_active_i,
     input  logic        [         15:0] power_scale_i,
     input  logic        [         15:0] coef_v_i,
+    input  vcode_t                      v0_i,
+    input  logic                        table_changed_i,
     output power_t                      min_feasible_o,
     output logic                        min_feasible_valid_o,
     input  power_t                      budget_i,

@@ -5,7 +5,8 @@
 module mvp_dvfs_seq
   import mvp_pkg::*;
 #(
-    parameter int unsigned NUM_CORES = 16
+    parameter int unsigned NUM_CORES    = 16,
+    parameter bit          CORE_RAIL_EN = 1'b1
 ) (
     input  logic                        clk_i,
     /* verilator lint_off SYNCASYNCNET */
@@ -18,7 +19,9 @@ module mvp_dvfs_seq
     input  logic                        cfg_written_i,
     input  logic        [         15:0] reg_timeout_i,
     input  logic        [         15:0] clk_timeout_i,
+    input  logic        [         15:0] core_timeout_i,
     input  logic                        reg_fault_i,
+    input  logic        [NUM_CORES-1:0] core_fault_i,
     input  vf_group_t                   vf_active_i,
     input  vf_group_t                   vf_shadow_i,
     input  logic                        vf_pending_i,
@@ -32,10 +35,16 @@ module mvp_dvfs_seq
     output ratio_t      [NUM_CORES-1:0] ratio_o,
     output logic        [NUM_CORES-1:0] ratio_req_o,
     input  logic        [NUM_CORES-1:0] ratio_ack_i,
+    output vcode_t      [NUM_CORES-1:0] core_vcode_o,
+    output logic        [NUM_CORES-1:0] core_vreq_o,
+    input  logic        [NUM_CORES-1:0] core_vack_i,
     output logic                        reg_timeout_o,
     output logic                        clk_timeout_o,
+    output logic        [NUM_CORES-1:0] core_timeout_o,
     output rail_dvfs_t                  rail_status_o,
-    output core_dvfs_t  [NUM_CORES-1:0] core_status_o
+    output core_dvfs_t  [NUM_CORES-1:0] core_status_o,
+    output core_vreg_t  [NUM_CORES-1:0] core_vreg_status_o,
+    output vcode_t                      rail_floor_o
 );
 
   `include "mvp_assert.svh"
@@ -866,5 +875,14 @@ module mvp_dvfs_seq
              (boot_state_q == BootWaitIdle) && (rail_ack_i || (|ratio_ack_i)), clk_i, rst_ni)
   `MVP_COVER(c_resync_done, boot_done && !$past(boot_done), clk_i, rst_ni)
 `endif
+
+  // ==========================================================================
+  // Core regulators, not yet built
+  // ==========================================================================
+  assign core_vcode_o       = '0;
+  assign core_vreq_o        = '0;
+  assign core_timeout_o     = '0;
+  assign core_vreg_status_o = '0;
+  assign rail_floor_o       = '0;
 
 endmodule

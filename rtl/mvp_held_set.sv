@@ -16,7 +16,10 @@ module mvp_held_set
     input  logic                         boundary_i,
     input  core_est_t    [NUM_CORES-1:0] est_i,
     input  power_t       [NUM_CORES-1:0] leak_power_i,
+    input  current_t     [NUM_CORES-1:0] current_i,
+    input  power_t       [NUM_CORES-1:0] temp_factor_i,
     input  vcode_t                       rail_code_i,
+    input  vcode_t                       rail_floor_i,
     input  power_t                       pkg_power_i,
     input  current_t                     pkg_current_i,
     input  power_t                       short_avg_i,
@@ -39,6 +42,7 @@ module mvp_held_set
   power_t                       long_avg_q;
   temp_filt_t                   max_temp_q;
   vcode_t                       rail_q;
+  vcode_t                       rail_floor_q;
   logic                         clk_held;
 
   for (genvar core = 0; core < NUM_CORES; core++) begin : g_core
@@ -46,6 +50,8 @@ module mvp_held_set
             act_sum: est_i[core].act_sum,
             dyn_power: est_i[core].dyn_power,
             leak_power: leak_power_i[core],
+            current: current_i[core],
+            temp_factor: temp_factor_i[core],
             stale: est_i[core].stale,
             ratio: est_i[core].ratio
         };
@@ -67,6 +73,7 @@ module mvp_held_set
       long_avg_q    <= '0;
       max_temp_q    <= '0;
       rail_q        <= '0;
+      rail_floor_q  <= '0;
     end else begin
       core_q        <= core_d;
       pkg_power_q   <= pkg_power_i;
@@ -75,6 +82,7 @@ module mvp_held_set
       long_avg_q    <= long_avg_i;
       max_temp_q    <= max_temp_i;
       rail_q        <= rail_code_i;
+      rail_floor_q  <= rail_floor_i;
     end
   end
 
@@ -89,6 +97,7 @@ module mvp_held_set
     held_o.long_avg    = long_avg_q;
     held_o.max_temp    = max_temp_q;
     held_o.rail        = rail_q;
+    held_o.rail_floor  = rail_floor_q;
     for (int core = 0; core < NUM_CORES; core++) begin
       held_o.core[core] = core_q[core];
     end

@@ -6,7 +6,8 @@ module mvp_leak_current
   import mvp_pkg::*;
 #(
     parameter int unsigned NUM_CORES        = 16,
-    parameter bit          CURRENT_LIMIT_EN = 1'b1
+    parameter bit          CURRENT_LIMIT_EN = 1'b1,
+    parameter bit          CORE_RAIL_EN     = 1'b1
 ) (
     input  logic                        clk_i,
     /* verilator lint_off SYNCASYNCNET */
@@ -18,6 +19,7 @@ module mvp_leak_current
     input  cycle_t                      cycle_i,
     input  leak_cfg_t                   leak_cfg_i,
     input  vcode_t                      rail_code_i,
+    input  vcode_t      [NUM_CORES-1:0] core_vcode_i,
     input  temp_filt_t  [NUM_CORES-1:0] temp_i,
     output logic                        eval_req_valid_o,
     input  logic                        eval_req_ready_i,
@@ -28,6 +30,8 @@ module mvp_leak_current
     input  core_power_t                 dyn_i,
     input  logic                        est_done_i,
     output power_t      [NUM_CORES-1:0] leak_power_o,
+    output current_t    [NUM_CORES-1:0] core_current_o,
+    output power_t      [NUM_CORES-1:0] temp_factor_o,
     output logic                        pkg_valid_o,
     output power_t                      pkg_power_o,
     output current_t                    pkg_current_o,
@@ -553,5 +557,11 @@ module mvp_leak_current
   `MVP_COVER(c_leak_saturated, pkg_valid_o && (|cover_leak_saturated), clk_i, rst_ni)
   `MVP_COVER(c_pkg_after_deadline, pkg_valid_o && (cycle_i > DrainDeadline), clk_i, rst_ni)
 `endif
+
+  // ==========================================================================
+  // Per-core currents, not yet built
+  // ==========================================================================
+  assign core_current_o = '0;
+  assign temp_factor_o  = '0;
 
 endmodule

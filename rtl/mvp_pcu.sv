@@ -7,7 +7,8 @@ module mvp_pcu
 #(
     parameter int unsigned NUM_CORES        = 16,
     parameter bit          CURRENT_LIMIT_EN = 1'b1,
-    parameter bit          RESIDENCY_EN     = 1'b1
+    parameter bit          RESIDENCY_EN     = 1'b1,
+    parameter bit          CORE_RAIL_EN     = 1'b1
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -47,6 +48,11 @@ module mvp_pcu
     output vcode_t rail_vcode_o,
     output logic   rail_req_o,
     input  logic   rail_ack_i,
+
+    // Core regulators, held at zero without per-core rails
+    output vcode_t [NUM_CORES-1:0] core_vcode_o,
+    output logic   [NUM_CORES-1:0] core_vreq_o,
+    input  logic   [NUM_CORES-1:0] core_vack_i,
 
     output logic irq_o,
     output logic shutdown_req_o
@@ -100,11 +106,16 @@ module mvp_pcu
   core_result_t     [NUM_CORES-1:0] core_result;
   ratio_t           [NUM_CORES-1:0] alloc_ratio;
   pkg_result_t                      pkg_result;
+  core_vreg_t       [NUM_CORES-1:0] core_vreg;
+  logic             [NUM_CORES-1:0] vreg_timeout;
+  logic             [NUM_CORES-1:0] vreg_fault;
+  logic                             leak_written;
 
   mvp_regfile #(
       .NUM_CORES       (NUM_CORES),
       .CURRENT_LIMIT_EN(CURRENT_LIMIT_EN),
-      .RESIDENCY_EN    (RESIDENCY_EN)
+      .RESIDENCY_EN    (RESIDENCY_EN),
+      .CORE_RAIL_EN    (CORE_RAIL_EN)
   ) u_regfile (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
@@ -143,6 +154,10 @@ module mvp_pcu
       .core_result_i     (core_result),
       .alloc_ratio_i     (alloc_ratio),
       .pkg_result_i      (pkg_result),
+      .core_vreg_i       (core_vreg),
+      .vreg_fault_set_i  (vreg_timeout),
+      .vreg_fault_o      (vreg_fault),
+      .leak_written_o    (leak_written),
       .irq_o             (irq_o)
   );
 
@@ -216,6 +231,7 @@ module mvp_pcu
   logic                        auto_target_valid;
   logic                        reg_timeout;
   logic                        clk_timeout;
+  vcode_t                      rail_floor;
 
   for (genvar core = 0; core < NUM_CORES; core++) begin : g_sw_target
     assign sw_target[core] = core_cfg[core].alloc.request;
@@ -223,7 +239,8 @@ module mvp_pcu
 
 
   mvp_dvfs_seq #(
-      .NUM_CORES(NUM_CORES)
+      .NUM_CORES   (NUM_CORES),
+      .CORE_RAIL_EN(CORE_RAIL_EN)
   ) u_dvfs_seq (
       .clk_i              (clk_i),
       .rst_ni             (rst_ni),
@@ -232,7 +249,9 @@ module mvp_pcu
       .cfg_written_i      (dvfs_written),
       .reg_timeout_i      (cfg.reg_timeout),
       .clk_timeout_i      (cfg.clk_timeout),
+      .core_timeout_i     (cfg.core_timeout),
       .reg_fault_i        (status[StRegFault]),
+      .core_fault_i       (vreg_fault),
       .vf_active_i        (vf_active),
       .vf_shadow_i        (vf_shadow),
       .vf_pending_i       (vf_pending),
@@ -246,10 +265,16 @@ module mvp_pcu
       .ratio_o            (ratio_o),
       .ratio_req_o        (ratio_req_o),
       .ratio_ack_i        (ratio_ack_i),
+      .core_vcode_o       (core_vcode_o),
+      .core_vreq_o        (core_vreq_o),
+      .core_vack_i        (core_vack_i),
       .reg_timeout_o      (reg_timeout),
       .clk_timeout_o      (clk_timeout),
+      .core_timeout_o     (vreg_timeout),
       .rail_status_o      (rail_dvfs),
-      .core_status_o      (core_dvfs)
+      .core_status_o      (core_dvfs),
+      .core_vreg_status_o (core_vreg),
+      .rail_floor_o       (rail_floor)
   );
 
   // ==========================================================================
@@ -324,22 +349,26 @@ module mvp_pcu
   // Power estimator
   // ==========================================================================
   ratio_t      [NUM_CORES-1:0] ack_ratio;
+  vcode_t      [NUM_CORES-1:0] ack_core_vcode;
   logic                        dyn_valid;
   core_power_t                 dyn_power;
   logic                        est_done;
   core_est_t   [NUM_CORES-1:0] core_est;
 
   for (genvar core = 0; core < NUM_CORES; core++) begin : g_ack_ratio
-    assign ack_ratio[core] = core_dvfs[core].ack;
+    assign ack_ratio[core]      = core_dvfs[core].ack;
+    assign ack_core_vcode[core] = core_vreg[core].ack;
   end
 
   mvp_power_est #(
-      .NUM_CORES(NUM_CORES)
+      .NUM_CORES   (NUM_CORES),
+      .CORE_RAIL_EN(CORE_RAIL_EN)
   ) u_power_est (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .interval_start_i(interval_start),
       .rail_code_i     (rail_dvfs.ack),
+      .core_vcode_i    (ack_core_vcode),
       .ratio_i         (ack_ratio),
       .weights_i       (weights),
       .power_scale_i   (cfg.window.power_scale),
@@ -377,6 +406,8 @@ module mvp_pcu
   // ==========================================================================
   temp_filt_t [NUM_CORES-1:0] core_temp;
   power_t     [NUM_CORES-1:0] leak_power;
+  current_t   [NUM_CORES-1:0] core_current;
+  power_t     [NUM_CORES-1:0] temp_factor;
   logic                       pkg_valid;
   power_t                     pkg_power;
   current_t                   pkg_current;
@@ -389,7 +420,8 @@ module mvp_pcu
 
   mvp_leak_current #(
       .NUM_CORES       (NUM_CORES),
-      .CURRENT_LIMIT_EN(CURRENT_LIMIT_EN)
+      .CURRENT_LIMIT_EN(CURRENT_LIMIT_EN),
+      .CORE_RAIL_EN    (CORE_RAIL_EN)
   ) u_leak_current (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
@@ -397,6 +429,7 @@ module mvp_pcu
       .cycle_i         (cycle),
       .leak_cfg_i      (cfg.leak),
       .rail_code_i     (rail_dvfs.ack),
+      .core_vcode_i    (ack_core_vcode),
       .temp_i          (core_temp),
       .eval_req_valid_o(eval_req_valid[ClientLeak]),
       .eval_req_ready_i(eval_req_ready[ClientLeak]),
@@ -407,6 +440,8 @@ module mvp_pcu
       .dyn_i           (dyn_power),
       .est_done_i      (est_done),
       .leak_power_o    (leak_power),
+      .core_current_o  (core_current),
+      .temp_factor_o   (temp_factor),
       .pkg_valid_o     (pkg_valid),
       .pkg_power_o     (pkg_power),
       .pkg_current_o   (pkg_current),
@@ -467,7 +502,10 @@ module mvp_pcu
       .boundary_i   (boundary),
       .est_i        (core_est),
       .leak_power_i (leak_power),
+      .current_i    (core_current),
+      .temp_factor_i(temp_factor),
       .rail_code_i  (interval_rail),
+      .rail_floor_i (rail_floor),
       .pkg_power_i  (window_power),
       .pkg_current_i(window_current),
       .short_avg_i  (short_avg),
@@ -506,7 +544,8 @@ module mvp_pcu
   end
 
   mvp_budget_alloc #(
-      .NUM_CORES(NUM_CORES)
+      .NUM_CORES   (NUM_CORES),
+      .CORE_RAIL_EN(CORE_RAIL_EN)
   ) u_budget_alloc (
       .clk_i               (clk_i),
       .rst_ni              (rst_ni),
@@ -516,6 +555,8 @@ module mvp_pcu
       .vf_active_i         (vf_active),
       .power_scale_i       (cfg.window.power_scale),
       .coef_v_i            (cfg.leak.coef_v),
+      .v0_i                (cfg.leak.v0),
+      .table_changed_i     (vf_adopt || leak_written),
       .min_feasible_o      (min_feasible),
       .min_feasible_valid_o(min_feasible_valid),
       .budget_i            (budget),
@@ -560,6 +601,7 @@ module mvp_pcu
     status_set[StFloorConflict] = floor_conflict;
     status_set[StCurrent]       = current_set;
     status_set[StCap]           = cap_rise;
+    status_set[StCoreFault]     = |vreg_timeout;
     for (int core = 0; core < NUM_CORES; core++) begin
       status_set[StSensor] |= sensor_flags_set[core].all_ones | sensor_flags_set[core].all_zeros;
     end

@@ -69,10 +69,22 @@ package mvp_pkg;
   localparam int unsigned VfResetStep = 2;
   localparam vcode_t GuardReset       = 8'd4;
   localparam vcode_t VmaxReset        = 8'd240;
+  localparam vcode_t HeadroomReset    = 8'd8;
   localparam ratio_t RatioMinReset    = 6'd8;
   localparam ratio_t BootRatio        = RatioMinReset;
   localparam vcode_t BootVcode        = vcode_t'(VfResetBase + VfResetStep * BootRatio) + GuardReset;
   // verilog_format: on
+
+  // Per-core rails: core codes of the resynchronization and the rail's boot
+  // code above the boot core code
+  // verilog_format: off
+  localparam vcode_t ResyncCoreVcode = VmaxReset - HeadroomReset;
+  localparam vcode_t BootRailVcode   = BootVcode + HeadroomReset;
+  // verilog_format: on
+
+  function automatic vcode_t boot_rail_vcode(input bit core_rail_en);
+    return core_rail_en ? BootRailVcode : BootVcode;
+  endfunction
 
   // --------------------------------------------------------------------------
   // Throttle sources, in priority order
@@ -97,7 +109,9 @@ package mvp_pkg;
   // --------------------------------------------------------------------------
   typedef vcode_t [NumRatios-1:0] vf_table_t;
 
+  // HEADROOM is zero in builds without per-core rails
   typedef struct packed {
+    vcode_t    headroom;
     vf_table_t codes;
     vcode_t    guard;
     vcode_t    vmax;
@@ -168,6 +182,7 @@ package mvp_pkg;
     logic [7:0]   period_m1;
     logic [15:0]  reg_timeout;
     logic [15:0]  clk_timeout;
+    logic [15:0]  core_timeout;
     logic [7:0]   dwell;
     throttle_t    current_level;
     logic         clear_droop_counts;
@@ -263,6 +278,15 @@ package mvp_pkg;
     logic   adopting;
   } rail_dvfs_t;
 
+  // Core regulator of one core
+  typedef struct packed {
+    vcode_t ack;
+    vcode_t req;
+    vcode_t target;
+    logic   pending;
+    logic   timed_out;
+  } core_vreg_t;
+
   typedef struct packed {ratio_t [MaxCores-1:0] ratio;} target_set_t;
 
   // --------------------------------------------------------------------------
@@ -308,10 +332,13 @@ package mvp_pkg;
     power_t              power;
   } core_power_t;
 
+  // Current and temperature factor are zero without per-core rails
   typedef struct packed {
     act_sum_t act_sum;
     power_t   dyn_power;
     power_t   leak_power;
+    current_t current;
+    power_t   temp_factor;
     logic     stale;
     ratio_t   ratio;
   } core_result_t;
@@ -325,6 +352,7 @@ package mvp_pkg;
     power_t                      long_avg;
     temp_filt_t                  max_temp;
     vcode_t                      rail;
+    vcode_t                      rail_floor;
   } held_set_t;
 
   typedef struct packed {
@@ -373,7 +401,7 @@ package mvp_pkg;
   // Status register bits
   // --------------------------------------------------------------------------
   // verilog_format: off
-  localparam int unsigned StatusW         = 11;
+  localparam int unsigned StatusW         = 12;
   localparam int unsigned StVfTableErr    = 0;
   localparam int unsigned StRegFault      = 1;
   localparam int unsigned StClkFault      = 2;
@@ -385,6 +413,7 @@ package mvp_pkg;
   localparam int unsigned StFloorConflict = 8;
   localparam int unsigned StCurrent       = 9;
   localparam int unsigned StCap           = 10;
+  localparam int unsigned StCoreFault     = 11;
   // verilog_format: on
 
   typedef logic [StatusW-1:0] status_t;
@@ -413,6 +442,8 @@ package mvp_pkg;
   localparam addr_t RegLeakCoef     = 12'h038;
   localparam addr_t RegLeakRef      = 12'h03C;
   localparam addr_t RegWindowCfg    = 12'h040;
+  localparam addr_t RegVregTimeout  = 12'h044;
+  localparam addr_t RegVregFault    = 12'h048;
   // verilog_format: on
 
   // verilog_format: off
@@ -488,6 +519,8 @@ package mvp_pkg;
   localparam addr_t CoreDynPower       = 12'h048;
   localparam addr_t CoreLeakPower      = 12'h04C;
   localparam addr_t CoreAllocStatus    = 12'h050;
+  localparam addr_t CoreVregStatus     = 12'h054;
+  localparam addr_t CoreCurrent        = 12'h058;
   // verilog_format: on
 
   // verilog_format: off
@@ -506,8 +539,9 @@ package mvp_pkg;
     return codes;
   endfunction
 
-  function automatic vf_group_t vf_reset_group();
+  function automatic vf_group_t vf_reset_group(input bit core_rail_en = 1'b0);
     vf_group_t group;
+    group.headroom  = core_rail_en ? HeadroomReset : '0;
     group.codes     = vf_reset_table();
     group.guard     = GuardReset;
     group.vmax      = VmaxReset;

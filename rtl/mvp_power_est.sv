@@ -5,7 +5,8 @@
 module mvp_power_est
   import mvp_pkg::*;
 #(
-    parameter int unsigned NUM_CORES = 16
+    parameter int unsigned NUM_CORES    = 16,
+    parameter bit          CORE_RAIL_EN = 1'b1
 ) (
     input  logic                        clk_i,
     /* verilator lint_off SYNCASYNCNET */
@@ -15,6 +16,7 @@ module mvp_power_est
     /* verilator lint_on SYNCASYNCNET */
     input  logic                        interval_start_i,
     input  vcode_t                      rail_code_i,
+    input  vcode_t      [NUM_CORES-1:0] core_vcode_i,
     input  ratio_t      [NUM_CORES-1:0] ratio_i,
     input  weights_t                    weights_i,
     input  logic        [         15:0] power_scale_i,

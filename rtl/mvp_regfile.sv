@@ -8,7 +8,8 @@ module mvp_regfile
 #(
     parameter int unsigned NUM_CORES        = 16,
     parameter bit          CURRENT_LIMIT_EN = 1'b1,
-    parameter bit          RESIDENCY_EN     = 1'b1
+    parameter bit          RESIDENCY_EN     = 1'b1,
+    parameter bit          CORE_RAIL_EN     = 1'b1
 ) (
     input logic clk_i,
     /* verilator lint_off SYNCASYNCNET */
@@ -59,6 +60,10 @@ module mvp_regfile
     input  core_result_t     [NUM_CORES-1:0] core_result_i,
     input  ratio_t           [NUM_CORES-1:0] alloc_ratio_i,
     input  pkg_result_t                      pkg_result_i,
+    input  core_vreg_t       [NUM_CORES-1:0] core_vreg_i,
+    input  logic             [NUM_CORES-1:0] vreg_fault_set_i,
+    output logic             [NUM_CORES-1:0] vreg_fault_o,
+    output logic                             leak_written_o,
 
     output logic irq_o
 );
@@ -577,5 +582,11 @@ module mvp_regfile
   `MVP_COVER(c_access_from_reset, apb_psel_i && apb_penable_i && !access_q && !pready_q, clk_i,
              rst_ni)
 `endif
+
+  // ==========================================================================
+  // Core regulator registers, not yet built
+  // ==========================================================================
+  assign vreg_fault_o   = '0;
+  assign leak_written_o = 1'b0;
 
 endmodule

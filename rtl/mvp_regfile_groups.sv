@@ -158,6 +158,7 @@ module mvp_regfile_groups
   );
 
   assign vf_shadow = '{
+          headroom: '0,
           codes: vf_table_t'(vf_shadow_words),
           guard: vf_guard_q,
           vmax: vf_vmax_q,

@@ -20,16 +20,17 @@ TOP_VFLAGS := --cc --exe --build --assert --x-assign unique --x-initial unique \
               -f $(RTL_F) --top-module mvp_pcu
 
 # Parameters and the matching harness build configuration
-TOP_PARAMS_default := -GNUM_CORES=16 -GCURRENT_LIMIT_EN=1 -GRESIDENCY_EN=1
-TOP_DEFS_default   := -DMVP_NUM_CORES=16 -DMVP_CURRENT_LIMIT_EN=1 -DMVP_RESIDENCY_EN=1
-TOP_PARAMS_minimal := -GNUM_CORES=4 -GCURRENT_LIMIT_EN=0 -GRESIDENCY_EN=0
-TOP_DEFS_minimal   := -DMVP_NUM_CORES=4 -DMVP_CURRENT_LIMIT_EN=0 -DMVP_RESIDENCY_EN=0
+TOP_PARAMS_default := -GNUM_CORES=16 -GCURRENT_LIMIT_EN=1 -GRESIDENCY_EN=1 -GCORE_RAIL_EN=1
+TOP_DEFS_default   := -DMVP_NUM_CORES=16 -DMVP_CURRENT_LIMIT_EN=1 -DMVP_RESIDENCY_EN=1 -DMVP_CORE_RAIL_EN=1
+TOP_PARAMS_minimal := -GNUM_CORES=4 -GCURRENT_LIMIT_EN=0 -GRESIDENCY_EN=0 -GCORE_RAIL_EN=0
+TOP_DEFS_minimal   := -DMVP_NUM_CORES=4 -DMVP_CURRENT_LIMIT_EN=0 -DMVP_RESIDENCY_EN=0 -DMVP_CORE_RAIL_EN=0
 
-# The smallest core count and an odd one, each with one option
-TOP_PARAMS_two     := -GNUM_CORES=2 -GCURRENT_LIMIT_EN=1 -GRESIDENCY_EN=0
-TOP_DEFS_two       := -DMVP_NUM_CORES=2 -DMVP_CURRENT_LIMIT_EN=1 -DMVP_RESIDENCY_EN=0
-TOP_PARAMS_odd     := -GNUM_CORES=7 -GCURRENT_LIMIT_EN=0 -GRESIDENCY_EN=1
-TOP_DEFS_odd       := -DMVP_NUM_CORES=7 -DMVP_CURRENT_LIMIT_EN=0 -DMVP_RESIDENCY_EN=1
+# The smallest core count with the current limit on one shared rail, and an
+# odd one with the residency counters and per-core rails
+TOP_PARAMS_two     := -GNUM_CORES=2 -GCURRENT_LIMIT_EN=1 -GRESIDENCY_EN=0 -GCORE_RAIL_EN=0
+TOP_DEFS_two       := -DMVP_NUM_CORES=2 -DMVP_CURRENT_LIMIT_EN=1 -DMVP_RESIDENCY_EN=0 -DMVP_CORE_RAIL_EN=0
+TOP_PARAMS_odd     := -GNUM_CORES=7 -GCURRENT_LIMIT_EN=0 -GRESIDENCY_EN=1 -GCORE_RAIL_EN=1
+TOP_DEFS_odd       := -DMVP_NUM_CORES=7 -DMVP_CURRENT_LIMIT_EN=0 -DMVP_RESIDENCY_EN=1 -DMVP_CORE_RAIL_EN=1
 TOP_BUILDS         := default minimal two odd
 
 # ----------------------------------------------------------------------------

@@ -64,8 +64,16 @@ module tb_dvfs_seq #(
     forever #1 clk = ~clk;
   end
 
+  // Release 1.0 structure: the core regulator ports stay unused
+  vcode_t     [NUM_CORES-1:0] core_vcode_unused;
+  logic       [NUM_CORES-1:0] core_vreq_unused;
+  logic       [NUM_CORES-1:0] core_timeout_unused;
+  core_vreg_t [NUM_CORES-1:0] core_vreg_unused;
+  vcode_t                     rail_floor_unused;
+
   mvp_dvfs_seq #(
-      .NUM_CORES(NUM_CORES)
+      .NUM_CORES   (NUM_CORES),
+      .CORE_RAIL_EN(1'b0)
   ) u_dut (
       .clk_i              (clk),
       .rst_ni             (rst_n),
@@ -74,7 +82,9 @@ module tb_dvfs_seq #(
       .cfg_written_i      (cfg_written),
       .reg_timeout_i      (reg_timeout),
       .clk_timeout_i      (clk_timeout),
+      .core_timeout_i     (16'd0),
       .reg_fault_i        (reg_fault),
+      .core_fault_i       ('0),
       .vf_active_i        (vf_active),
       .vf_shadow_i        (vf_shadow),
       .vf_pending_i       (vf_pending),
@@ -88,10 +98,16 @@ module tb_dvfs_seq #(
       .ratio_o            (ratio),
       .ratio_req_o        (ratio_req),
       .ratio_ack_i        (ratio_ack),
+      .core_vcode_o       (core_vcode_unused),
+      .core_vreq_o        (core_vreq_unused),
+      .core_vack_i        ('0),
       .reg_timeout_o      (reg_timeout_pulse),
       .clk_timeout_o      (clk_timeout_pulse),
+      .core_timeout_o     (core_timeout_unused),
       .rail_status_o      (rail_status),
-      .core_status_o      (core_status)
+      .core_status_o      (core_status),
+      .core_vreg_status_o (core_vreg_unused),
+      .rail_floor_o       (rail_floor_unused)
   );
 
   // ==========================================================================
@@ -871,6 +887,14 @@ module tb_dvfs_seq #(
       // Decisions of this cycle saw the tracked state before this edge
       store_previous();
       update_tracking();
+    end
+  end
+
+  // Without per-core rails the core regulator outputs stay at zero
+  always @(posedge clk) begin
+    if (core_vcode_unused != '0 || core_vreq_unused != '0 || core_timeout_unused != '0 ||
+        core_vreg_unused != '0) begin
+      fail("core regulator outputs not held at zero without per-core rails");
     end
   end
 

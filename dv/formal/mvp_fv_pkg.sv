@@ -65,4 +65,39 @@ package mvp_fv_pkg;
     return low > high || codes[low] <= codes[high];
   endfunction
 
+  // ==========================================================================
+  // V/F groups with per-core rails
+  // ==========================================================================
+  // Core code and headroom sums are nine bits, so they never wrap
+  function automatic need_t rail_need(vf_group_t group, ratio_t ratio_code);
+    return code_need(group, ratio_code) + need_t'(group.headroom);
+  endfunction
+
+  // A group the register file can hold as active with per-core rails
+  function automatic logic rails_group_legal(vf_group_t group);
+    return vf_rising(group.codes) && rail_need(group, group.ratio_min) <= need_t'(group.vmax)
+        && rail_need(group, '0) <= need_t'(group.vmax) && group.vmax <= VmaxReset
+        && group.headroom <= group.vmax
+        && group.vmax - group.headroom <= ResyncCoreVcode;
+  endfunction
+
+  // Commit check with per-core rails
+  function automatic logic rails_commit_ok(vf_group_t shadow, vf_group_t active);
+    logic  ok;
+    need_t zero_need;
+    need_t zero_limit;
+
+    ok = vf_rising(shadow.codes);
+    ok &= rail_need(shadow, shadow.ratio_min) <= need_t'(shadow.vmax);
+    ok &= shadow.vmax <= VmaxReset;
+    ok &= shadow.headroom <= shadow.vmax;
+    ok &= shadow.vmax - shadow.headroom <= ResyncCoreVcode;
+
+    zero_need  = rail_need(active, '0) > rail_need(shadow, '0)
+        ? rail_need(active, '0) : rail_need(shadow, '0);
+    zero_limit = active.vmax < shadow.vmax ? need_t'(active.vmax) : need_t'(shadow.vmax);
+    ok &= zero_need <= zero_limit;
+    return ok;
+  endfunction
+
 endpackage

@@ -10,9 +10,10 @@ FORMAL_TIMEOUT ?= 1200
 
 # Proof runs as sby file and task. The top-level invariant and the two
 # sequencer covers have a target of their own, because each takes longer than
-# CI allows. The sequencer proof is the longest run, so it is listed first and
-# starts first under make -j.
+# CI allows. The sequencer proofs are the longest runs, so they are listed
+# first and start first under make -j.
 FORMAL_RUNS       := dvfs_seq.prove \
+                     dvfs_rails.prove \
                      droop_top.stretch \
                      droop_top.throttle \
                      droop_path.default \
@@ -74,3 +75,20 @@ test-formal-sva:
 	$(VERILATOR) $(VERILATOR_FLAGS) --top-module tb_formal -I$(MVP_ROOT)/rtl \
 	  --Mdir $(FORMAL_BUILD)/sva -f $(RTL_F) $(FORMAL_SVA_SRCS)
 	$(FORMAL_BUILD)/sva/Vtb_formal $(SIM_PLUSARGS)
+
+# The per-core rail wrapper in Verilator
+FORMAL_RAILS_SRCS := $(FORMAL_DIR)/mvp_fv_pkg.sv \
+                     $(FORMAL_DIR)/mvp_fv_plants.sv \
+                     $(FORMAL_DIR)/mvp_fv_vreg_plants.sv \
+                     $(FORMAL_DIR)/mvp_fv_dvfs_rails.sv \
+                     $(FORMAL_DIR)/tb_formal_rails.sv
+
+TEST_TARGETS += test-formal-sva-rails
+
+.PHONY: test-formal-sva-rails
+
+test-formal-sva-rails:
+	mkdir -p $(FORMAL_BUILD)/sva_rails
+	$(VERILATOR) $(VERILATOR_FLAGS) --top-module tb_formal_rails -I$(MVP_ROOT)/rtl \
+	  --Mdir $(FORMAL_BUILD)/sva_rails -f $(RTL_F) $(FORMAL_RAILS_SRCS)
+	$(FORMAL_BUILD)/sva_rails/Vtb_formal_rails $(SIM_PLUSARGS)

@@ -76,7 +76,8 @@ module mvp_fv_droop_top
   mvp_pcu #(
       .NUM_CORES       (NUM_CORES),
       .CURRENT_LIMIT_EN(1'b1),
-      .RESIDENCY_EN    (1'b1)
+      .RESIDENCY_EN    (1'b1),
+      .CORE_RAIL_EN    (1'b0)
   ) u_dut (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
@@ -106,6 +107,9 @@ module mvp_fv_droop_top
       .rail_vcode_o  (rail_vcode),
       .rail_req_o    (rail_req),
       .rail_ack_i    (rail_ack_i),
+      .core_vcode_o  (),
+      .core_vreq_o   (),
+      .core_vack_i   ('0),
       .irq_o         (irq),
       .shutdown_req_o(shutdown_req)
   );

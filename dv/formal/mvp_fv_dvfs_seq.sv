@@ -86,8 +86,16 @@ module mvp_fv_dvfs_seq
   rail_dvfs_t                   rail_status;
   core_dvfs_t [NUM_CORES-1:0]   core_status;
 
+  // Shared rail only: the core regulator ports stay idle
+  vcode_t     [NUM_CORES-1:0] core_vcode;
+  logic       [NUM_CORES-1:0] core_vreq;
+  logic       [NUM_CORES-1:0] core_timeout;
+  core_vreg_t [NUM_CORES-1:0] vreg_status;
+  vcode_t                     rail_floor;
+
   mvp_dvfs_seq #(
-      .NUM_CORES(NUM_CORES)
+      .NUM_CORES   (NUM_CORES),
+      .CORE_RAIL_EN(1'b0)
   ) u_dut (
       .clk_i              (clk_i),
       .rst_ni             (rst_ni),
@@ -96,7 +104,9 @@ module mvp_fv_dvfs_seq
       .cfg_written_i      (cfg_written_i),
       .reg_timeout_i      (reg_timeout_i),
       .clk_timeout_i      (clk_timeout_i),
+      .core_timeout_i     ('0),
       .reg_fault_i        (reg_fault_i),
+      .core_fault_i       ('0),
       .vf_active_i        (vf_active_q),
       .vf_shadow_i        (vf_shadow),
       .vf_pending_i       (vf_pending_q),
@@ -110,10 +120,16 @@ module mvp_fv_dvfs_seq
       .ratio_o            (ratio),
       .ratio_req_o        (ratio_req),
       .ratio_ack_i        (ratio_ack_i),
+      .core_vcode_o       (core_vcode),
+      .core_vreq_o        (core_vreq),
+      .core_vack_i        ('0),
       .reg_timeout_o      (reg_timeout),
       .clk_timeout_o      (clk_timeout),
+      .core_timeout_o     (core_timeout),
       .rail_status_o      (rail_status),
-      .core_status_o      (core_status)
+      .core_status_o      (core_status),
+      .core_vreg_status_o (vreg_status),
+      .rail_floor_o       (rail_floor)
   );
 
 `ifdef FORMAL

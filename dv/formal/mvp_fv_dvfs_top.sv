@@ -59,7 +59,8 @@ module mvp_fv_dvfs_top
   mvp_pcu #(
       .NUM_CORES       (NUM_CORES),
       .CURRENT_LIMIT_EN(1'b1),
-      .RESIDENCY_EN    (1'b1)
+      .RESIDENCY_EN    (1'b1),
+      .CORE_RAIL_EN    (1'b0)
   ) u_dut (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
@@ -89,6 +90,9 @@ module mvp_fv_dvfs_top
       .rail_vcode_o  (rail_vcode),
       .rail_req_o    (rail_req),
       .rail_ack_i    (rail_ack_i),
+      .core_vcode_o  (),
+      .core_vreq_o   (),
+      .core_vack_i   ('0),
       .irq_o         (irq),
       .shutdown_req_o(shutdown_req)
   );

@@ -212,11 +212,11 @@ module tb_dvfs_rails #(
   // ==========================================================================
   // Register file stand-in
   // ==========================================================================
-  logic                 commit_pulse;
-  logic                 fault_clear_pulse;
-  logic [NUM_CORES-1:0] core_fault_clear;
-  int unsigned          boundary_period;
-  int unsigned          boundary_count;
+  logic                        commit_pulse;
+  logic                        fault_clear_pulse;
+  logic        [NUM_CORES-1:0] core_fault_clear;
+  int unsigned                 boundary_period;
+  int unsigned                 boundary_count;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -372,24 +372,24 @@ module tb_dvfs_rails #(
 
   // Acknowledged state as the sequencer holds it, taken from the ports
   int unsigned tb_rail_ack;
-  int unsigned tb_core_ack     [NUM_CORES];
-  int unsigned tb_ratio_ack    [NUM_CORES];
+  int unsigned tb_core_ack        [NUM_CORES];
+  int unsigned tb_ratio_ack       [NUM_CORES];
 
   // Request ages for the timeout windows
-  int unsigned clk_age         [NUM_CORES];
-  logic        clk_open        [NUM_CORES];
-  int unsigned vreg_age        [NUM_CORES];
-  logic        vreg_open       [NUM_CORES];
+  int unsigned clk_age            [NUM_CORES];
+  logic        clk_open           [NUM_CORES];
+  int unsigned vreg_age           [NUM_CORES];
+  logic        vreg_open          [NUM_CORES];
 
   // Resynchronization model
   step_e       step;
   logic        all_low_seen;
   int unsigned rail_hs;
   int unsigned rail_rq;
-  int unsigned core_hs         [NUM_CORES];
-  int unsigned core_rq         [NUM_CORES];
-  int unsigned ratio_hs        [NUM_CORES];
-  int unsigned ratio_rq        [NUM_CORES];
+  int unsigned core_hs            [NUM_CORES];
+  int unsigned core_rq            [NUM_CORES];
+  int unsigned ratio_hs           [NUM_CORES];
+  int unsigned ratio_rq           [NUM_CORES];
   logic        armed;
 
   // Group in force before the last reset, under which the plants must stay
@@ -397,7 +397,7 @@ module tb_dvfs_rails #(
   vf_group_t   pre_reset_group;
 
   // Adoption: cores already legal under both groups must stay so
-  logic        both_ok         [NUM_CORES];
+  logic        both_ok            [NUM_CORES];
 
   // Stability of the compared status values
   int unsigned floor_stable;
@@ -408,14 +408,14 @@ module tb_dvfs_rails #(
   logic        p_rail_req;
   int unsigned p_rail_code;
   int unsigned p_rail_ack;
-  logic        p_core_req      [NUM_CORES];
-  int unsigned p_core_code     [NUM_CORES];
-  int unsigned p_core_ack      [NUM_CORES];
-  logic        p_ratio_req     [NUM_CORES];
-  int unsigned p_ratio         [NUM_CORES];
-  int unsigned p_ratio_ack     [NUM_CORES];
-  logic        p_clk_timed_out [NUM_CORES];
-  logic        p_core_fault    [NUM_CORES];
+  logic        p_core_req         [NUM_CORES];
+  int unsigned p_core_code        [NUM_CORES];
+  int unsigned p_core_ack         [NUM_CORES];
+  logic        p_ratio_req        [NUM_CORES];
+  int unsigned p_ratio            [NUM_CORES];
+  int unsigned p_ratio_ack        [NUM_CORES];
+  logic        p_clk_timed_out    [NUM_CORES];
+  logic        p_core_fault       [NUM_CORES];
   logic        p_reg_hold;
   logic        p_adopting;
   logic        p_boot_done;
@@ -431,13 +431,13 @@ module tb_dvfs_rails #(
   endtask
 
   task automatic reset_tracking();
-    tb_rail_ack  = BootRailVcode;
-    step         = StepWaitLow;
-    all_low_seen = 1'b0;
-    rail_hs      = 0;
-    rail_rq      = 0;
-    armed        = 1'b0;
-    floor_stable = 0;
+    tb_rail_ack   = BootRailVcode;
+    step          = StepWaitLow;
+    all_low_seen  = 1'b0;
+    rail_hs       = 0;
+    rail_rq       = 0;
+    armed         = 1'b0;
+    floor_stable  = 0;
     target_stable = 0;
     for (int core = 0; core < NUM_CORES; core++) begin
       tb_core_ack[core]  = BootVcode;
@@ -470,8 +470,7 @@ module tb_dvfs_rails #(
   endfunction
 
   function automatic int unsigned freq_of(input int unsigned core);
-    return (ratio_req[core] && ratio[core] > tb_ratio_ack[core]) ? ratio[core] :
-        tb_ratio_ack[core];
+    return (ratio_req[core] && ratio[core] > tb_ratio_ack[core]) ? ratio[core] : tb_ratio_ack[core];
   endfunction
 
   // ==========================================================================
@@ -485,26 +484,58 @@ module tb_dvfs_rails #(
     // Ports, from the acknowledged state and the requests
     for (int core = 0; core < NUM_CORES; core++) begin
       if (need_of(vf_active, freq_of(core)) > core_low(core)) begin
-        fail($sformatf("ports: core %0d ratio %0d needs %0d, core code %0d", core,
-                       freq_of(core), need_of(vf_active, freq_of(core)), core_low(core)));
+        fail($sformatf(
+             "ports: core %0d ratio %0d needs %0d, core code %0d",
+             core,
+             freq_of(
+                 core
+             ),
+             need_of(
+                 vf_active, freq_of(core)
+             ),
+             core_low(
+                 core
+             )
+             ));
       end
       if (core_up(core) + vf_active.headroom > rail_low()) begin
-        fail($sformatf("ports: core %0d code %0d with headroom %0d above rail %0d", core,
-                       core_up(core), vf_active.headroom, rail_low()));
+        fail($sformatf(
+             "ports: core %0d code %0d with headroom %0d above rail %0d",
+             core,
+             core_up(
+                 core
+             ),
+             vf_active.headroom,
+             rail_low()
+             ));
       end
 
       // Once legal under both groups during an adoption, a core stays so
-      legal = (need_both(1'b1, freq_of(core)) <= core_low(core))
-          && (core_up(core) + headroom_both(1'b1) <= rail_low());
+      legal = (need_both(1'b1, freq_of(core)) <= core_low(core)) &&
+          (core_up(core) + headroom_both(1'b1) <= rail_low());
       if (both && both_ok[core] && !legal) begin
-        fail($sformatf("adoption: core %0d left the state both groups allow (ratio %0d code %0d rail %0d)",
-                       core, freq_of(core), core_up(core), rail_low()));
+        fail($sformatf(
+             "adoption: core %0d left the state both groups allow (ratio %0d code %0d rail %0d)",
+             core,
+             freq_of(
+                 core
+             ),
+             core_up(
+                 core
+             ),
+             rail_low()
+             ));
       end
       both_ok[core] = both && (both_ok[core] || legal);
 
       // At the switch every core is legal under the new group
-      if (vf_adopt && ((need_of(vf_shadow, freq_of(core)) > core_low(core))
-          || (core_up(core) + vf_shadow.headroom > rail_low()))) begin
+      if (vf_adopt && ((need_of(
+              vf_shadow, freq_of(core)
+          ) > core_low(
+              core
+          )) || (core_up(
+              core
+          ) + vf_shadow.headroom > rail_low()))) begin
         fail($sformatf("adoption: core %0d illegal under the new group at the switch", core));
       end
     end
@@ -514,13 +545,24 @@ module tb_dvfs_rails #(
     if (armed) begin
       for (int core = 0; core < NUM_CORES; core++) begin
         if (need_of(vf_active, ratio_real[core]) > core_real[core]) begin
-          fail($sformatf("plant: core %0d at ratio %0d needs %0d, core at %0d", core,
-                         ratio_real[core], need_of(vf_active, ratio_real[core]),
-                         core_real[core]));
+          fail($sformatf(
+               "plant: core %0d at ratio %0d needs %0d, core at %0d",
+               core,
+               ratio_real[core],
+               need_of(
+                   vf_active, ratio_real[core]
+               ),
+               core_real[core]
+               ));
         end
         if (core_high[core] + vf_active.headroom > rail_real) begin
-          fail($sformatf("plant: core %0d up to %0d with headroom %0d above rail %0d", core,
-                         core_high[core], vf_active.headroom, rail_real));
+          fail($sformatf(
+               "plant: core %0d up to %0d with headroom %0d above rail %0d",
+               core,
+               core_high[core],
+               vf_active.headroom,
+               rail_real
+               ));
         end
       end
       checked_plant++;
@@ -545,8 +587,13 @@ module tb_dvfs_rails #(
         if (code > p_core_ack[core]) begin
           if (p_reg_hold) fail($sformatf("core %0d code rise under REG_FAULT", core));
           if (code + headroom > tb_rail_ack) begin
-            fail($sformatf("core %0d code rise to %0d with headroom %0d above acked rail %0d",
-                           core, code, headroom, tb_rail_ack));
+            fail($sformatf(
+                 "core %0d code rise to %0d with headroom %0d above acked rail %0d",
+                 core,
+                 code,
+                 headroom,
+                 tb_rail_ack
+                 ));
           end
           if (p_rail_req && p_rail_code < p_rail_ack) begin
             fail($sformatf("core %0d code rise with a lower rail request outstanding", core));
@@ -558,8 +605,15 @@ module tb_dvfs_rails #(
           frequency = (p_ratio_req[core] && p_ratio[core] > p_ratio_ack[core]) ? p_ratio[core] :
               p_ratio_ack[core];
           if (need_both(p_adopting, frequency) > code) begin
-            fail($sformatf("core %0d code decrease to %0d below the need %0d of ratio %0d", core,
-                           code, need_both(p_adopting, frequency), frequency));
+            fail($sformatf(
+                 "core %0d code decrease to %0d below the need %0d of ratio %0d",
+                 core,
+                 code,
+                 need_both(
+                     p_adopting, frequency
+                 ),
+                 frequency
+                 ));
           end
         end
       end
@@ -571,12 +625,18 @@ module tb_dvfs_rails #(
           if (p_reg_hold) fail($sformatf("core %0d ratio rise under REG_FAULT", core));
           if (p_core_fault[core]) fail($sformatf("core %0d ratio rise under VREG_FAULT", core));
           if (need_both(p_adopting, ratio[core]) > tb_core_ack[core]) begin
-            fail($sformatf("core %0d ratio rise to %0d needs %0d above acked core code %0d", core,
-                           ratio[core], need_both(p_adopting, ratio[core]), tb_core_ack[core]));
+            fail($sformatf(
+                 "core %0d ratio rise to %0d needs %0d above acked core code %0d",
+                 core,
+                 ratio[core],
+                 need_both(
+                     p_adopting, ratio[core]
+                 ),
+                 tb_core_ack[core]
+                 ));
           end
           if (p_core_req[core] && p_core_code[core] < p_core_ack[core]) begin
-            fail($sformatf("core %0d ratio rise with a lower core code request outstanding",
-                           core));
+            fail($sformatf("core %0d ratio rise with a lower core code request outstanding", core));
           end
         end
       end
@@ -592,11 +652,18 @@ module tb_dvfs_rails #(
         if (p_adopting) fail("rail lowered while adopting");
         for (int core = 0; core < NUM_CORES; core++) begin
           if (p_clk_timed_out[core]) fail($sformatf("rail lowered while core %0d TIMED_OUT", core));
-          if (max_of(p_core_ack[core], (p_core_req[core] ? p_core_code[core] : 0)) + headroom
-              > code) begin
-            fail($sformatf("rail lowered to %0d under core %0d code %0d plus headroom %0d", code,
-                           core, max_of(p_core_ack[core], p_core_req[core] ? p_core_code[core] : 0),
-                           headroom));
+          if (max_of(
+                  p_core_ack[core], (p_core_req[core] ? p_core_code[core] : 0)
+              ) + headroom > code) begin
+            fail($sformatf(
+                 "rail lowered to %0d under core %0d code %0d plus headroom %0d",
+                 code,
+                 core,
+                 max_of(
+                     p_core_ack[core], p_core_req[core] ? p_core_code[core] : 0
+                 ),
+                 headroom
+                 ));
           end
         end
       end
@@ -614,9 +681,15 @@ module tb_dvfs_rails #(
     if (step <= StepCoreSafe) begin
       for (int core = 0; core < NUM_CORES; core++) begin
         if (need_of(pre_reset_group, ratio_real[core]) > core_real[core]) begin
-          fail($sformatf("resync: core %0d at ratio %0d needs %0d under the group before reset, core at %0d",
-                         core, ratio_real[core], need_of(pre_reset_group, ratio_real[core]),
-                         core_real[core]));
+          fail($sformatf(
+               "resync: core %0d at ratio %0d needs %0d under the group before reset, core at %0d",
+               core,
+               ratio_real[core],
+               need_of(
+                   pre_reset_group, ratio_real[core]
+               ),
+               core_real[core]
+               ));
         end
       end
     end
@@ -636,8 +709,8 @@ module tb_dvfs_rails #(
         if (!p_all_low_seen) fail("resync: core code requested before every acknowledge was low");
         if (!((p_step == StepCoreSafe && core_vcode[core] == ResyncCoreVcode)
             || (p_step == StepCoreBoot && core_vcode[core] == BootVcode))) begin
-          fail($sformatf("resync: core %0d code %0d requested in step %0d", core,
-                         core_vcode[core], p_step));
+          fail($sformatf(
+               "resync: core %0d code %0d requested in step %0d", core, core_vcode[core], p_step));
         end
         core_rq[core]++;
         if (core_rq[core] > BootHandshakes) fail("resync: more than two core handshakes in a step");
@@ -645,8 +718,8 @@ module tb_dvfs_rails #(
       if (ratio_req[core] && !p_ratio_req[core]) begin
         if (!p_all_low_seen) fail("resync: ratio requested before every acknowledge was low");
         if (!(p_step == StepRatio && ratio[core] == BootRatio)) begin
-          fail($sformatf("resync: core %0d ratio %0d requested in step %0d", core, ratio[core],
-                         p_step));
+          fail($sformatf(
+               "resync: core %0d ratio %0d requested in step %0d", core, ratio[core], p_step));
         end
         ratio_rq[core]++;
         if (ratio_rq[core] > BootHandshakes) fail("resync: more than two ratio handshakes");
@@ -663,9 +736,9 @@ module tb_dvfs_rails #(
     // Step advance once the second acknowledge of every handshake is in
     case (step)
       StepWaitLow: begin
-        done = !rail_ack && (ratio_ack == '0) && (core_vack == '0);
+        done         = !rail_ack && (ratio_ack == '0) && (core_vack == '0);
         all_low_seen = all_low_seen || done;
-        done = all_low_seen;
+        done         = all_low_seen;
       end
       StepRailSafe, StepRailBoot: done = (rail_hs >= BootHandshakes);
       StepCoreSafe, StepCoreBoot: begin
@@ -676,7 +749,7 @@ module tb_dvfs_rails #(
         done = 1'b1;
         for (int core = 0; core < NUM_CORES; core++) done &= (ratio_hs[core] >= BootHandshakes);
       end
-      default: done = 1'b0;
+      default:                    done = 1'b0;
     endcase
     if (done) begin
       step    = step_e'(step + 1);
@@ -703,26 +776,44 @@ module tb_dvfs_rails #(
       // Clock request ages against TIMED_OUT
       if (clk_open[core]) begin
         if (core_status[core].timed_out && clk_age[core] < clk_timeout && clk_timeout != 0) begin
-          fail($sformatf("core %0d TIMED_OUT after %0d cycles, CLK_TIMEOUT %0d", core,
-                         clk_age[core], clk_timeout));
+          fail($sformatf(
+               "core %0d TIMED_OUT after %0d cycles, CLK_TIMEOUT %0d",
+               core,
+               clk_age[core],
+               clk_timeout
+               ));
         end
-        if (!core_status[core].timed_out && clk_timeout != 0
-            && clk_age[core] > timeout_deadline(clk_timeout)) begin
-          fail($sformatf("core %0d not TIMED_OUT after %0d cycles, CLK_TIMEOUT %0d", core,
-                         clk_age[core], clk_timeout));
+        if (!core_status[core].timed_out && clk_timeout != 0 && clk_age[core] > timeout_deadline(
+                clk_timeout
+            )) begin
+          fail($sformatf(
+               "core %0d not TIMED_OUT after %0d cycles, CLK_TIMEOUT %0d",
+               core,
+               clk_age[core],
+               clk_timeout
+               ));
         end
       end
 
       // Core regulator request ages against VREG_STATUS.TIMED_OUT
       if (vreg_open[core]) begin
         if (vreg_status[core].timed_out && vreg_age[core] < vreg_timeout && vreg_timeout != 0) begin
-          fail($sformatf("core %0d VREG TIMED_OUT after %0d cycles, VREG_TIMEOUT %0d", core,
-                         vreg_age[core], vreg_timeout));
+          fail($sformatf(
+               "core %0d VREG TIMED_OUT after %0d cycles, VREG_TIMEOUT %0d",
+               core,
+               vreg_age[core],
+               vreg_timeout
+               ));
         end
-        if (!vreg_status[core].timed_out && vreg_timeout != 0
-            && vreg_age[core] > timeout_deadline(vreg_timeout)) begin
-          fail($sformatf("core %0d VREG not TIMED_OUT after %0d cycles, VREG_TIMEOUT %0d", core,
-                         vreg_age[core], vreg_timeout));
+        if (!vreg_status[core].timed_out && vreg_timeout != 0 && vreg_age[core] > timeout_deadline(
+                vreg_timeout
+            )) begin
+          fail($sformatf(
+               "core %0d VREG not TIMED_OUT after %0d cycles, VREG_TIMEOUT %0d",
+               core,
+               vreg_age[core],
+               vreg_timeout
+               ));
         end
       end
       if (core_timeout_pulse[core] && !(vreg_status[core].timed_out && vreg_open[core])) begin
@@ -731,20 +822,36 @@ module tb_dvfs_rails #(
 
       // VREG_STATUS reads the handshake as DVFS_STATUS does
       if (vreg_status[core].pending != core_vreq[core]) begin
-        fail($sformatf("core %0d VREG_STATUS.PENDING %0b, request %0b", core,
-                       vreg_status[core].pending, core_vreq[core]));
+        fail($sformatf(
+             "core %0d VREG_STATUS.PENDING %0b, request %0b",
+             core,
+             vreg_status[core].pending,
+             core_vreq[core]
+             ));
       end
       if (core_vreq[core] && vreg_status[core].req != core_vcode[core]) begin
-        fail($sformatf("core %0d VREG_STATUS.REQ_CODE %0d, requested %0d", core,
-                       vreg_status[core].req, core_vcode[core]));
+        fail($sformatf(
+             "core %0d VREG_STATUS.REQ_CODE %0d, requested %0d",
+             core,
+             vreg_status[core].req,
+             core_vcode[core]
+             ));
       end
       if (step == StepDone && vreg_status[core].ack != tb_core_ack[core]) begin
-        fail($sformatf("core %0d VREG_STATUS.ACK_CODE %0d, acknowledged %0d", core,
-                       vreg_status[core].ack, tb_core_ack[core]));
+        fail($sformatf(
+             "core %0d VREG_STATUS.ACK_CODE %0d, acknowledged %0d",
+             core,
+             vreg_status[core].ack,
+             tb_core_ack[core]
+             ));
       end
       if (step == StepDone && core_status[core].ack != tb_ratio_ack[core]) begin
-        fail($sformatf("core %0d ACK_RATIO %0d, acknowledged %0d", core, core_status[core].ack,
-                       tb_ratio_ack[core]));
+        fail($sformatf(
+             "core %0d ACK_RATIO %0d, acknowledged %0d",
+             core,
+             core_status[core].ack,
+             tb_ratio_ack[core]
+             ));
       end
     end
     if (step == StepDone && rail_status.ack != tb_rail_ack) begin
@@ -754,24 +861,39 @@ module tb_dvfs_rails #(
     if (!rail_status.boot_done) return;
 
     // Targets, compared once they have held for a while
-    target_moved = cfg_written || auto_valid || rail_status.adopting || vf_adopt;
+    target_moved  = cfg_written || auto_valid || rail_status.adopting || vf_adopt;
     target_stable = target_moved ? 0 : target_stable + 1;
     if (target_stable > StableSpan) begin
       target_top = 0;
       for (int core = 0; core < NUM_CORES; core++) begin
         target_top = max_of(target_top, model_code(core));
         if (core_status[core].target != model_target(core)) begin
-          fail($sformatf("core %0d TARGET %0d, expected %0d", core, core_status[core].target,
-                         model_target(core)));
+          fail($sformatf(
+               "core %0d TARGET %0d, expected %0d",
+               core,
+               core_status[core].target,
+               model_target(
+                   core
+               )
+               ));
         end
         if (vreg_status[core].target != model_code(core)) begin
-          fail($sformatf("core %0d TARGET_CODE %0d, expected %0d", core,
-                         vreg_status[core].target, model_code(core)));
+          fail($sformatf(
+               "core %0d TARGET_CODE %0d, expected %0d",
+               core,
+               vreg_status[core].target,
+               model_code(
+                   core
+               )
+               ));
         end
       end
       if (rail_status.target != target_top + vf_active.headroom) begin
-        fail($sformatf("RAIL_STATUS.TARGET_CODE %0d, expected %0d", rail_status.target,
-                       target_top + vf_active.headroom));
+        fail($sformatf(
+             "RAIL_STATUS.TARGET_CODE %0d, expected %0d",
+             rail_status.target,
+             target_top + vf_active.headroom
+             ));
       end
     end
 
@@ -863,7 +985,7 @@ module tb_dvfs_rails #(
         if (rail_status.boot_done) begin
           check_rules();
           check_invariant();
-          armed = 1'b1;
+          armed           = 1'b1;
           pre_reset_group = vf_adopt ? vf_shadow : vf_active;
         end
       end
@@ -877,7 +999,8 @@ module tb_dvfs_rails #(
 
   always @(posedge clk) begin
     run_cycles++;
-    if (run_cycles > MaxRunCycles) $fatal(1, "tb_dvfs_rails: run exceeded %0d cycles", MaxRunCycles);
+    if (run_cycles > MaxRunCycles)
+      $fatal(1, "tb_dvfs_rails: run exceeded %0d cycles", MaxRunCycles);
   end
 
   // ==========================================================================
@@ -958,17 +1081,17 @@ module tb_dvfs_rails #(
   endfunction
 
   task automatic show_state();
-    $display("  boot_done %0b adopting %0b pending %0b fault %0b rail req %0b code %0d ack %0b acked %0d real %0d target %0d floor %0d headroom %0d",
-             rail_status.boot_done, rail_status.adopting, vf_pending, reg_fault, rail_req,
-             rail_vcode, rail_ack, tb_rail_ack, rail_real, rail_status.target, rail_floor,
-             vf_active.headroom);
+    $display(
+        "  boot_done %0b adopting %0b pending %0b fault %0b rail req %0b code %0d ack %0b acked %0d real %0d target %0d floor %0d headroom %0d",
+        rail_status.boot_done, rail_status.adopting, vf_pending, reg_fault, rail_req, rail_vcode,
+        rail_ack, tb_rail_ack, rail_real, rail_status.target, rail_floor, vf_active.headroom);
     for (int core = 0; core < NUM_CORES; core++) begin
-      $display("  core %0d ratio req %0b %0d ack %0b acked %0d real %0d target %0d model %0d | code req %0b %0d ack %0b acked %0d real %0d model %0d | fault %0b timed_out %0b/%0b",
-               core, ratio_req[core], ratio[core], ratio_ack[core], tb_ratio_ack[core],
-               ratio_real[core], core_status[core].target, model_target(core), core_vreq[core],
-               core_vcode[core], core_vack[core], tb_core_ack[core], core_real[core],
-               model_code(core), core_fault[core], core_status[core].timed_out,
-               vreg_status[core].timed_out);
+      $display(
+          "  core %0d ratio req %0b %0d ack %0b acked %0d real %0d target %0d model %0d | code req %0b %0d ack %0b acked %0d real %0d model %0d | fault %0b timed_out %0b/%0b",
+          core, ratio_req[core], ratio[core], ratio_ack[core], tb_ratio_ack[core],
+          ratio_real[core], core_status[core].target, model_target(core), core_vreq[core],
+          core_vcode[core], core_vack[core], tb_core_ack[core], core_real[core], model_code(core),
+          core_fault[core], core_status[core].timed_out, vreg_status[core].timed_out);
     end
   endtask
 
@@ -1014,17 +1137,33 @@ module tb_dvfs_rails #(
         continue;
       end
       if (ratio_real[core] != model_target(core) || tb_ratio_ack[core] != model_target(core)) begin
-        fail($sformatf("%s: core %0d ratio %0d (acked %0d), expected %0d", what, core,
-                       ratio_real[core], tb_ratio_ack[core], model_target(core)));
+        fail($sformatf(
+             "%s: core %0d ratio %0d (acked %0d), expected %0d",
+             what,
+             core,
+             ratio_real[core],
+             tb_ratio_ack[core],
+             model_target(
+                 core
+             )
+             ));
       end
       if (core_real[core] != model_code(core) || tb_core_ack[core] != model_code(core)) begin
-        fail($sformatf("%s: core %0d code %0d (acked %0d), expected %0d", what, core,
-                       core_real[core], tb_core_ack[core], model_code(core)));
+        fail($sformatf(
+             "%s: core %0d code %0d (acked %0d), expected %0d",
+             what,
+             core,
+             core_real[core],
+             tb_core_ack[core],
+             model_code(
+                 core
+             )
+             ));
       end
     end
     if (rail_real != rail_expected || tb_rail_ack != rail_expected) begin
-      fail($sformatf("%s: rail %0d (acked %0d), expected %0d", what, rail_real, tb_rail_ack,
-                     rail_expected));
+      fail($sformatf(
+           "%s: rail %0d (acked %0d), expected %0d", what, rail_real, tb_rail_ack, rail_expected));
       show_state();
     end
   endtask
@@ -1037,7 +1176,7 @@ module tb_dvfs_rails #(
     rst_n = 1'b0;
     cycles(length);
     vf_shadow = vf_reset_group(1'b1);
-    rst_n = 1'b1;
+    rst_n     = 1'b1;
   endtask
 
   task automatic wait_adopted(input string what);
@@ -1075,7 +1214,8 @@ module tb_dvfs_rails #(
     group.headroom  = vcode_t'(pick(0, 20));
     group.ratio_min = ratio_t'(pick(1, 12));
     group.vmax      = vcode_t'(pick(need_of(group, group.ratio_min) + group.headroom, VmaxReset));
-    if (group.vmax > ResyncCoreVcode + group.headroom) group.vmax = ResyncCoreVcode + group.headroom;
+    if (group.vmax > ResyncCoreVcode + group.headroom)
+      group.vmax = ResyncCoreVcode + group.headroom;
     return group;
   endfunction
 
@@ -1130,7 +1270,7 @@ module tb_dvfs_rails #(
 
   // The rail never acknowledges: safe state, no rail request and no rise
   task automatic test_rail_timeout();
-    int unsigned held_code [NUM_CORES];
+    int unsigned held_code[NUM_CORES];
     $display("test_rail_timeout");
     set_latency(0, 4);
     reg_timeout = 16'd60;
@@ -1144,9 +1284,10 @@ module tb_dvfs_rails #(
 
     // Decreases go out, rises wait
     sw_target[NUM_CORES-1] = 6'd12;
-    sw_target[0] = 6'd50;
+    sw_target[0]           = 6'd50;
     cycles(400);
-    if (tb_ratio_ack[NUM_CORES-1] != clamp_of(vf_active, 12)) fail("ratio decrease not taken under REG_FAULT");
+    if (tb_ratio_ack[NUM_CORES-1] != clamp_of(vf_active, 12))
+      fail("ratio decrease not taken under REG_FAULT");
     if (tb_core_ack[0] > held_code[0]) fail("core code rose under REG_FAULT");
     if (tb_ratio_ack[0] > 20) fail("ratio rose under REG_FAULT");
 
@@ -1191,7 +1332,8 @@ module tb_dvfs_rails #(
     // A cut on the frozen core is still taken, the rail stays over its code
     sw_target[victim] = 6'd9;
     cycles(300);
-    if (tb_ratio_ack[victim] != clamp_of(vf_active, 9)) fail("frozen core's ratio decrease not taken");
+    if (tb_ratio_ack[victim] != clamp_of(vf_active, 9))
+      fail("frozen core's ratio decrease not taken");
     for (int core = 0; core + 1 < NUM_CORES; core++) sw_target[core] = 6'd8;
     settle_except("others low under a core fault", 1 << victim);
 
@@ -1234,12 +1376,12 @@ module tb_dvfs_rails #(
     sw_target[NUM_CORES-1] = 6'd50;
     settle("clock fault setup");
 
-    clk_hang[victim] = 1'b1;
+    clk_hang[victim]  = 1'b1;
     sw_target[victim] = 6'd20;
     for (int waited = 0; waited < 2000 && !core_status[victim].timed_out; waited++) @(negedge clk);
     if (!core_status[victim].timed_out) fail("hung clock never TIMED_OUT");
-    code_before = tb_core_ack[victim];
-    rail_before = tb_rail_ack;
+    code_before            = tb_core_ack[victim];
+    rail_before            = tb_rail_ack;
     sw_target[NUM_CORES-1] = 6'd36;
     cycles(400);
     if (tb_core_ack[victim] < code_before) fail("core code lowered while its clock is TIMED_OUT");
@@ -1257,10 +1399,11 @@ module tb_dvfs_rails #(
       set_latency(0, 30);
       random_targets(0, 63);
       settle("adoption setup");
-      group = vf_active;
+      group          = vf_active;
       group.headroom = vcode_t'((round % 2 == 0) ? 14 : 2);
-      group.vmax = VmaxReset;
-      if (group.vmax - group.headroom > ResyncCoreVcode) group.vmax = ResyncCoreVcode + group.headroom;
+      group.vmax     = VmaxReset;
+      if (group.vmax - group.headroom > ResyncCoreVcode)
+        group.vmax = ResyncCoreVcode + group.headroom;
       for (int r = 0; r < NumRatios; r++) begin
         group.codes[r] = vcode_t'(min_of(group.codes[r] + (round % 3), 250));
       end
@@ -1315,9 +1458,9 @@ module tb_dvfs_rails #(
     vf_group_t group;
     $display("test_resync_top");
     set_latency(0, 10);
-    group = vf_active;
+    group          = vf_active;
     group.headroom = 8'd2;
-    group.vmax = 8'd234;
+    group.vmax     = 8'd234;
     for (int r = 0; r < NumRatios; r++) group.codes[r] = vcode_t'(min_of(100 + 2 * r, 228));
     commit_group(group);
     wait_adopted("small headroom");
@@ -1334,10 +1477,12 @@ module tb_dvfs_rails #(
     for (int round = 0; round < rounds; round++) begin
       set_latency(pick(0, 4), pick(4, 80));
       random_targets(0, 63);
-      case (pick(0, 11))
-        0: send_auto(0, 63);
-        1: auto_mode = !auto_mode;
-        2: if (!vf_pending) commit_group(random_accepted_group());
+      case (pick(
+          0, 11
+      ))
+        0:       send_auto(0, 63);
+        1:       auto_mode = !auto_mode;
+        2:       if (!vf_pending) commit_group(random_accepted_group());
         3: begin
           reg_timeout = 16'(pick(20, 200));
           rail_hang   = 1'b1;
@@ -1348,14 +1493,14 @@ module tb_dvfs_rails #(
           if (reg_fault) clear_fault();
         end
         4: begin
-          clk_timeout = 16'(pick(10, 100));
-          clk_hang[pick(0, NUM_CORES - 1)] = 1'b1;
+          clk_timeout                    = 16'(pick(10, 100));
+          clk_hang[pick(0, NUM_CORES-1)] = 1'b1;
           cycles(pick(50, 300));
           for (int core = 0; core < NUM_CORES; core++) clk_hang[core] = 1'b0;
         end
         5: begin
-          vreg_timeout = 16'(pick(10, 100));
-          victim = pick(0, NUM_CORES - 1);
+          vreg_timeout      = 16'(pick(10, 100));
+          victim            = pick(0, NUM_CORES - 1);
           vreg_hang[victim] = 1'b1;
           cycles(pick(50, 300));
           random_targets(0, 63);
@@ -1364,7 +1509,7 @@ module tb_dvfs_rails #(
           cycles(pick(0, 100));
           clear_core_faults(core_fault);
         end
-        6: do_reset(pick(1, 5));
+        6:       do_reset(pick(1, 5));
         default: ;
       endcase
       cycles(pick(0, 120));
@@ -1442,11 +1587,13 @@ module tb_dvfs_rails #(
 
     errors += rail_errors;
     for (int core = 0; core < NUM_CORES; core++) errors += clk_errors[core] + vreg_errors[core];
-    $display("tb_dvfs_rails NUM_CORES=%0d seed=%0d: invariant checked on the ports in %0d cycles, on the plants in %0d, rail floor in %0d",
-             NUM_CORES, seed_arg, checked_port, checked_plant, checked_floor);
-    $display("  %0d ratio, %0d core code and %0d rail requests, %0d adoptions, %0d boots, timeouts %0d clock %0d core %0d rail",
-             ratio_requests, core_requests, rail_requests, adoptions, boots, clk_timeouts_seen,
-             core_timeouts_seen, reg_timeouts_seen);
+    $display(
+        "tb_dvfs_rails NUM_CORES=%0d seed=%0d: invariant checked on the ports in %0d cycles, on the plants in %0d, rail floor in %0d",
+        NUM_CORES, seed_arg, checked_port, checked_plant, checked_floor);
+    $display(
+        "  %0d ratio, %0d core code and %0d rail requests, %0d adoptions, %0d boots, timeouts %0d clock %0d core %0d rail",
+        ratio_requests, core_requests, rail_requests, adoptions, boots, clk_timeouts_seen,
+        core_timeouts_seen, reg_timeouts_seen);
     if (errors != 0) begin
       $fatal(1, "tb_dvfs_rails: FAIL with %0d errors", errors);
     end

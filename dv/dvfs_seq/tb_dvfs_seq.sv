@@ -69,7 +69,7 @@ module tb_dvfs_seq #(
   logic       [NUM_CORES-1:0] core_vreq_unused;
   logic       [NUM_CORES-1:0] core_timeout_unused;
   core_vreg_t [NUM_CORES-1:0] core_vreg_unused;
-  vcode_t                     rail_floor_unused;
+  vcode_t                     rail_floor;
 
   mvp_dvfs_seq #(
       .NUM_CORES   (NUM_CORES),
@@ -107,7 +107,7 @@ module tb_dvfs_seq #(
       .rail_status_o      (rail_status),
       .core_status_o      (core_status),
       .core_vreg_status_o (core_vreg_unused),
-      .rail_floor_o       (rail_floor_unused)
+      .rail_floor_o       (rail_floor)
   );
 
   // ==========================================================================
@@ -895,6 +895,30 @@ module tb_dvfs_seq #(
     if (core_vcode_unused != '0 || core_vreq_unused != '0 || core_timeout_unused != '0 ||
         core_vreg_unused != '0) begin
       fail("core regulator outputs not held at zero without per-core rails");
+    end
+  end
+
+  // Rail floor without per-core rails: the need of RATIO_MIN, and the
+  // acknowledged rail while REG_FAULT holds it, compared once it has held
+  int unsigned floor_model;
+  int unsigned floor_last;
+  int unsigned floor_stable;
+  longint      checked_floor;
+
+  always @(posedge clk) begin
+    if (!rst_n || !rail_status.boot_done) begin
+      floor_stable = 0;
+    end else begin
+      floor_model = need_of(vf_active, vf_active.ratio_min);
+      if (reg_fault && tb_rail_ack > floor_model) floor_model = tb_rail_ack;
+      floor_stable = (floor_model == floor_last && !rail_status.adopting) ? floor_stable + 1 : 0;
+      floor_last = floor_model;
+      if (floor_stable > StableCycles) begin
+        checked_floor++;
+        if (rail_floor != vcode_t'(floor_model)) begin
+          fail($sformatf("rail floor %0d, expected %0d", rail_floor, floor_model));
+        end
+      end
     end
   end
 
@@ -1788,6 +1812,8 @@ module tb_dvfs_seq #(
     last_clk_timeout  = 0;
     clk_late_max      = 0;
     reg_timeouts_seen = 0;
+    checked_floor     = 0;
+    floor_last        = 0;
     armed             = 1'b0;
     arm_keep          = 1'b0;
     prev_active       = vf_reset_group();
@@ -1842,6 +1868,7 @@ module tb_dvfs_seq #(
         "  %0d ratio requests, %0d rail requests, %0d adoptions, %0d boots, %0d clock timeouts, %0d regulator timeouts",
         ratio_requests, rail_requests, adoptions, boots, clk_timeouts_seen, reg_timeouts_seen);
     $display("  clock timeouts seen up to %0d cycles after CLK_TIMEOUT", clk_late_max);
+    $display("  rail floor checked in %0d cycles", checked_floor);
     if (errors != 0) begin
       $fatal(1, "tb_dvfs_seq: FAIL with %0d errors", errors);
     end

@@ -74,19 +74,19 @@ module mvp_fv_dvfs_rails
   // ==========================================================================
   // Design
   // ==========================================================================
-  vcode_t                       rail_vcode;
-  logic                         rail_req;
-  ratio_t     [NUM_CORES-1:0]   ratio;
-  logic       [NUM_CORES-1:0]   ratio_req;
-  vcode_t     [NUM_CORES-1:0]   core_vcode;
-  logic       [NUM_CORES-1:0]   core_vreq;
-  logic                         reg_timeout;
-  logic                         clk_timeout;
-  logic       [NUM_CORES-1:0]   core_timeout;
-  rail_dvfs_t                   rail_status;
-  core_dvfs_t [NUM_CORES-1:0]   core_status;
-  core_vreg_t [NUM_CORES-1:0]   vreg_status;
-  vcode_t                       rail_floor;
+  vcode_t                     rail_vcode;
+  logic                       rail_req;
+  ratio_t     [NUM_CORES-1:0] ratio;
+  logic       [NUM_CORES-1:0] ratio_req;
+  vcode_t     [NUM_CORES-1:0] core_vcode;
+  logic       [NUM_CORES-1:0] core_vreq;
+  logic                       reg_timeout;
+  logic                       clk_timeout;
+  logic       [NUM_CORES-1:0] core_timeout;
+  rail_dvfs_t                 rail_status;
+  core_dvfs_t [NUM_CORES-1:0] core_status;
+  core_vreg_t [NUM_CORES-1:0] vreg_status;
+  vcode_t                     rail_floor;
 
   mvp_dvfs_seq #(
       .NUM_CORES   (NUM_CORES),
@@ -138,8 +138,10 @@ module mvp_fv_dvfs_rails
     rst_seen_q    <= rst_ni;
   end
 
-  m_reset_first: assume property (@(posedge clk_i) !first_cycle_q || !rst_ni);
-  m_reset_once: assume property (@(posedge clk_i) first_cycle_q || rst_ni || !rst_seen_q);
+  m_reset_first :
+  assume property (@(posedge clk_i) !first_cycle_q || !rst_ni);
+  m_reset_once :
+  assume property (@(posedge clk_i) first_cycle_q || rst_ni || !rst_seen_q);
 `endif
 
   // CORE_REQ and CTRL change only with the write strobe, as in the register
@@ -152,7 +154,8 @@ module mvp_fv_dvfs_rails
     auto_mode_q <= auto_mode_i;
   end
 
-  m_cfg_written: assume property (@(posedge clk_i) disable iff (!rst_ni)
+  m_cfg_written :
+  assume property (@(posedge clk_i) disable iff (!rst_ni)
       cfg_written_i || (sw_target_i == sw_target_q && auto_mode_i == auto_mode_q));
 
   // ==========================================================================
@@ -241,34 +244,42 @@ module mvp_fv_dvfs_rails
     assign core_high = core_vreq[core] && core_vcode[core] > vreg_level[core]
         ? core_vcode[core] : vreg_level[core];
 
-    a_frequency_legal: assert property (@(posedge clk_i) disable iff (!rst_ni)
-        !synced || code_need(vf_active_q, frequency) <= need_t'(core_low));
-    a_headroom_legal: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    a_frequency_legal :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !synced || code_need(
+        vf_active_q, frequency
+    ) <= need_t'(core_low));
+    a_headroom_legal :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
         !synced || need_t'(core_high) + need_t'(vf_active_q.headroom) <= need_t'(rail_low));
   end
 
-  a_adopt_pending: assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !vf_adopt || vf_pending_q);
+  a_adopt_pending :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !vf_adopt || vf_pending_q);
 
   // Every plant has acknowledged since reset
-  a_stale_done: assert property (@(posedge clk_i) disable iff (!rst_ni)
+  a_stale_done :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
       !synced || (!rail_stale && ratio_stale == '0 && vreg_stale == '0));
 
   // Acknowledged state as RAIL_STATUS, DVFS_STATUS and VREG_STATUS show it
-  a_rail_ack_state: assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !synced || rail_status.ack == rail_level);
+  a_rail_ack_state :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !synced || rail_status.ack == rail_level);
 
   for (genvar core = 0; core < NUM_CORES; core++) begin : g_ack_state
-    a_ratio_ack_state: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    a_ratio_ack_state :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
         !synced || core_status[core].ack == ratio_level[core]);
-    a_vreg_ack_state: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    a_vreg_ack_state :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
         !synced || vreg_status[core].ack == vreg_level[core]);
   end
 
   // Only groups the commit check accepts are held
-  a_active_legal: assert property (@(posedge clk_i) disable iff (!rst_ni)
-      rails_group_legal(vf_active_q));
-  a_pending_legal: assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !vf_pending_q || rails_commit_ok(vf_shadow_q, vf_active_q));
+  a_active_legal :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rails_group_legal(vf_active_q));
+  a_pending_legal :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !vf_pending_q || rails_commit_ok(
+      vf_shadow_q, vf_active_q
+  ));
 
 endmodule

@@ -49,9 +49,10 @@ module mvp_fv_vreg_plants
     end
 
     // Handshake rules, regulator side
-    m_vreg_ack_rise: assume property (@(posedge clk_i) !ack_rise || req_i[core]);
-    m_vreg_ack_fall: assume property (@(posedge clk_i)
-        !(ack_q[core] && !ack_i[core]) || !req_i[core]);
+    m_vreg_ack_rise :
+    assume property (@(posedge clk_i) !ack_rise || req_i[core]);
+    m_vreg_ack_fall :
+    assume property (@(posedge clk_i) !(ack_q[core] && !ack_i[core]) || !req_i[core]);
   end
 
   assign ack_q_o = ack_q;

@@ -82,31 +82,31 @@ module tb_formal_rails;
   // --------------------------------------------------------------------------
   // Wrapper
   // --------------------------------------------------------------------------
-  logic                   boundary;
-  logic                   auto_mode;
-  logic                   auto_mode_seen;
-  logic                   cfg_written;
-  logic   [15:0]          reg_timeout;
-  logic   [15:0]          clk_timeout;
-  logic   [15:0]          core_timeout;
-  logic                   reg_fault;
-  logic   [NumCores-1:0]  core_fault;
-  ratio_t [NumCores-1:0]  sw_target;
-  ratio_t [NumCores-1:0]  sw_target_seen;
-  target_set_t            auto_target;
-  logic                   auto_target_valid;
-  logic                   shadow_write;
-  vf_group_t              shadow_data;
-  logic                   commit;
-  logic                   rail_ack;
-  logic   [NumCores-1:0]  ratio_ack;
-  logic   [NumCores-1:0]  core_vack;
-  logic                   rail_stale;
-  vcode_t                 rail_stale_code;
-  logic   [NumCores-1:0]  ratio_stale;
-  ratio_t [NumCores-1:0]  ratio_stale_code;
-  logic   [NumCores-1:0]  vreg_stale;
-  vcode_t [NumCores-1:0]  vreg_stale_code;
+  logic                       boundary;
+  logic                       auto_mode;
+  logic                       auto_mode_seen;
+  logic                       cfg_written;
+  logic        [        15:0] reg_timeout;
+  logic        [        15:0] clk_timeout;
+  logic        [        15:0] core_timeout;
+  logic                       reg_fault;
+  logic        [NumCores-1:0] core_fault;
+  ratio_t      [NumCores-1:0] sw_target;
+  ratio_t      [NumCores-1:0] sw_target_seen;
+  target_set_t                auto_target;
+  logic                       auto_target_valid;
+  logic                       shadow_write;
+  vf_group_t                  shadow_data;
+  logic                       commit;
+  logic                       rail_ack;
+  logic        [NumCores-1:0] ratio_ack;
+  logic        [NumCores-1:0] core_vack;
+  logic                       rail_stale;
+  vcode_t                     rail_stale_code;
+  logic        [NumCores-1:0] ratio_stale;
+  ratio_t      [NumCores-1:0] ratio_stale_code;
+  logic        [NumCores-1:0] vreg_stale;
+  vcode_t      [NumCores-1:0] vreg_stale_code;
 
   mvp_fv_dvfs_rails #(
       .NUM_CORES(NumCores)
@@ -193,7 +193,7 @@ module tb_formal_rails;
       if (cycle % ResetPeriod == ResetCycles) begin
         rst_n = 1'b1;
       end else if (cycle % ResetPeriod == 0 && cycle != 0) begin
-        rst_n = 1'b0;
+        rst_n           = 1'b0;
         rail_stale      = chance(50);
         rail_stale_code = vcode_t'(pick(256));
         for (int unsigned core = 0; core < NumCores; core++) begin

@@ -375,10 +375,13 @@ module tb_dvfs_rails #(
   int unsigned tb_core_ack        [NUM_CORES];
   int unsigned tb_ratio_ack       [NUM_CORES];
 
-  // Request ages for the timeout windows
+  // Request ages for the timeout windows, which hold for requests during
+  // which the timeout is not written
   int unsigned clk_age            [NUM_CORES];
   logic        clk_open           [NUM_CORES];
   int unsigned vreg_age           [NUM_CORES];
+  int unsigned clk_limit          [NUM_CORES];
+  int unsigned vreg_limit         [NUM_CORES];
   logic        vreg_open          [NUM_CORES];
 
   // Resynchronization model
@@ -774,7 +777,7 @@ module tb_dvfs_rails #(
 
     for (int core = 0; core < NUM_CORES; core++) begin
       // Clock request ages against TIMED_OUT
-      if (clk_open[core]) begin
+      if (clk_open[core] && clk_limit[core] == clk_timeout) begin
         if (core_status[core].timed_out && clk_age[core] < clk_timeout && clk_timeout != 0) begin
           fail($sformatf(
                "core %0d TIMED_OUT after %0d cycles, CLK_TIMEOUT %0d",
@@ -796,7 +799,7 @@ module tb_dvfs_rails #(
       end
 
       // Core regulator request ages against VREG_STATUS.TIMED_OUT
-      if (vreg_open[core]) begin
+      if (vreg_open[core] && vreg_limit[core] == vreg_timeout) begin
         if (vreg_status[core].timed_out && vreg_age[core] < vreg_timeout && vreg_timeout != 0) begin
           fail($sformatf(
                "core %0d VREG TIMED_OUT after %0d cycles, VREG_TIMEOUT %0d",
@@ -940,25 +943,33 @@ module tb_dvfs_rails #(
     end
   endtask
 
+  // Request ages, before the previous cycle is overwritten
+  task automatic update_ages();
+    for (int core = 0; core < NUM_CORES; core++) begin
+      if (ratio_req[core] && !p_ratio_req[core]) begin
+        clk_open[core]  = 1'b1;
+        clk_age[core]   = 0;
+        clk_limit[core] = clk_timeout;
+      end
+      if (clk_open[core]) clk_age[core]++;
+      if (ratio_req[core] && ratio_ack[core]) clk_open[core] = 1'b0;
+
+      if (core_vreq[core] && !p_core_req[core]) begin
+        vreg_open[core]  = 1'b1;
+        vreg_age[core]   = 0;
+        vreg_limit[core] = vreg_timeout;
+      end
+      if (vreg_open[core]) vreg_age[core]++;
+      if (core_vreq[core] && core_vack[core]) vreg_open[core] = 1'b0;
+    end
+  endtask
+
   task automatic update_tracking();
     if (rail_req && rail_ack) tb_rail_ack = rail_vcode;
     for (int core = 0; core < NUM_CORES; core++) begin
       if (core_vreq[core] && core_vack[core]) tb_core_ack[core] = core_vcode[core];
       if (ratio_req[core] && ratio_ack[core]) tb_ratio_ack[core] = ratio[core];
 
-      if (ratio_req[core] && !p_ratio_req[core]) begin
-        clk_open[core] = 1'b1;
-        clk_age[core]  = 0;
-      end
-      if (clk_open[core]) clk_age[core]++;
-      if (ratio_req[core] && ratio_ack[core]) clk_open[core] = 1'b0;
-
-      if (core_vreq[core] && !p_core_req[core]) begin
-        vreg_open[core] = 1'b1;
-        vreg_age[core]  = 0;
-      end
-      if (vreg_open[core]) vreg_age[core]++;
-      if (core_vreq[core] && core_vack[core]) vreg_open[core] = 1'b0;
       if (core_timeout_pulse[core]) core_timeouts_seen++;
     end
     if (clk_timeout_pulse) clk_timeouts_seen++;
@@ -990,6 +1001,7 @@ module tb_dvfs_rails #(
         end
       end
       check_status();
+      update_ages();
       store_previous();
       update_tracking();
     end

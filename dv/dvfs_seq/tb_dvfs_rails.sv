@@ -1432,6 +1432,50 @@ module tb_dvfs_rails #(
     settle("reset group");
   endtask
 
+  // An adoption does not wait on a timed-out core regulator, and a late
+  // acknowledge during it still belongs to its own request
+  task automatic test_adoption_core_fault();
+    vf_group_t   group;
+    int unsigned victim;
+    $display("test_adoption_core_fault");
+    victim = 0;
+    for (int round = 0; round < 4; round++) begin
+      set_latency(0, 6);
+      vreg_timeout = 16'd50;
+      set_all_targets(20);
+      settle("adoption under a core fault, setup");
+
+      vreg_hang[victim] = 1'b1;
+      sw_target[victim] = 6'd40;
+      for (int waited = 0; waited < 3000 && !core_fault[victim]; waited++) @(negedge clk);
+      if (!core_fault[victim]) fail("core regulator timeout never set VREG_FAULT");
+
+      group          = vf_active;
+      group.headroom = vcode_t'((round % 2 == 0) ? 12 : 4);
+      if (group.vmax - group.headroom > ResyncCoreVcode)
+        group.vmax = ResyncCoreVcode + group.headroom;
+      if (!commit_ok(group, vf_active))
+        $fatal(1, "testbench built a group the commit check refuses");
+      commit_group(group);
+
+      // Rounds 2 and 3 let the late acknowledge in while the adoption runs
+      if (round >= 2) begin
+        cycles(pick(0, 60));
+        vreg_hang[victim] = 1'b0;
+      end
+      wait_adopted("adoption with a timed-out core regulator");
+      if (vf_active.headroom != group.headroom) fail("HEADROOM not adopted under a core fault");
+      vreg_hang[victim] = 1'b0;
+      cycles(100);
+      clear_core_faults(1 << victim);
+      settle("adoption under a core fault");
+    end
+    commit_group(vf_reset_group(1'b1));
+    wait_adopted("reset group");
+    vreg_timeout = 16'h2000;
+    settle("reset group after core faults");
+  endtask
+
   task automatic test_random_groups();
     $display("test_random_groups");
     for (int round = 0; round < 10; round++) begin
@@ -1592,6 +1636,7 @@ module tb_dvfs_rails #(
     test_core_timeout();
     test_clock_timeout();
     test_adoption_headroom();
+    test_adoption_core_fault();
     test_random_groups();
     test_reset_mid_transition();
     test_resync_top();

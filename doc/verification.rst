@@ -45,7 +45,21 @@ Target             Unit                   What it checks
                                           the guard-band case and the late acknowledge after reset,
                                           DVFS_TIMEOUT written while a request waits
                                           (test_timeout_writes), and the configuration strobe cycle by
-                                          cycle. 2, 4 and 16 cores.
+                                          cycle, with ``CORE_RAIL_EN = 0`` and the rail floor compared
+                                          with the need of RATIO_MIN. 2, 4 and 16 cores.
+``test-dvfs-seq``  ``mvp_dvfs_seq`` with  Core regulator responders with their own latencies, silent
+(rails bench)      ``CORE_RAIL_EN = 1``   or late. Both invariant parts per core in every cycle on the
+                                          ports and on the plants, with the regulators at their worst
+                                          point of a slew, and under both groups once a core meets them
+                                          during an adoption. The six rules at every new request against
+                                          the cycle that decided it, so the order rail, core regulator,
+                                          ratio going up and the reverse going down. Rail, core
+                                          regulator and clock timeouts with their windows, VREG_STATUS,
+                                          a frozen core beside cores that carry on, adoption with a
+                                          HEADROOM change and with a timed-out core regulator, the five
+                                          resynchronization steps with two handshakes each, the plants
+                                          legal under the group of before a reset up to the ratio step,
+                                          targets and the rail floor. 2, 4 and 16 cores.
 ``test-func-eval`` ``mvp_func_eval``      All 65,536 inputs of 2^x and 1/x against double precision,
                                           fixed latency, order and tags, with both clients colliding.
 ``test-alloc``     ``mvp_budget_alloc``   Every output against the control model with the real

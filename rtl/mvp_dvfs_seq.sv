@@ -84,7 +84,9 @@ module mvp_dvfs_seq
     BootRailSafe = 3'd1,
     BootCores    = 3'd2,
     BootRail     = 3'd3,
-    BootRun      = 3'd4
+    BootRun      = 3'd4,
+    BootVregSafe = 3'd5,
+    BootVregBoot = 3'd6
   } boot_state_e;
 
   if ((NUM_CORES < 2) || (NUM_CORES > MaxCores)) begin : g_num_cores_check
@@ -92,6 +94,32 @@ module mvp_dvfs_seq
   end
 
   localparam boot_count_t BootCountDone = boot_count_t'(BootHandshakes);
+
+  // Order of the boot steps, and 7 for a code that is never reached
+  typedef logic [2:0] boot_rank_t;
+
+  // verilog_format: off
+  localparam boot_rank_t RankVregSafe = 3'd2;
+  localparam boot_rank_t RankCores    = 3'd3;
+  localparam boot_rank_t RankVregBoot = 3'd4;
+  localparam boot_rank_t RankRun      = 3'd6;
+  // verilog_format: on
+
+  function automatic boot_rank_t rank_of(input boot_state_e state);
+    unique case (state)
+      BootWaitIdle: return 3'd0;
+      BootRailSafe: return 3'd1;
+      BootVregSafe: return RankVregSafe;
+      BootCores:    return RankCores;
+      BootVregBoot: return RankVregBoot;
+      BootRail:     return 3'd5;
+      BootRun:      return RankRun;
+      default:      return 3'd7;
+    endcase
+  endfunction
+
+  // Rail boot code, raised by HEADROOM with per-core rails
+  localparam vcode_t RailBootVcode = boot_rail_vcode(CORE_RAIL_EN);
 
   // Position of the highest set bit
   function automatic tick_shift_t top_bit(input timer_t value);
@@ -131,6 +159,7 @@ module mvp_dvfs_seq
   logic        [NUM_CORES-1:0] core_boot_issue;
   logic        [NUM_CORES-1:0] core_fit;
   logic        [NUM_CORES-1:0] core_capped;
+  logic        [NUM_CORES-1:0] core_capped_worst;
   logic        [NUM_CORES-1:0] core_counting;
   logic        [NUM_CORES-1:0] core_expired;
   logic        [NUM_CORES-1:0] core_boot_done;
@@ -156,6 +185,19 @@ module mvp_dvfs_seq
   logic                        rail_clk;
   logic                        reg_timeout_q;
 
+  // Core regulators, all zero without per-core rails
+  logic        [NUM_CORES-1:0] vreg_idle;
+  logic        [NUM_CORES-1:0] vreg_boot_done;
+  logic        [NUM_CORES-1:0] vreg_rise_ok;
+  logic        [NUM_CORES-1:0] vreg_adopt_free;
+  logic        [NUM_CORES-1:0] vreg_adopt_ready;
+  logic                        vreg_rail_target_ok;
+  logic                        vreg_rail_fit;
+  vcode_t                      vreg_rail_target;
+  vcode_t                      vreg_held_floor;
+  logic                        vreg_boot_restart;
+  vcode_t                      rail_goal;
+
   // ==========================================================================
   // Table limits
   // ==========================================================================
@@ -178,7 +220,9 @@ module mvp_dvfs_seq
   vcode_t                      rail_target_q;
   ratio_t                      top_q;
 
-  mvp_dvfs_table u_table (
+  mvp_dvfs_table #(
+      .CORE_RAIL_EN(CORE_RAIL_EN)
+  ) u_table (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .vf_active_i   (vf_active_i),
@@ -271,16 +315,22 @@ module mvp_dvfs_seq
 
   always_comb begin
     for (int core = 0; core < NUM_CORES; core++) begin
-      core_idle[core] = !ratio_req_q[core] && !ratio_ack_i[core];
+      core_idle[core]  = !ratio_req_q[core] && !ratio_ack_i[core];
       core_acked[core] = ratio_req_q[core] && ratio_ack_i[core];
 
       // Rule 1, and the caps while adopting
       core_lower[core] = act && core_idle[core] && (goal_q[core] < core_ack_q[core]);
 
-      // Rule 3, held in the cycle of a rail decrease
-      core_raise[core] = act && core_idle[core] && !adopting_q && !fault_hold &&
-          !rail_lower_pending && !rail_lower && ack_valid &&
-          (goal_q[core] > core_ack_q[core]) && (goal_q[core] <= ack_top);
+      // Rule 3, held in the cycle of a rail decrease. With per-core rails
+      // the ratio is checked against its own core code instead.
+      if (CORE_RAIL_EN) begin
+        core_raise[core] = act && core_idle[core] && !adopting_q && !fault_hold &&
+            (goal_q[core] > core_ack_q[core]) && vreg_rise_ok[core];
+      end else begin
+        core_raise[core] = act && core_idle[core] && !adopting_q && !fault_hold &&
+            !rail_lower_pending && !rail_lower && ack_valid &&
+            (goal_q[core] > core_ack_q[core]) && (goal_q[core] <= ack_top);
+      end
 
       core_boot_issue[core] = (boot_state_q == BootCores) && core_idle[core] &&
           !core_boot_done[core];
@@ -291,16 +341,38 @@ module mvp_dvfs_seq
           (goal_q[core] <= pend_top);
 
       core_capped[core] = core_idle[core] && (core_ack_q[core] <= cap);
+
+      // A timed-out clock handshake is taken at its higher ratio
+      core_capped_worst[core] = (core_idle[core] || timed_out_q[core]) &&
+          (core_ack_q[core] <= cap) && (ratio_q[core] <= cap);
     end
   end
 
   // Rule 2. The decrease is decided in one cycle on the highest ratio legal
   // at exactly the code it requests.
-  assign pend_search = boot_done && settled && !adopting_q && (rail_target_q < rail_ack_q);
+  assign pend_search = !CORE_RAIL_EN && boot_done && settled && !adopting_q &&
+      (rail_target_q < rail_ack_q);
 
-  assign rail_raise = act && !fault_hold && rail_idle && (rail_target_q > rail_ack_q);
-  assign rail_lower = act && !fault_hold && !adopting_q && rail_idle &&
-      (rail_target_q < rail_ack_q) && pend_valid && (&core_fit) && !(|timed_out_q);
+  // With per-core rails the rail follows the core codes, and a decrease
+  // needs every core's higher code plus HEADROOM under the new code
+  if (CORE_RAIL_EN) begin : g_rail_rules
+    // The rail-wide ratio checks serve the shared rail only
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic unused_checks;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    assign unused_checks = pend_valid ^ (|core_fit) ^ (|core_capped);
+    assign rail_goal = vreg_rail_target;
+    assign rail_raise = act && !fault_hold && rail_idle && vreg_rail_target_ok &&
+        (vreg_rail_target > rail_ack_q);
+    assign rail_lower = act && !fault_hold && !adopting_q && rail_idle && vreg_rail_target_ok &&
+        (vreg_rail_target < rail_ack_q) && vreg_rail_fit;
+  end else begin : g_rail_rules
+    assign rail_goal = rail_target_q;
+    assign rail_raise = act && !fault_hold && rail_idle && (rail_target_q > rail_ack_q);
+    assign rail_lower = act && !fault_hold && !adopting_q && rail_idle &&
+        (rail_target_q < rail_ack_q) && pend_valid && (&core_fit) && !(|timed_out_q);
+  end
 
   assign rail_boot_step = (boot_state_q == BootRailSafe) || (boot_state_q == BootRail);
   assign rail_boot_issue = rail_boot_step && rail_idle && !fault_hold &&
@@ -434,7 +506,7 @@ module mvp_dvfs_seq
   assign rail_expired = rail_req_q && !rail_ack_i && !rail_reported_q && (reg_timeout_i != '0) &&
       ({1'b0, rail_timer_q} + (TimerW + 1)'(1) >= {1'b0, reg_timeout_i});
 
-  assign rail_boot_restart = (boot_state_q == BootRailSafe) && (boot_state_d == BootCores);
+  assign rail_boot_restart = (boot_state_q == BootRailSafe) && (boot_state_d != BootRailSafe);
   assign rail_en = rail_boot_issue || rail_raise || rail_lower || rail_acked ||
       (rail_req_q && !rail_reported_q) || rail_boot_restart;
 
@@ -447,8 +519,8 @@ module mvp_dvfs_seq
 
   always_ff @(posedge rail_clk or negedge rst_ni) begin
     if (!rst_ni) begin
-      rail_ack_q      <= BootVcode;
-      rail_code_q     <= BootVcode;
+      rail_ack_q      <= RailBootVcode;
+      rail_code_q     <= RailBootVcode;
       rail_req_q      <= 1'b0;
       rail_timer_q    <= '0;
       rail_reported_q <= 1'b0;
@@ -457,12 +529,12 @@ module mvp_dvfs_seq
       // Issue
       if (rail_boot_issue) begin
         rail_req_q      <= 1'b1;
-        rail_code_q     <= (boot_state_q == BootRailSafe) ? VmaxReset : BootVcode;
+        rail_code_q     <= (boot_state_q == BootRailSafe) ? VmaxReset : RailBootVcode;
         rail_timer_q    <= '0;
         rail_reported_q <= 1'b0;
       end else if (rail_raise || rail_lower) begin
         rail_req_q      <= 1'b1;
-        rail_code_q     <= rail_target_q;
+        rail_code_q     <= rail_goal;
         rail_timer_q    <= '0;
         rail_reported_q <= 1'b0;
       end
@@ -499,6 +571,134 @@ module mvp_dvfs_seq
   end
 
   // ==========================================================================
+  // Core regulators
+  // ==========================================================================
+  if (CORE_RAIL_EN) begin : g_vreg
+    logic boot_safe;
+    logic boot_final;
+
+    assign boot_safe  = boot_state_q == BootVregSafe;
+    assign boot_final = boot_state_q == BootVregBoot;
+
+    mvp_dvfs_vreg #(
+        .NUM_CORES(NUM_CORES)
+    ) u_vreg (
+        .clk_i               (clk_i),
+        .rst_ni              (rst_ni),
+        .vf_active_i         (vf_active_i),
+        .vf_shadow_i         (vf_shadow_i),
+        .adopting_i          (adopting_q),
+        .table_change_i      (adopt_start || vf_adopt_q),
+        .act_i               (act),
+        .fault_hold_i        (fault_hold),
+        .core_timeout_i      (core_timeout_i),
+        .core_fault_i        (core_fault_i),
+        .boot_safe_i         (boot_safe),
+        .boot_final_i        (boot_final),
+        .boot_restart_i      (vreg_boot_restart),
+        .goal_i              (goal_q),
+        .ratio_ack_i         (core_ack_q),
+        .ratio_req_i         (ratio_q),
+        .clk_timed_out_i     (timed_out_q),
+        .rail_ack_i          (rail_ack_q),
+        .rail_lower_pending_i(rail_lower_pending),
+        .rail_lower_i        (rail_lower),
+        .core_vack_i         (core_vack_i),
+        .core_vcode_o        (core_vcode_o),
+        .core_vreq_o         (core_vreq_o),
+        .core_timeout_o      (core_timeout_o),
+        .core_vreg_status_o  (core_vreg_status_o),
+        .idle_o              (vreg_idle),
+        .boot_done_o         (vreg_boot_done),
+        .ratio_rise_ok_o     (vreg_rise_ok),
+        .adopt_free_o        (vreg_adopt_free),
+        .adopt_ready_o       (vreg_adopt_ready),
+        .rail_target_o       (vreg_rail_target),
+        .rail_target_ok_o    (vreg_rail_target_ok),
+        .rail_fit_o          (vreg_rail_fit),
+        .held_floor_o        (vreg_held_floor)
+    );
+  end else begin : g_vreg
+    // Inputs of the core regulators are ignored without per-core rails
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [NUM_CORES-1:0] unused_vreg;
+    logic [         15:0] unused_timeout;
+
+    logic                 unused_rules;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    assign unused_vreg         = core_vack_i ^ core_fault_i ^ core_capped_worst ^ vreg_adopt_free
+        ^ vreg_adopt_ready;
+    assign unused_timeout = core_timeout_i;
+    assign unused_rules        = vreg_rail_target_ok ^ vreg_rail_fit ^ (|vreg_rail_target) ^
+        vreg_boot_restart ^ (|vreg_held_floor);
+    assign core_vcode_o = '0;
+    assign core_vreq_o = '0;
+    assign core_timeout_o = '0;
+    assign core_vreg_status_o = '0;
+    assign vreg_idle = '1;
+    assign vreg_boot_done = '1;
+    assign vreg_rise_ok = '0;
+    assign vreg_adopt_free = '1;
+    assign vreg_adopt_ready = '1;
+    assign vreg_rail_target = '0;
+    assign vreg_rail_target_ok = 1'b0;
+    assign vreg_rail_fit = 1'b0;
+    assign vreg_held_floor = '0;
+  end
+
+  // ==========================================================================
+  // Rail floor
+  // ==========================================================================
+  // The lowest rail code the sequencer can reach now. HEADROOM reads zero
+  // without per-core rails.
+  localparam int unsigned FloorW = VcodeW + 2;
+  localparam vcode_t VmaxMax = '1;
+
+  typedef logic [FloorW-1:0] floor_t;
+
+  vcode_t floor_headroom;
+  floor_t floor_min;
+  vcode_t floor_base;
+  vcode_t floor_d;
+  vcode_t floor_q;
+  logic   floor_clk;
+
+  assign floor_headroom = CORE_RAIL_EN ? vf_active_i.headroom : '0;
+  assign floor_min = floor_t'(vf_active_i.codes[vf_active_i.ratio_min]) +
+      floor_t'(vf_active_i.guard) + floor_t'(floor_headroom);
+
+  always_comb begin
+    floor_base = (floor_min > floor_t'(VmaxMax)) ? VmaxMax : floor_min[VcodeW-1:0];
+    if (reg_fault_i && (rail_ack_q > floor_base)) begin
+      floor_base = rail_ack_q;
+    end
+  end
+
+  if (CORE_RAIL_EN) begin : g_floor_held
+    assign floor_d = (vreg_held_floor > floor_base) ? vreg_held_floor : floor_base;
+  end else begin : g_floor_held
+    assign floor_d = floor_base;
+  end
+
+  mvp_clock_gate u_floor_gate (
+      .clk_i    (clk_i),
+      .en_i     (floor_d != floor_q),
+      .test_en_i(1'b0),
+      .clk_o    (floor_clk)
+  );
+
+  always_ff @(posedge floor_clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      floor_q <= RailBootVcode;
+    end else begin
+      floor_q <= floor_d;
+    end
+  end
+
+  assign rail_floor_o = floor_q;
+
+  // ==========================================================================
   // Resynchronization and adoption
   // ==========================================================================
   // Rail to the reset VMAX, every core to the boot ratio, then the rail to the
@@ -507,17 +707,27 @@ module mvp_dvfs_seq
     boot_state_d = boot_state_q;
     unique case (boot_state_q)
       BootWaitIdle: begin
-        if (!(|ratio_ack_i) && !rail_ack_i) begin
+        if (!(|ratio_ack_i) && !rail_ack_i && !(CORE_RAIL_EN && (|core_vack_i))) begin
           boot_state_d = BootRailSafe;
         end
       end
       BootRailSafe: begin
         if (rail_idle && (rail_boot_q == BootCountDone)) begin
+          boot_state_d = CORE_RAIL_EN ? BootVregSafe : BootCores;
+        end
+      end
+      BootVregSafe: begin
+        if ((&vreg_idle) && (&vreg_boot_done)) begin
           boot_state_d = BootCores;
         end
       end
       BootCores: begin
         if ((&core_idle) && (&core_boot_done)) begin
+          boot_state_d = CORE_RAIL_EN ? BootVregBoot : BootRail;
+        end
+      end
+      BootVregBoot: begin
+        if ((&vreg_idle) && (&vreg_boot_done)) begin
           boot_state_d = BootRail;
         end
       end
@@ -530,11 +740,24 @@ module mvp_dvfs_seq
     endcase
   end
 
-  assign adopt_start = boundary_i && vf_pending_i && boot_done && !adopting_q && !vf_adopt_q &&
-      (&core_idle) && rail_idle;
+  assign vreg_boot_restart = (boot_state_q == BootVregSafe) && (boot_state_d != BootVregSafe);
 
-  assign adopt_done = adopting_q && settled && !vf_adopt_q && (&core_capped) && rail_idle &&
-      (rail_ack_q >= rail_target_q);
+  // With per-core rails an adoption does not wait on a timed-out handshake,
+  // and switches once every core is legal under both groups
+  if (CORE_RAIL_EN) begin : g_adopt_rules
+    assign adopt_start = boundary_i && vf_pending_i && boot_done && !adopting_q && !vf_adopt_q &&
+        (&(core_idle | timed_out_q)) && (&vreg_adopt_free) && rail_idle;
+
+    assign adopt_done = adopting_q && settled && !vf_adopt_q && (&core_capped_worst) &&
+        (&vreg_adopt_ready) && rail_idle && vreg_rail_target_ok &&
+        (rail_ack_q >= vreg_rail_target);
+  end else begin : g_adopt_rules
+    assign adopt_start = boundary_i && vf_pending_i && boot_done && !adopting_q && !vf_adopt_q &&
+        (&core_idle) && rail_idle;
+
+    assign adopt_done = adopting_q && settled && !vf_adopt_q && (&core_capped) && rail_idle &&
+        (rail_ack_q >= rail_target_q);
+  end
 
   always_comb begin
     adopting_d = adopting_q;
@@ -575,7 +798,7 @@ module mvp_dvfs_seq
   assign rail_status_o = '{
           ack: rail_ack_q,
           req: rail_code_q,
-          target: rail_target_q,
+          target: rail_goal,
           pending: rail_req_q,
           boot_done: boot_done,
           adopting: adopting_q
@@ -713,6 +936,9 @@ module mvp_dvfs_seq
   logic                       adopt_target_covers;
   logic                       target_floor;
 
+  boot_rank_t                 boot_rank;
+
+  assign boot_rank        = rank_of(boot_state_q);
   assign rail_ack_wide    = {1'b0, rail_ack_q};
   assign rail_code_wide   = {1'b0, rail_code_q};
   assign rail_target_wide = {1'b0, rail_target_q};
@@ -730,10 +956,10 @@ module mvp_dvfs_seq
     // Boot handshake count and boot ratio
     assign core_boot_state[core] = (g_core[core].boot_q <= BootCountDone)
         && ((boot_state_q != BootCores) || !ratio_req_q[core] || !core_boot_done[core])
-        && ((boot_state_q > BootCores) || !ratio_req_q[core] || (ratio_q[core] == BootRatio))
+        && ((boot_rank > RankCores) || !ratio_req_q[core] || (ratio_q[core] == BootRatio))
         && (boot_done || (core_ack_q[core] == BootRatio && ratio_q[core] == BootRatio))
-        && ((boot_state_q >= BootCores) || (!ratio_req_q[core] && g_core[core].boot_q == '0))
-        && ((boot_state_q <= BootCores) || (core_boot_done[core]
+        && ((boot_rank >= RankCores) || (!ratio_req_q[core] && g_core[core].boot_q == '0))
+        && ((boot_rank <= RankCores) || (core_boot_done[core]
             && (boot_done || !ratio_req_q[core])));
 
     // Acknowledged ratio legal at the acknowledged rail code
@@ -751,12 +977,14 @@ module mvp_dvfs_seq
     // While adopting, cores are only lowered, and once the cap is found the
     // highest ratio covers every core
     assign adopt_lowers_only[core] = !adopting_q || !ratio_req_q[core]
-        || (ratio_q[core] <= core_ack_q[core]);
-    assign adopt_top_covers[core] = !(adopting_q && cap_valid) || (top_q >= core_ack_q[core]);
+        || (ratio_q[core] <= core_ack_q[core]) || (CORE_RAIL_EN && timed_out_q[core]);
+    assign adopt_top_covers[core] = CORE_RAIL_EN || !(adopting_q && cap_valid)
+        || (top_q >= core_ack_q[core]);
 
     // At the adoption every acknowledged ratio is legal under the new group
+    // With per-core rails a timed-out clock request may still be up
     assign adopt_new_legal[core] = !vf_adopt_q
-        || (!ratio_req_q[core] && (ack_need_shadow[core] <= rail_ack_wide));
+        || ((CORE_RAIL_EN || !ratio_req_q[core]) && (ack_need_shadow[core] <= rail_ack_wide));
   end
 
   assign rail_consistent = (rail_req_q || (rail_code_q == rail_ack_q))
@@ -764,15 +992,15 @@ module mvp_dvfs_seq
       && ((stage_valid_q & (stage_valid_q + TargetStages'(1))) == '0);
 
   // Boot steps: the rail at the reset VMAX, the cores, then the boot code
-  assign boot_consistent = (boot_state_q <= BootRun)
+  assign boot_consistent = (boot_rank <= RankRun)
       && ((boot_state_q != BootWaitIdle) || (!rail_req_q && rail_boot_q == '0
-          && rail_ack_q == BootVcode))
+          && rail_ack_q == RailBootVcode))
       && ((boot_state_q != BootRailSafe) || ((!rail_req_q || rail_code_q == VmaxReset)
-          && (rail_boot_q == '0 ? rail_ack_q == BootVcode : rail_ack_q == VmaxReset)))
-      && ((boot_state_q != BootCores) || (!rail_req_q && rail_boot_q == '0
-          && rail_ack_q == VmaxReset))
-      && ((boot_state_q != BootRail) || ((!rail_req_q || rail_code_q == BootVcode)
-          && (rail_boot_q == '0 ? rail_ack_q == VmaxReset : rail_ack_q == BootVcode)))
+          && (rail_boot_q == '0 ? rail_ack_q == RailBootVcode : rail_ack_q == VmaxReset)))
+      && ((boot_rank < RankVregSafe) || (boot_rank > RankVregBoot) || (!rail_req_q
+          && rail_boot_q == '0 && rail_ack_q == VmaxReset))
+      && ((boot_state_q != BootRail) || ((!rail_req_q || rail_code_q == RailBootVcode)
+          && (rail_boot_q == '0 ? rail_ack_q == VmaxReset : rail_ack_q == RailBootVcode)))
       && ((boot_state_q != BootRun) || (rail_boot_q == BootCountDone))
       && (!rail_boot_step || !rail_req_q || (rail_boot_q != BootCountDone))
       && (boot_done || (!adopting_q && !vf_adopt_q));
@@ -788,7 +1016,7 @@ module mvp_dvfs_seq
   assign capped_top = (top_q > cap) ? cap : top_q;
   assign capped_top_need = code_need(vf_active_i.codes, vf_active_i.guard, capped_top);
   assign capped_top_need_shadow = code_need(vf_shadow_i.codes, vf_shadow_i.guard, capped_top);
-  assign adopt_target_covers = !(adopting_q && cap_valid && stage_valid_q[0])
+  assign adopt_target_covers = CORE_RAIL_EN || !(adopting_q && cap_valid && stage_valid_q[0])
       || ((capped_top_need <= rail_target_wide) && (capped_top_need_shadow <= rail_target_wide));
 
   // The rail target is never below the need of ratio 0
@@ -876,13 +1104,5 @@ module mvp_dvfs_seq
   `MVP_COVER(c_resync_done, boot_done && !$past(boot_done), clk_i, rst_ni)
 `endif
 
-  // ==========================================================================
-  // Core regulators, not yet built
-  // ==========================================================================
-  assign core_vcode_o       = '0;
-  assign core_vreq_o        = '0;
-  assign core_timeout_o     = '0;
-  assign core_vreg_status_o = '0;
-  assign rail_floor_o       = '0;
 
 endmodule

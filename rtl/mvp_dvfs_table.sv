@@ -4,7 +4,9 @@
 
 module mvp_dvfs_table
   import mvp_pkg::*;
-(
+#(
+    parameter bit CORE_RAIL_EN = 1'b1
+) (
     input  logic      clk_i,
     /* verilator lint_off SYNCASYNCNET */
     // The assertion disable clauses read rst_ni, which Verilator counts as a
@@ -109,6 +111,20 @@ module mvp_dvfs_table
 
   assign vmax_low = (vf_shadow_i.vmax < vf_active_i.vmax) ? vf_shadow_i.vmax : vf_active_i.vmax;
 
+  // With per-core rails RMAX and the cap leave HEADROOM under VMAX, the
+  // larger of the two for the cap. The commit check keeps both keys from
+  // going below zero.
+  vcode_t headroom_active;
+  vcode_t headroom_high;
+  vcode_t rmax_key;
+  vcode_t cap_key;
+
+  assign headroom_active = CORE_RAIL_EN ? vf_active_i.headroom : '0;
+  assign headroom_high = (CORE_RAIL_EN && (vf_shadow_i.headroom > headroom_active)) ?
+      vf_shadow_i.headroom : headroom_active;
+  assign rmax_key = (vf_active_i.vmax > headroom_active) ? vf_active_i.vmax - headroom_active : '0;
+  assign cap_key = (vmax_low > headroom_high) ? vmax_low - headroom_high : '0;
+
   assign ack_valid_o = ack_done_q && (ack_key_q == rail_ack_i);
   assign pend_valid_o = pend_done_q && (pend_key_q == rail_target_i);
 
@@ -126,10 +142,10 @@ module mvp_dvfs_table
     key_d    = rail_target_i;
     if (need_rmax) begin
       client_d = SearchRmax;
-      key_d    = vf_active_i.vmax;
+      key_d    = rmax_key;
     end else if (need_cap) begin
       client_d = SearchCap;
-      key_d    = vmax_low;
+      key_d    = cap_key;
     end else if (need_ack) begin
       client_d = SearchAck;
       key_d    = rail_ack_i;
@@ -303,8 +319,8 @@ module mvp_dvfs_table
   ratio_t cap_shadow;
   ratio_t cap_expected;
 
-  assign cap_active   = top_of(vf_active_i.codes, vf_active_i.guard, vmax_low);
-  assign cap_shadow   = top_of(vf_shadow_i.codes, vf_shadow_i.guard, vmax_low);
+  assign cap_active   = top_of(vf_active_i.codes, vf_active_i.guard, cap_key);
+  assign cap_shadow   = top_of(vf_shadow_i.codes, vf_shadow_i.guard, cap_key);
   assign cap_expected = (cap_active < cap_shadow) ? cap_active : cap_shadow;
 
   // The search relies on non-decreasing tables
@@ -314,9 +330,9 @@ module mvp_dvfs_table
   // Every valid result is the highest legal ratio for its key, and ratio 0
   // is legal there
   `MVP_ASSERT(a_rmax_exact, rmax_valid_o |-> (rmax_o == top_of(
-                            vf_active_i.codes, vf_active_i.guard, vf_active_i.vmax)) && (need_of(
-                            vf_active_i.codes, vf_active_i.guard, '0) <= need_t'(vf_active_i.vmax)),
-              clk_i, rst_ni)
+                            vf_active_i.codes, vf_active_i.guard, rmax_key)) && (need_of(
+                            vf_active_i.codes, vf_active_i.guard, '0) <= need_t'(rmax_key)), clk_i,
+              rst_ni)
   `MVP_ASSERT(a_ack_exact, ack_valid_o |-> (ack_top_o == top_of(
                            vf_active_i.codes, vf_active_i.guard, rail_ack_i)) && (need_of(
                            vf_active_i.codes, vf_active_i.guard, '0) <= need_t'(rail_ack_i)),
@@ -329,8 +345,8 @@ module mvp_dvfs_table
   // The register file refuses a group in which no ratio fits both tables
   // under the lower VMAX, so the cap always has a legal ratio 0
   `MVP_ASSERT(a_cap_ratio_zero, adopting_i |-> (need_of(vf_active_i.codes, vf_active_i.guard, '0
-                                ) <= need_t'(vmax_low)) && (need_of(
-                                vf_shadow_i.codes, vf_shadow_i.guard, '0) <= need_t'(vmax_low)),
+                                ) <= need_t'(cap_key)) && (need_of(
+                                vf_shadow_i.codes, vf_shadow_i.guard, '0) <= need_t'(cap_key)),
               clk_i, rst_ni)
   `MVP_ASSERT(a_cap_exact, adopting_i && cap_valid_o |-> (cap_o == cap_expected), clk_i, rst_ni)
 `endif
@@ -359,11 +375,11 @@ module mvp_dvfs_table
 
   assign index_fits = fits_key(vf_active_i.codes, vf_active_i.guard, index_q, key_q);
   assign index_fits_shadow = fits_key(vf_shadow_i.codes, vf_shadow_i.guard, index_q, key_q);
-  assign rmax_fits = fits_key(vf_active_i.codes, vf_active_i.guard, rmax_q, vf_active_i.vmax);
+  assign rmax_fits = fits_key(vf_active_i.codes, vf_active_i.guard, rmax_q, rmax_key);
   assign ack_fits = fits_key(vf_active_i.codes, vf_active_i.guard, ack_top_q, ack_key_q);
   assign pend_fits = fits_key(vf_active_i.codes, vf_active_i.guard, pend_top_q, pend_key_q);
-  assign cap_fits = fits_key(vf_active_i.codes, vf_active_i.guard, cap_q, vmax_low);
-  assign cap_fits_shadow = fits_key(vf_shadow_i.codes, vf_shadow_i.guard, cap_q, vmax_low);
+  assign cap_fits = fits_key(vf_active_i.codes, vf_active_i.guard, cap_q, cap_key);
+  assign cap_fits_shadow = fits_key(vf_shadow_i.codes, vf_shadow_i.guard, cap_q, cap_key);
 
   // Every partial result fits its key, under both tables for the cap
   assign search_sound = !busy_q || (index_fits && ((client_q != SearchCap) || index_fits_shadow));
@@ -375,8 +391,8 @@ module mvp_dvfs_table
   // One step bit at a time, and the RMAX and cap searches run on the VMAX
   // they started with, the cap search only while adopting
   assign key_held = !busy_q || (((step_q & (step_q - ratio_t'(1))) == '0) && (step_q != '0)
-      && ((client_q != SearchRmax) || (!rmax_done_q && (key_q == vf_active_i.vmax)))
-      && ((client_q != SearchCap) || (adopting_i && !cap_done_q && (key_q == vmax_low))));
+      && ((client_q != SearchRmax) || (!rmax_done_q && (key_q == rmax_key)))
+      && ((client_q != SearchCap) || (adopting_i && !cap_done_q && (key_q == cap_key))));
 
   `MVP_ASSERT(a_search_sound, search_sound, clk_i, rst_ni)
   `MVP_ASSERT(a_results_sound, results_sound, clk_i, rst_ni)

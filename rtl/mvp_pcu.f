@@ -15,6 +15,8 @@ ${MVP_ROOT}/rtl/mvp_droop_det.sv
 ${MVP_ROOT}/rtl/mvp_throttle_arb.sv
 ${MVP_ROOT}/rtl/mvp_dvfs_table.sv
 ${MVP_ROOT}/rtl/mvp_dvfs_targets.sv
+${MVP_ROOT}/rtl/mvp_dvfs_codes.sv
+${MVP_ROOT}/rtl/mvp_dvfs_vreg.sv
 ${MVP_ROOT}/rtl/mvp_dvfs_seq.sv
 ${MVP_ROOT}/rtl/mvp_func_eval_table.sv
 ${MVP_ROOT}/rtl/mvp_func_eval.sv

@@ -8,6 +8,8 @@ DVFS_SEQ_SRCS  := $(MVP_ROOT)/rtl/mvp_pkg.sv \
                   $(MVP_ROOT)/rtl/mvp_clock_gate.sv \
                   $(MVP_ROOT)/rtl/mvp_dvfs_table.sv \
                   $(MVP_ROOT)/rtl/mvp_dvfs_targets.sv \
+                  $(MVP_ROOT)/rtl/mvp_dvfs_codes.sv \
+                  $(MVP_ROOT)/rtl/mvp_dvfs_vreg.sv \
                   $(MVP_ROOT)/rtl/mvp_dvfs_seq.sv \
                   $(MVP_ROOT)/dv/dvfs_seq/tb_dvfs_responder.sv \
                   $(MVP_ROOT)/dv/dvfs_seq/tb_dvfs_seq.sv

@@ -1,0 +1,452 @@
+// ============================================================================
+// mvp_dvfs_vreg.sv : core regulator handshakes and rail target
+// ============================================================================
+
+module mvp_dvfs_vreg
+  import mvp_pkg::*;
+#(
+    parameter int unsigned NUM_CORES = 16
+) (
+    input  logic                       clk_i,
+    /* verilator lint_off SYNCASYNCNET */
+    // The assertion disable clauses read rst_ni, which Verilator counts as a
+    // synchronous use beside the asynchronous flop resets
+    input  logic                       rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+    input  vf_group_t                  vf_active_i,
+    input  vf_group_t                  vf_shadow_i,
+    input  logic                       adopting_i,
+    input  logic                       table_change_i,
+    input  logic                       act_i,
+    input  logic                       fault_hold_i,
+    input  logic       [         15:0] core_timeout_i,
+    input  logic       [NUM_CORES-1:0] core_fault_i,
+    input  logic                       boot_safe_i,
+    input  logic                       boot_final_i,
+    input  logic                       boot_restart_i,
+    input  ratio_t     [NUM_CORES-1:0] goal_i,
+    input  ratio_t     [NUM_CORES-1:0] ratio_ack_i,
+    input  ratio_t     [NUM_CORES-1:0] ratio_req_i,
+    input  logic       [NUM_CORES-1:0] clk_timed_out_i,
+    input  vcode_t                     rail_ack_i,
+    input  logic                       rail_lower_pending_i,
+    input  logic                       rail_lower_i,
+    input  logic       [NUM_CORES-1:0] core_vack_i,
+    output vcode_t     [NUM_CORES-1:0] core_vcode_o,
+    output logic       [NUM_CORES-1:0] core_vreq_o,
+    output logic       [NUM_CORES-1:0] core_timeout_o,
+    output core_vreg_t [NUM_CORES-1:0] core_vreg_status_o,
+    output logic       [NUM_CORES-1:0] idle_o,
+    output logic       [NUM_CORES-1:0] boot_done_o,
+    output logic       [NUM_CORES-1:0] ratio_rise_ok_o,
+    output logic       [NUM_CORES-1:0] adopt_free_o,
+    output logic       [NUM_CORES-1:0] adopt_ready_o,
+    output vcode_t                     rail_target_o,
+    output logic                       rail_target_ok_o,
+    output logic                       rail_fit_o,
+    output vcode_t                     held_floor_o
+);
+
+  `include "mvp_assert.svh"
+
+  // ==========================================================================
+  // Local types and constants
+  // ==========================================================================
+  // verilog_format: off
+  localparam int unsigned TimerW           = 16;
+  localparam int unsigned BootCountW       = 2;
+  localparam int unsigned TickCountW       = 8;
+  localparam int unsigned TickShiftW       = 4;
+  localparam int unsigned TicksPerTimeoutW = 6;
+  localparam int unsigned PrescaleW        = TimerW - TicksPerTimeoutW - 1;
+  localparam int unsigned NeedW            = VcodeW + 1;
+  // verilog_format: on
+
+  // verilog_format: off
+  typedef logic [TimerW-1:0]     timer_t;
+  typedef logic [TickCountW-1:0] tick_count_t;
+  typedef logic [TickShiftW-1:0] tick_shift_t;
+  typedef logic [PrescaleW-1:0]  prescale_t;
+  typedef logic [BootCountW-1:0] boot_count_t;
+  typedef logic [NeedW-1:0]      need_t;
+  // verilog_format: on
+
+  localparam boot_count_t BootCountDone = boot_count_t'(2);
+
+  function automatic tick_shift_t top_bit(input timer_t value);
+    tick_shift_t position;
+    position = '0;
+    for (int bit_pos = 0; bit_pos < TimerW; bit_pos++) begin
+      if (value[bit_pos]) begin
+        position = tick_shift_t'(bit_pos);
+      end
+    end
+    return position;
+  endfunction
+
+  function automatic vcode_t vcode_max(input vcode_t a, input vcode_t b);
+    return (a > b) ? a : b;
+  endfunction
+
+  function automatic vcode_t vcode_min(input vcode_t a, input vcode_t b);
+    return (a < b) ? a : b;
+  endfunction
+
+  // ==========================================================================
+  // Headroom and limits
+  // ==========================================================================
+  // While adopting every test takes the larger HEADROOM and the lower VMAX
+  vcode_t headroom;
+  vcode_t vmax_limit;
+
+  assign headroom = (adopting_i && (vf_shadow_i.headroom > vf_active_i.headroom)) ?
+      vf_shadow_i.headroom : vf_active_i.headroom;
+  assign vmax_limit = (adopting_i && (vf_shadow_i.vmax < vf_active_i.vmax)) ? vf_shadow_i.vmax :
+      vf_active_i.vmax;
+
+  // ==========================================================================
+  // Core code targets
+  // ==========================================================================
+  // The highest ratio each core may run at, and the ratio its code target
+  // is looked up for. While adopting no ratio rises, so the code target is
+  // the need of the lower of the goal and the present ratio.
+  ratio_t [NUM_CORES-1:0] frequency;
+  ratio_t [NUM_CORES-1:0] key_ratio;
+  vcode_t [NUM_CORES-1:0] target_code;
+  logic   [NUM_CORES-1:0] target_valid;
+
+  always_comb begin
+    for (int core = 0; core < NUM_CORES; core++) begin
+      frequency[core] = (ratio_req_i[core] > ratio_ack_i[core]) ? ratio_req_i[core] :
+          ratio_ack_i[core];
+      key_ratio[core] = goal_i[core];
+      if (adopting_i && (frequency[core] < goal_i[core])) begin
+        key_ratio[core] = frequency[core];
+      end
+    end
+  end
+
+  mvp_dvfs_codes #(
+      .NUM_CORES(NUM_CORES)
+  ) u_codes (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .vf_active_i   (vf_active_i),
+      .vf_shadow_i   (vf_shadow_i),
+      .adopting_i    (adopting_i),
+      .table_change_i(table_change_i),
+      .key_ratio_i   (key_ratio),
+      .code_o        (target_code),
+      .valid_o       (target_valid)
+  );
+
+
+  // ==========================================================================
+  // Timeout prescaler
+  // ==========================================================================
+  // Counted exactly like the clock timeouts, on a prescaler of its own
+  tick_shift_t                 tick_shift;
+  prescale_t                   tick_mask;
+  tick_count_t                 tick_limit;
+  prescale_t                   prescale_q;
+  logic                        prescale_run;
+  logic                        prescale_clk;
+  logic                        tick;
+
+  logic        [NUM_CORES-1:0] counting;
+
+  always_comb begin
+    tick_shift = top_bit(core_timeout_i);
+    tick_shift = (tick_shift > tick_shift_t'(TicksPerTimeoutW)) ?
+        tick_shift - tick_shift_t'(TicksPerTimeoutW) : '0;
+    tick_mask = ~(prescale_t'('1) << tick_shift);
+    tick_limit = tick_count_t'(({1'b0, core_timeout_i} - (TimerW + 1)'(1) +
+                                (TimerW + 1)'(tick_mask)) >> tick_shift);
+  end
+
+  assign prescale_run = (core_timeout_i != '0) && (|counting);
+  assign tick         = prescale_run && ((prescale_q & tick_mask) == '0);
+
+  mvp_clock_gate u_prescale_gate (
+      .clk_i    (clk_i),
+      .en_i     (prescale_run || (prescale_q != '0)),
+      .test_en_i(1'b0),
+      .clk_o    (prescale_clk)
+  );
+
+  always_ff @(posedge prescale_clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      prescale_q <= '0;
+    end else begin
+      prescale_q <= prescale_run ? prescale_q + prescale_t'(1) : '0;
+    end
+  end
+
+  // ==========================================================================
+  // Core regulator handshakes
+  // ==========================================================================
+  vcode_t [NUM_CORES-1:0] ack_code;
+  vcode_t [NUM_CORES-1:0] req_code;
+  logic   [NUM_CORES-1:0] pending;
+  logic   [NUM_CORES-1:0] timed_out;
+  logic   [NUM_CORES-1:0] expired;
+  logic   [NUM_CORES-1:0] timeout_q;
+  logic   [NUM_CORES-1:0] idle;
+  logic   [NUM_CORES-1:0] acked;
+  logic   [NUM_CORES-1:0] frozen;
+  logic   [NUM_CORES-1:0] held;
+  logic   [NUM_CORES-1:0] raise;
+  logic   [NUM_CORES-1:0] lower;
+  logic   [NUM_CORES-1:0] lower_pending;
+  logic   [NUM_CORES-1:0] boot_issue;
+  logic   [NUM_CORES-1:0] boot_done;
+  vcode_t [NUM_CORES-1:0] code_high;
+  vcode_t [NUM_CORES-1:0] code_low;
+  need_t  [NUM_CORES-1:0] target_room;
+  need_t  [NUM_CORES-1:0] high_room;
+
+  // A timeout pulse freezes the core like the fault bit it sets
+  assign frozen = core_fault_i | timeout_q;
+  assign held   = core_fault_i | clk_timed_out_i;
+
+  always_comb begin
+    for (int core = 0; core < NUM_CORES; core++) begin
+      idle[core] = !pending[core] && !core_vack_i[core];
+      acked[core] = pending[core] && core_vack_i[core];
+      lower_pending[core] = pending[core] && (req_code[core] < ack_code[core]);
+      code_high[core] = pending[core] ? vcode_max(ack_code[core], req_code[core]) : ack_code[core];
+      code_low[core] = pending[core] ? vcode_min(ack_code[core], req_code[core]) : ack_code[core];
+      target_room[core] = need_t'(target_code[core]) + need_t'(headroom);
+      high_room[core] = need_t'(code_high[core]) + need_t'(headroom);
+
+      // Core code increase, under the acknowledged rail with no lower rail
+      // request outstanding or issued
+      raise[core] = act_i && idle[core] && target_valid[core] && !frozen[core] &&
+          !fault_hold_i && (target_code[core] > ack_code[core]) &&
+          (target_room[core] <= need_t'(rail_ack_i)) && !rail_lower_pending_i && !rail_lower_i;
+
+      // Core code decrease, once no ratio of the core is above its goal
+      lower[core] = act_i && idle[core] && target_valid[core] && !frozen[core] &&
+          !clk_timed_out_i[core] && (target_code[core] < ack_code[core]) &&
+          (frequency[core] <= goal_i[core]);
+
+      boot_issue[core] = (boot_safe_i || boot_final_i) && idle[core] && !boot_done[core] &&
+          !frozen[core];
+
+      // Ratio increase at the goal, legal at the acknowledged core code with
+      // no lower core code request outstanding or issued
+      ratio_rise_ok_o[core] = target_valid[core] && !frozen[core] &&
+          (target_code[core] <= ack_code[core]) && !lower_pending[core] && !lower[core];
+
+      // Adoption starts past a timed-out handshake, and switches once the
+      // core is legal under both groups at its worst case
+      adopt_free_o[core] = idle[core] || timed_out[core];
+      adopt_ready_o[core] = adopt_free_o[core] && target_valid[core] &&
+          (frequency[core] <= goal_i[core]) && (code_low[core] >= target_code[core]) &&
+          (high_room[core] <= need_t'(rail_ack_i));
+    end
+  end
+
+  for (genvar core = 0; core < NUM_CORES; core++) begin : g_core
+    vcode_t      ack_q;
+    vcode_t      request_q;
+    logic        pending_q;
+    logic        expired_q;
+    tick_count_t ticks_q;
+    boot_count_t boot_q;
+    logic        issue;
+    logic        core_en;
+    logic        core_clk;
+
+    assign issue           = boot_issue[core] || raise[core] || lower[core];
+    assign counting[core]  = pending_q && !core_vack_i[core] && !expired_q;
+    assign expired[core]   = counting[core] && tick && (ticks_q >= tick_limit);
+    assign boot_done[core] = (boot_q == BootCountDone);
+    assign core_en         = issue || acked[core] || (counting[core] && tick) || boot_restart_i;
+
+    mvp_clock_gate u_gate (
+        .clk_i    (clk_i),
+        .en_i     (core_en),
+        .test_en_i(1'b0),
+        .clk_o    (core_clk)
+    );
+
+    always_ff @(posedge core_clk or negedge rst_ni) begin
+      if (!rst_ni) begin
+        ack_q     <= BootVcode;
+        request_q <= BootVcode;
+        pending_q <= 1'b0;
+        expired_q <= 1'b0;
+        ticks_q   <= '0;
+        boot_q    <= '0;
+      end else begin
+        // Issue
+        if (issue) begin
+          pending_q <= 1'b1;
+          ticks_q   <= '0;
+          if (boot_issue[core]) begin
+            request_q <= boot_safe_i ? ResyncCoreVcode : BootVcode;
+          end else begin
+            request_q <= target_code[core];
+          end
+        end
+
+        // Acknowledge, or a tick while waiting
+        if (acked[core]) begin
+          pending_q <= 1'b0;
+          ack_q     <= request_q;
+          expired_q <= 1'b0;
+          if (boot_safe_i || boot_final_i) begin
+            boot_q <= boot_q + boot_count_t'(1);
+          end
+        end else if (expired[core]) begin
+          expired_q <= 1'b1;
+        end else if (counting[core] && tick) begin
+          ticks_q <= ticks_q + tick_count_t'(1);
+        end
+
+        // Fresh count for the boot code
+        if (boot_restart_i) begin
+          boot_q <= '0;
+        end
+      end
+    end
+
+    assign ack_code[core]  = ack_q;
+    assign req_code[core]  = request_q;
+    assign pending[core]   = pending_q;
+    assign timed_out[core] = expired_q;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      timeout_q <= '0;
+    end else begin
+      timeout_q <= expired;
+    end
+  end
+
+  // ==========================================================================
+  // Rail target
+  // ==========================================================================
+  // The largest core code target plus HEADROOM, raised to the higher code of
+  // every core whose code cannot move, and kept under VMAX. The register
+  // loads only on a change, and decisions skip the cycle after a load, so
+  // they act on a target at most one cycle old.
+  vcode_t [NUM_CORES-1:0] rail_need;
+  vcode_t                 top_code;
+  need_t                  top_room;
+  vcode_t                 rail_target_d;
+  vcode_t                 rail_target_q;
+  logic                   rail_target_load;
+  logic                   rail_target_moved_q;
+  logic                   rail_target_clk;
+  vcode_t                 held_top;
+  need_t                  held_room;
+
+  always_comb begin
+    top_code = '0;
+    held_top = '0;
+    for (int core = 0; core < NUM_CORES; core++) begin
+      rail_need[core] = held[core] ? vcode_max(target_code[core], code_high[core]) :
+          target_code[core];
+      top_code = vcode_max(top_code, rail_need[core]);
+      if (held[core]) begin
+        held_top = vcode_max(held_top, code_high[core]);
+      end
+    end
+    top_room      = need_t'(top_code) + need_t'(headroom);
+    rail_target_d = (top_room > need_t'(vmax_limit)) ? vmax_limit : top_room[VcodeW-1:0];
+  end
+
+  assign rail_target_load = rail_target_d != rail_target_q;
+
+  mvp_clock_gate u_rail_target_gate (
+      .clk_i    (clk_i),
+      .en_i     (rail_target_load),
+      .test_en_i(1'b0),
+      .clk_o    (rail_target_clk)
+  );
+
+  always_ff @(posedge rail_target_clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rail_target_q <= BootRailVcode;
+    end else begin
+      rail_target_q <= rail_target_d;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rail_target_moved_q <= 1'b1;
+    end else begin
+      rail_target_moved_q <= rail_target_load;
+    end
+  end
+
+  // Every core's higher code plus HEADROOM fits under the target
+  logic [NUM_CORES-1:0] fits_target;
+
+  always_comb begin
+    for (int core = 0; core < NUM_CORES; core++) begin
+      fits_target[core] = high_room[core] <= need_t'(rail_target_q);
+    end
+  end
+
+  assign rail_target_o    = rail_target_q;
+  assign rail_target_ok_o = (&target_valid) && !rail_target_moved_q;
+  assign rail_fit_o       = &fits_target;
+
+  // Floor from the cores whose code cannot fall, active HEADROOM
+  assign held_room        = need_t'(held_top) + need_t'(vf_active_i.headroom);
+  assign held_floor_o     = (|held) ? (held_room[VcodeW] ? '1 : held_room[VcodeW-1:0]) : '0;
+
+  // ==========================================================================
+  // Outputs
+  // ==========================================================================
+  assign core_vcode_o     = req_code;
+  assign core_vreq_o      = pending;
+  assign core_timeout_o   = timeout_q;
+  assign idle_o           = idle;
+  assign boot_done_o      = boot_done;
+
+  always_comb begin
+    for (int core = 0; core < NUM_CORES; core++) begin
+      core_vreg_status_o[core] = '{
+          ack: ack_code[core],
+          req: req_code[core],
+          target: target_code[core],
+          pending: pending[core],
+          timed_out: timed_out[core]
+      };
+    end
+  end
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+`ifndef SYNTHESIS
+  for (genvar core = 0; core < NUM_CORES; core++) begin : g_core_assert
+    // Four-phase handshake
+    `MVP_ASSERT(a_vreg_hold,
+                core_vreq_o[core] && !core_vack_i[core] |=> core_vreq_o[core] && $stable(
+                    core_vcode_o[core]
+                ),
+                clk_i, rst_ni)
+    `MVP_ASSERT(a_vreg_drop, core_vreq_o[core] && core_vack_i[core] |=> !core_vreq_o[core], clk_i,
+                rst_ni)
+    `MVP_ASSERT(a_vreg_wait, !core_vreq_o[core] && core_vack_i[core] |=> !core_vreq_o[core], clk_i,
+                rst_ni)
+
+    // No request from a frozen core, and no core code rise under a rail fault
+    `MVP_ASSERT(a_vreg_frozen, frozen[core] && !core_vreq_o[core] |=> !core_vreq_o[core], clk_i,
+                rst_ni)
+    `MVP_ASSERT(a_vreg_fault,
+                fault_hold_i && !core_vreq_o[core] |=>
+                !core_vreq_o[core] || (core_vcode_o[core] < ack_code[core]) || boot_safe_i ||
+                boot_final_i,
+                clk_i, rst_ni)
+  end
+`endif
+
+endmodule

@@ -1104,5 +1104,96 @@ module mvp_dvfs_seq
   `MVP_COVER(c_resync_done, boot_done && !$past(boot_done), clk_i, rst_ni)
 `endif
 
+  // ==========================================================================
+  // Proof invariants, per-core rails
+  // ==========================================================================
+  // Named like the shared-rail ones and kept outside the SYNTHESIS guard for
+  // the proof wrapper. With per-core rails a core's frequency is judged
+  // against its own core code, and the core code plus HEADROOM against the
+  // rail. Codes are widened to nine bits, so no sum wraps. The core
+  // regulators are read through their status, because g_vreg has a twin of
+  // the same name without them that Verilator cannot see past.
+  if (CORE_RAIL_EN) begin : g_rail_proof
+    logic       [NUM_CORES-1:0] vreg_consistent;
+    logic       [NUM_CORES-1:0] vreg_boot_state;
+    logic       [NUM_CORES-1:0] frequency_safe;
+    logic       [NUM_CORES-1:0] headroom_safe;
+    logic       [NUM_CORES-1:0] switch_legal;
+    logic                       rail_bounded;
+    ratio_t     [NUM_CORES-1:0] frequency;
+    vcode_t     [NUM_CORES-1:0] code_low;
+    vcode_t     [NUM_CORES-1:0] code_high;
+    code_need_t [NUM_CORES-1:0] code_need_active;
+    code_need_t [NUM_CORES-1:0] code_need_shadow;
+    vcode_t                     rail_low;
+    code_need_t                 rail_low_wide;
+
+    assign rail_low = rail_lower_pending ? rail_code_q : rail_ack_q;
+    assign rail_low_wide = {1'b0, rail_low};
+
+    // The rail stays at or below the reset VMAX, so every core code does
+    // too, and a code target saturated at 255 never passes a compare
+    assign rail_bounded = (rail_ack_q <= VmaxReset) && (rail_code_q <= VmaxReset)
+        && (vreg_rail_target <= VmaxReset);
+
+    for (genvar core = 0; core < NUM_CORES; core++) begin : g_core
+      vcode_t ack;
+      vcode_t request;
+      logic   pending;
+      logic   boot_count_done;
+
+      assign ack = core_vreg_status_o[core].ack;
+      assign request = core_vreg_status_o[core].req;
+      assign pending = core_vreg_status_o[core].pending;
+      assign boot_count_done = vreg_boot_done[core];
+
+      assign frequency[core] = (ratio_req_q[core] && (ratio_q[core] > core_ack_q[core])) ?
+          ratio_q[core] : core_ack_q[core];
+      assign code_low[core] = (pending && (request < ack)) ? request : ack;
+      assign code_high[core] = (pending && (request > ack)) ? request : ack;
+      assign code_need_active[core] = code_need(
+          vf_active_i.codes, vf_active_i.guard, frequency[core]
+      );
+      assign code_need_shadow[core] = code_need(
+          vf_shadow_i.codes, vf_shadow_i.guard, frequency[core]
+      );
+
+      // An idle core regulator handshake holds its acknowledged code
+      assign vreg_consistent[core] = pending || (request == ack);
+
+      // Codes of each boot step. The handshake count restarts when the safe
+      // step ends.
+      assign vreg_boot_state[core] =
+          ((boot_rank >= RankVregSafe) || (!pending && !boot_count_done && ack == BootVcode
+              && request == BootVcode))
+          && ((boot_state_q != BootVregSafe) || ((!pending || request == ResyncCoreVcode)
+              && (ack == BootVcode || ack == ResyncCoreVcode)
+              && (!boot_count_done || (!pending && ack == ResyncCoreVcode))))
+          && ((boot_state_q != BootCores) || (!pending && !boot_count_done
+              && ack == ResyncCoreVcode))
+          && ((boot_state_q != BootVregBoot) || ((!pending || request == BootVcode)
+              && (ack == ResyncCoreVcode || ack == BootVcode)
+              && (!boot_count_done || (!pending && ack == BootVcode))))
+          && ((boot_rank <= RankVregBoot) || (boot_count_done
+              && (boot_done || (!pending && ack == BootVcode))));
+
+      // Both invariant parts on the sequencer's own state
+      assign frequency_safe[core] = !boot_done || (code_need_active[core] <= {1'b0, code_low[core]});
+      assign headroom_safe[core] = !boot_done
+          || ({1'b0, code_high[core]} + {1'b0, vf_active_i.headroom} <= rail_low_wide);
+
+      // At the switch every core is legal under the new group too
+      assign switch_legal[core] = !vf_adopt_q
+          || ((code_need_shadow[core] <= {1'b0, code_low[core]})
+              && ({1'b0, code_high[core]} + {1'b0, vf_shadow_i.headroom} <= rail_low_wide));
+    end
+
+    `MVP_ASSERT(a_vreg_consistent, &vreg_consistent, clk_i, rst_ni)
+    `MVP_ASSERT(a_vreg_boot_state, &vreg_boot_state, clk_i, rst_ni)
+    `MVP_ASSERT(a_frequency_safe, &frequency_safe, clk_i, rst_ni)
+    `MVP_ASSERT(a_headroom_safe, &headroom_safe, clk_i, rst_ni)
+    `MVP_ASSERT(a_switch_legal, &switch_legal, clk_i, rst_ni)
+    `MVP_ASSERT(a_rail_bounded, rail_bounded, clk_i, rst_ni)
+  end
 
 endmodule

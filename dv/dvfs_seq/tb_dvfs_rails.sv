@@ -22,6 +22,9 @@ module tb_dvfs_rails #(
   localparam int unsigned ErrorLimit     = 20;
   localparam int unsigned DefaultPeriod  = 97;
   localparam int unsigned StableSpan     = 8;
+  // A new group is searched for RMAX and every core's code target looked up
+  // again, one core per cycle, before the targets settle
+  localparam int unsigned TargetSpan     = 2 * NUM_CORES + 24;
   localparam int unsigned SoakRounds     = 300;
   localparam longint      MaxRunCycles   = 6_000_000;
   // verilog_format: on
@@ -406,6 +409,8 @@ module tb_dvfs_rails #(
   int unsigned floor_stable;
   int unsigned floor_model_q;
   int unsigned target_stable;
+  int unsigned rail_target_stable;
+  int unsigned rail_target_q;
 
   // Previous sample, the cycle in which a new request was decided
   logic        p_rail_req;
@@ -434,14 +439,15 @@ module tb_dvfs_rails #(
   endtask
 
   task automatic reset_tracking();
-    tb_rail_ack   = BootRailVcode;
-    step          = StepWaitLow;
-    all_low_seen  = 1'b0;
-    rail_hs       = 0;
-    rail_rq       = 0;
-    armed         = 1'b0;
-    floor_stable  = 0;
-    target_stable = 0;
+    tb_rail_ack        = BootRailVcode;
+    step               = StepWaitLow;
+    all_low_seen       = 1'b0;
+    rail_hs            = 0;
+    rail_rq            = 0;
+    armed              = 1'b0;
+    floor_stable       = 0;
+    target_stable      = 0;
+    rail_target_stable = 0;
     for (int core = 0; core < NUM_CORES; core++) begin
       tb_core_ack[core]  = BootVcode;
       tb_ratio_ack[core] = BootRatio;
@@ -654,7 +660,6 @@ module tb_dvfs_rails #(
       if (code < p_rail_ack) begin
         if (p_adopting) fail("rail lowered while adopting");
         for (int core = 0; core < NUM_CORES; core++) begin
-          if (p_clk_timed_out[core]) fail($sformatf("rail lowered while core %0d TIMED_OUT", core));
           if (max_of(
                   p_core_ack[core], (p_core_req[core] ? p_core_code[core] : 0)
               ) + headroom > code) begin
@@ -866,10 +871,20 @@ module tb_dvfs_rails #(
     // Targets, compared once they have held for a while
     target_moved  = cfg_written || auto_valid || rail_status.adopting || vf_adopt;
     target_stable = target_moved ? 0 : target_stable + 1;
-    if (target_stable > StableSpan) begin
-      target_top = 0;
+    target_top    = 0;
+    for (int core = 0; core < NUM_CORES; core++) begin
+      target_top = max_of(target_top, model_code(core));
+      // A core whose code cannot fall holds the rail over its higher code
+      if (core_fault[core] || core_status[core].timed_out) begin
+        target_top = max_of(target_top, core_up(core));
+      end
+    end
+    target_top = min_of(target_top + vf_active.headroom, vf_active.vmax);
+    rail_target_stable = (target_top == rail_target_q && !target_moved) ?
+        rail_target_stable + 1 : 0;
+    rail_target_q = target_top;
+    if (target_stable > TargetSpan) begin
       for (int core = 0; core < NUM_CORES; core++) begin
-        target_top = max_of(target_top, model_code(core));
         if (core_status[core].target != model_target(core)) begin
           fail($sformatf(
                "core %0d TARGET %0d, expected %0d",
@@ -891,13 +906,9 @@ module tb_dvfs_rails #(
                ));
         end
       end
-      if (rail_status.target != target_top + vf_active.headroom) begin
-        fail($sformatf(
-             "RAIL_STATUS.TARGET_CODE %0d, expected %0d",
-             rail_status.target,
-             target_top + vf_active.headroom
-             ));
-      end
+    end
+    if (rail_target_stable > TargetSpan && rail_status.target != target_top) begin
+      fail($sformatf("RAIL_STATUS.TARGET_CODE %0d, expected %0d", rail_status.target, target_top));
     end
 
     // Rail floor
@@ -1397,7 +1408,13 @@ module tb_dvfs_rails #(
     sw_target[NUM_CORES-1] = 6'd36;
     cycles(400);
     if (tb_core_ack[victim] < code_before) fail("core code lowered while its clock is TIMED_OUT");
-    if (tb_rail_ack < rail_before) fail("rail lowered while a clock is TIMED_OUT");
+    // The rail floor counts a timed-out core at its higher code, so the rail
+    // may fall to that code plus HEADROOM and no further
+    if (tb_rail_ack < code_before + vf_active.headroom) begin
+      fail($sformatf(
+           "rail %0d below the timed-out core's code %0d plus HEADROOM", tb_rail_ack, code_before));
+    end
+    if (tb_rail_ack > rail_before) fail("rail rose on a cut");
     clk_hang[victim] = 1'b0;
     settle("late clock acknowledge");
     clk_timeout = 16'h0400;

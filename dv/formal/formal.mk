@@ -80,6 +80,7 @@ test-formal-sva:
 FORMAL_RAILS_SRCS := $(FORMAL_DIR)/mvp_fv_pkg.sv \
                      $(FORMAL_DIR)/mvp_fv_plants.sv \
                      $(FORMAL_DIR)/mvp_fv_vreg_plants.sv \
+                     $(FORMAL_DIR)/mvp_fv_vreg_lemmas.sv \
                      $(FORMAL_DIR)/mvp_fv_dvfs_rails.sv \
                      $(FORMAL_DIR)/tb_formal_rails.sv
 

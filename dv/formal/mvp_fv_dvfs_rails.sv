@@ -282,4 +282,129 @@ module mvp_fv_dvfs_rails
       vf_shadow_q, vf_active_q
   ));
 
+  a_adopting_pending :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(rail_status.adopting || vf_adopt) || vf_pending_q);
+  a_boot_table :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rail_status.boot_done || vf_active_q == vf_reset_group(
+      1'b1
+  ));
+
+  // ==========================================================================
+  // Induction strengthening
+  // ==========================================================================
+  // Sequencer invariants, shared-rail ones that still apply and those of
+  // the per-core rail section
+  a_core_consistent :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) &u_dut.core_consistent);
+  a_core_boot_state :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) &u_dut.core_boot_state);
+  a_rail_consistent :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) u_dut.rail_consistent);
+  a_boot_consistent :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) u_dut.boot_consistent);
+  a_adopt_consistent :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) u_dut.adopt_consistent);
+  a_vreg_consistent :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) &u_dut.g_rail_proof.vreg_consistent);
+  a_vreg_boot_state :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) &u_dut.g_rail_proof.vreg_boot_state);
+  a_frequency_safe :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) &u_dut.g_rail_proof.frequency_safe);
+  a_headroom_safe :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) &u_dut.g_rail_proof.headroom_safe);
+  a_switch_legal :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) &u_dut.g_rail_proof.switch_legal);
+  a_rail_bounded :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) u_dut.g_rail_proof.rail_bounded);
+
+  // Rising-table lemma at the ratios the sequencer holds, proved for every
+  // table and pair by vf_rising.lemma
+  localparam int unsigned LemmaRatios = 4 * NUM_CORES + 1;
+
+  ratio_t [LemmaRatios-1:0] lemma_ratios;
+
+  for (genvar core = 0; core < NUM_CORES; core++) begin : g_lemma
+    assign lemma_ratios[4*core]   = core_status[core].ack;
+    assign lemma_ratios[4*core+1] = u_dut.ratio_q[core];
+    assign lemma_ratios[4*core+2] = u_dut.goal_q[core];
+    assign lemma_ratios[4*core+3] = u_dut.g_rail_proof.frequency[core];
+  end
+
+  assign lemma_ratios[4*NUM_CORES] = '0;
+
+  logic active_rising;
+  logic shadow_rising;
+
+  assign active_rising = vf_rising(vf_active_q.codes);
+  assign shadow_rising = vf_rising(vf_shadow_q.codes);
+
+  for (genvar low = 0; low < LemmaRatios; low++) begin : g_lemma_low
+    for (genvar high = 0; high < LemmaRatios; high++) begin : g_lemma_high
+      if (low != high) begin : g_pair
+        m_active_rising :
+        assume property (@(posedge clk_i) !active_rising || rising_pair(
+            vf_active_q.codes, lemma_ratios[low], lemma_ratios[high]
+        ));
+        m_shadow_rising :
+        assume property (@(posedge clk_i) !shadow_rising || rising_pair(
+            vf_shadow_q.codes, lemma_ratios[low], lemma_ratios[high]
+        ));
+      end
+    end
+  end
+
+  // Plants: the rail acknowledges counted after reset match the boot step,
+  // an acknowledge is low while its request is up, and the plants hold the
+  // acknowledged codes once their trusted handshakes are done
+  localparam logic [1:0] BootAcksDone = 2'd2;
+
+  logic [2:0] rail_acks_expected;
+  logic [2:0] boot_state;
+
+  assign boot_state = 3'(u_dut.boot_state_q);
+
+  always_comb begin
+    unique case (boot_state)
+      3'd0:    rail_acks_expected = 3'd0;
+      3'd1:    rail_acks_expected = 3'(u_dut.rail_boot_q);
+      3'd3:    rail_acks_expected = 3'(BootAcksDone) + 3'(u_dut.rail_boot_q);
+      3'd4:    rail_acks_expected = 3'(BootRailAcks);
+      default: rail_acks_expected = 3'(BootAcksDone);
+    endcase
+  end
+
+  a_rail_acks_count :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rail_acks_q == rail_acks_expected);
+  a_rail_plant :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (!rail_req || !u_plants.rail_ack_q)
+      && (rail_acks_q == '0 || !rail_stale)
+      && (rail_acks_q < 3'(BootAcksDone) || rail_level == rail_status.ack));
+
+  for (genvar core = 0; core < NUM_CORES; core++) begin : g_plant_links
+    logic [1:0] ratio_boot;
+    logic       vreg_safe_step;
+    logic       vreg_past_safe;
+
+    assign ratio_boot = u_dut.g_core[core].boot_q;
+    assign vreg_safe_step = boot_state == 3'd5;
+    assign vreg_past_safe = boot_state == 3'd2 || boot_state == 3'd6 || boot_state == 3'd3
+        || boot_state == 3'd4;
+
+    a_ratio_plant :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        (!ratio_req[core] || !u_plants.ratio_ack_q[core])
+        && (ratio_boot == '0 || !ratio_stale[core])
+        && (ratio_boot != BootAcksDone || ratio_level[core] == core_status[core].ack));
+    a_vreg_plant :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        (!core_vreq[core] || !vreg_ack_q[core])
+        && (!(vreg_past_safe || (vreg_safe_step && vreg_status[core].ack == ResyncCoreVcode))
+            || !vreg_stale[core])
+        && (!(vreg_past_safe || (vreg_safe_step && u_dut.vreg_boot_done[core]))
+            || vreg_level[core] == vreg_status[core].ack));
+  end
+
 endmodule

@@ -29,4 +29,6 @@ formalff -declockgate
 opt_clean
 select -assert-none t:$dlatch t:$adlatch t:$sr %u %u
 
+# Assertions left for the solver
+select -assert-count 36 t:$check r:FLAVOR=assert %i
 prep -top mvp_fv_dvfs_rails

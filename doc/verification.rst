@@ -513,7 +513,9 @@ have a limit of 1,800 seconds each. The wrappers in ``dv/formal`` hold an
 environment and a reference written from the interface datasheet, and
 ``test-formal-sva`` runs the same assertions and assumptions in Verilator for
 200,000 random cycles with a reset every 25,000, failing if a property is
-never exercised. The runs are listed below.
+never exercised, and ``test-formal-sva-rails`` does the same for the per-core
+rail wrapper over 300,000 cycles with a reset every 30,000, failing if no core
+code moved or no adoption changed HEADROOM. The runs are listed below.
 
 ==================== ============================================ =================== ===========
 Run                  Property                                     Result              Engine
@@ -532,6 +534,9 @@ vf_rising.lemma      A table that passes ``vf_rising`` is         Proved, every 
 dvfs_seq.prove       Frequency and voltage invariant on           Proved, unbounded,  smtbmc
                      mvp_dvfs_seq, any V/F group software can     k-induction depth 2 bitwuzla
                      commit
+dvfs_rails.prove     Both per-core rail invariant parts on        Proved, unbounded,  smtbmc
+                     mvp_dvfs_seq with ``CORE_RAIL_EN = 1``, any  k-induction depth 2 bitwuzla
+                     V/F group and HEADROOM software can commit
 alloc_seq.prove      The allocator sequencer's post and pipeline  Proved, unbounded   abc pdr
                      timing (``a_weights_post_free``,
                      ``a_freed_post_free``, ``a_weights_back``,
@@ -561,6 +566,18 @@ APB master, free within the APB4 rules, can write the V/F shadow and commit
 in any order, as software can. The two covers show that the sequencer run's
 assumptions leave a full rail rise and fall and a change of the V/F group
 reachable.
+
+The per-core rail run instantiates the sequencer with ``CORE_RAIL_EN = 1`` and
+asserts, for each core, ``CODE[f] + GUARD <= v`` and ``u + HEADROOM <= R`` under
+the active group, with f the higher of the acknowledged and requested ratio, v
+and u the lower and the higher of the acknowledged and requested core code,
+and R the lower of the acknowledged and requested rail code, from the same
+point as the shared-rail run. Its register model takes a commit only when the
+commit check with HEADROOM passes. The rail, clock and core regulator plants
+start in any state and are bound only by the handshake rules, the timeouts and
+VREG_FAULT bits are free inputs, and the boundary, targets and shadow writes
+are free as in the shared-rail run. The shared-rail runs instantiate the
+sequencer and ``mvp_pcu`` with ``CORE_RAIL_EN = 0``.
 
 Induction strengthening
 -----------------------
@@ -611,6 +628,22 @@ Invariant                   Held in              Meaning
 ``a_rail_acks_count``,      wrappers             The acknowledges counted after reset match the boot
 ``a_rail_plant`` and                             step, an acknowledge is low when a request rises, and
 ``a_ratio_plant``                                the plants hold the acknowledged codes after boot
+``vreg_consistent``         ``mvp_dvfs_seq``     An idle core regulator handshake holds its acknowledged
+                                                 code
+``vreg_boot_state``         ``mvp_dvfs_seq``     Core codes and handshake state in each of the five
+                                                 boot steps
+``frequency_safe``,         ``mvp_dvfs_seq``     Both invariant parts on the sequencer's own
+``headroom_safe``                                acknowledged and requested codes, from BOOT_DONE
+``switch_legal``            ``mvp_dvfs_seq``     In the ``vf_adopt_o`` cycle both parts also hold under
+                                                 the new group
+``rail_bounded``            ``mvp_dvfs_seq``     The rail code, its request and the rail target stay at
+                                                 or below the reset VMAX, so a code target saturated at
+                                                 255 never passes a compare
+``a_boot_count`` and        ``mvp_dvfs_vreg``,   Boot handshake counts against the acknowledged code,
+``a_code_exact``            bound                and a fresh code target is the need of its lookup ratio
+``a_vreg_plant``            ``dvfs_rails``       The core regulator plants finish their work from before
+                            wrapper              reset with their first acknowledge and hold the
+                                                 acknowledged code after the safe step
 ``a_check_current``         ``dvfs_top`` wrapper The registered table check matches the shadow whenever
                                                  a commit can read it
 ``a_model_cfg``,            ``droop_top``        The wrapper's DROOP_CFG, DROOP_CAL and lock model
@@ -630,24 +663,26 @@ Assumption                           Runs               Reason
 Reset is asserted in the first cycle All                *Reset*: rst_ni is held low across at least one
                                                         rising edge
 Reset is not asserted again          dvfs_seq, dvfs_top A later reset is a first reset from another plant
-                                                        state, and the plants start in any state
+                                     dvfs_rails         state, and the plants start in any state
 APB4 master rules: PENABLE only with dvfs_top,          *APB Access* and the APB4 protocol
 PSEL, PENABLE only after a setup     droop_top
 cycle, an open transfer held until
 PREADY
-Acknowledge rises only while the     dvfs_seq, dvfs_top *Handshakes*: four-phase handshakes
-request is high and falls only while
+Acknowledge rises only while the     dvfs_seq, dvfs_top *Handshakes*: four-phase handshakes, the core
+request is high and falls only while dvfs_rails         regulators' included
 it is low
 The plants start in any state, with  dvfs_seq, dvfs_top *Reset*: reset does not reach the regulator or
-any work in hand at reset finished                      the clock generators
+any work in hand at reset finished   dvfs_rails         the clock generators, nor the core regulators
 by their first acknowledge
 V/F register model: shadow frozen    dvfs_seq           *Shadow Groups*. The top-level run reads the
-while a commit is pending, commit                       register file itself in place of this model.
+while a commit is pending, commit    dvfs_rails         register file itself in place of this model.
+                                                        The per-core rail run uses the check with
+                                                        HEADROOM.
 taken only when the check passes,
 shadow copied at the end of the
 ``vf_adopt_o`` cycle
 The rising-table lemma at the        dvfs_seq, dvfs_top Proved for every table and every pair of ratios by
-ratios the sequencer holds                              vf_rising.lemma
+ratios the sequencer holds           dvfs_rails         vf_rising.lemma
 The droop path units are wired as    droop_path         The wiring of ``mvp_pcu``, which droop_top proves
 in ``mvp_pcu``                                          with the register file
 Droop configuration changes only in  droop_path         The register file raises the strobe in the cycle

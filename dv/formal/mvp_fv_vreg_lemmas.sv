@@ -4,8 +4,8 @@
 
 // Bound into mvp_dvfs_vreg, whose handshake counts and code lookups it reads
 // by upward name. The sequencer reaches the unit through a generate block
-// with a twin of the same name, past which neither a proof wrapper nor
-// Verilator can name a signal, so these invariants sit inside the unit.
+// with a twin of the same name, and the simulator resolves no name past it,
+// so these invariants sit inside the unit.
 module mvp_fv_vreg_lemmas
   import mvp_pkg::*;
 #(

@@ -1242,10 +1242,23 @@ module tb_dvfs_rails #(
     return group;
   endfunction
 
+  // A random group that the commit check accepts. Groups whose ratio 0 does
+  // not fit both groups at the larger HEADROOM are left to
+  // test_adoption_ratio_zero, so that random runs go on past them.
   function automatic vf_group_t random_accepted_group();
     vf_group_t group;
     group = random_group();
-    while (!commit_ok(group, vf_active)) group = random_group();
+    while (!commit_ok(
+        group, vf_active
+    ) || (max_of(
+        need_of(group, 0), need_of(vf_active, 0)
+    ) + max_of(
+        group.headroom, vf_active.headroom
+    ) > min_of(
+        group.vmax, vf_active.vmax
+    ))) begin
+      group = random_group();
+    end
     return group;
   endfunction
 
@@ -1510,6 +1523,67 @@ module tb_dvfs_rails #(
     settle("reset group");
   endtask
 
+  // Targets that rise again while a decrease is still outstanding: the ratio
+  // waits for a lower core code, and the core code for a lower rail
+  task automatic test_rise_during_lower();
+    int unsigned waited;
+    $display("test_rise_during_lower");
+    for (int round = 0; round < 4; round++) begin
+      set_latency(0, 4);
+      set_all_targets(12);
+      sw_target[0] = 6'd40;
+      settle("rise during a lower, setup");
+
+      // Slow core regulator on core 0, slow rail for the second pass
+      vreg_lat_min[0] = 150;
+      vreg_lat_max[0] = 150;
+      if (round >= 2) begin
+        rail_lat_min = 150;
+        rail_lat_max = 150;
+      end
+      sw_target[0] = 6'd10;
+      waited       = 0;
+      while (!((round < 2) ? (core_vreq[0] && core_vcode[0] < tb_core_ack[0]) :
+               (rail_req && rail_vcode < tb_rail_ack))) begin
+        @(negedge clk);
+        waited++;
+        if (waited > 3000) begin
+          fail("decrease never requested");
+          show_state();
+          break;
+        end
+      end
+      cycles(pick(1, 20));
+      sw_target[0] = ratio_t'(pick(20, 36));
+      cycles(400);
+      set_latency(0, 4);
+      settle("rise during a lower");
+    end
+  endtask
+
+  // A group that the commit check accepts although ratio 0 of the old table
+  // plus the new, larger HEADROOM is above the new VMAX: the old group needs
+  // 104 + 8 and the new one 100 + 20, both within the new VMAX of 120, but
+  // the adoption's both-group need of 104 + 20 is not
+  task automatic test_adoption_ratio_zero();
+    vf_group_t group;
+    $display("test_adoption_ratio_zero");
+    set_latency(0, 4);
+    set_all_targets(0);
+    settle("ratio 0 adoption setup");
+    for (int r = 0; r < NumRatios; r++) group.codes[r] = vcode_t'(96 + r);
+    group.guard     = 8'd4;
+    group.headroom  = 8'd20;
+    group.vmax      = 8'd120;
+    group.ratio_min = 6'd0;
+    commit_group(group);
+    wait_adopted("ratio 0 adoption");
+    settle("ratio 0 adoption");
+    commit_group(vf_reset_group(1'b1));
+    wait_adopted("reset group after the ratio 0 adoption");
+    settle("reset group after the ratio 0 adoption");
+  endtask
+
   // A reset in mid-transition, with the plants carrying on
   task automatic test_reset_mid_transition();
     $display("test_reset_mid_transition");
@@ -1655,9 +1729,12 @@ module tb_dvfs_rails #(
     test_adoption_headroom();
     test_adoption_core_fault();
     test_random_groups();
+    test_rise_during_lower();
     test_reset_mid_transition();
     test_resync_top();
     test_random_soak(SoakRounds);
+    // Last, because the sequencer's own assertion stops the run here
+    test_adoption_ratio_zero();
 
     errors += rail_errors;
     for (int core = 0; core < NUM_CORES; core++) errors += clk_errors[core] + vreg_errors[core];

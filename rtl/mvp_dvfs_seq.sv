@@ -651,25 +651,30 @@ module mvp_dvfs_seq
   // Rail floor
   // ==========================================================================
   // The lowest rail code the sequencer can reach now. HEADROOM reads zero
-  // without per-core rails.
+  // without per-core rails. The code of RATIO_MIN is registered apart,
+  // because it changes only with the active group.
   localparam int unsigned FloorW = VcodeW + 2;
   localparam vcode_t VmaxMax = '1;
 
   typedef logic [FloorW-1:0] floor_t;
 
   vcode_t floor_headroom;
-  floor_t floor_min;
+  floor_t floor_sum;
+  vcode_t floor_min_d;
+  vcode_t floor_min_q;
   vcode_t floor_base;
   vcode_t floor_d;
   vcode_t floor_q;
+  logic   floor_load;
   logic   floor_clk;
 
   assign floor_headroom = CORE_RAIL_EN ? vf_active_i.headroom : '0;
-  assign floor_min = floor_t'(vf_active_i.codes[vf_active_i.ratio_min]) +
+  assign floor_sum = floor_t'(vf_active_i.codes[vf_active_i.ratio_min]) +
       floor_t'(vf_active_i.guard) + floor_t'(floor_headroom);
+  assign floor_min_d = (floor_sum > floor_t'(VmaxMax)) ? VmaxMax : floor_sum[VcodeW-1:0];
 
   always_comb begin
-    floor_base = (floor_min > floor_t'(VmaxMax)) ? VmaxMax : floor_min[VcodeW-1:0];
+    floor_base = floor_min_q;
     if (reg_fault_i && (rail_ack_q > floor_base)) begin
       floor_base = rail_ack_q;
     end
@@ -681,18 +686,22 @@ module mvp_dvfs_seq
     assign floor_d = floor_base;
   end
 
+  assign floor_load = (floor_d != floor_q) || (floor_min_d != floor_min_q);
+
   mvp_clock_gate u_floor_gate (
       .clk_i    (clk_i),
-      .en_i     (floor_d != floor_q),
+      .en_i     (floor_load),
       .test_en_i(1'b0),
       .clk_o    (floor_clk)
   );
 
   always_ff @(posedge floor_clk or negedge rst_ni) begin
     if (!rst_ni) begin
-      floor_q <= RailBootVcode;
+      floor_min_q <= RailBootVcode;
+      floor_q     <= RailBootVcode;
     end else begin
-      floor_q <= floor_d;
+      floor_min_q <= floor_min_d;
+      floor_q     <= floor_d;
     end
   end
 
@@ -896,6 +905,42 @@ module mvp_dvfs_seq
   `MVP_ASSERT(a_rail_target_settled, settled && !adopting_q && $stable(top_q)
                                      |-> need_t'(rail_target_q) == top_need, clk_i, rst_ni)
   `MVP_ASSERT(a_adopt_pulse, vf_adopt_o |=> !vf_adopt_o, clk_i, rst_ni)
+
+  // Per-core invariant in both parts, under the active group, and at the
+  // switch under the new group as well
+  if (CORE_RAIL_EN) begin : g_vreg_assert
+    need_t rail_low;
+
+    assign rail_low = (rail_req_q && (rail_code_q < rail_ack_q)) ? need_t'(rail_code_q) :
+        need_t'(rail_ack_q);
+
+    for (genvar core = 0; core < NUM_CORES; core++) begin : g_core
+      core_vreg_t vreg;
+      ratio_t     frequency;
+      need_t      code_low;
+      need_t      code_high;
+      need_t      need_active;
+      need_t      need_shadow;
+
+      assign vreg = core_vreg_status_o[core];
+      assign frequency = (ratio_q[core] > core_ack_q[core]) ? ratio_q[core] : core_ack_q[core];
+      assign code_low = (vreg.pending && (vreg.req < vreg.ack)) ? need_t'(vreg.req) :
+          need_t'(vreg.ack);
+      assign code_high = (vreg.pending && (vreg.req > vreg.ack)) ? need_t'(vreg.req) :
+          need_t'(vreg.ack);
+      assign need_active = need_of(vf_active_i.codes, vf_active_i.guard, frequency);
+      assign need_shadow = need_of(vf_shadow_i.codes, vf_shadow_i.guard, frequency);
+
+      `MVP_ASSERT(a_core_frequency, boot_done |-> need_active <= code_low, clk_i, rst_ni)
+      `MVP_ASSERT(a_core_headroom,
+                  boot_done |-> code_high + need_t'(vf_active_i.headroom) <= rail_low, clk_i,
+                  rst_ni)
+      `MVP_ASSERT(a_core_switch,
+                  vf_adopt_q |-> (need_shadow <= code_low) &&
+                  (code_high + need_t'(vf_shadow_i.headroom) <= rail_low),
+                  clk_i, rst_ni)
+    end
+  end
 `endif
 
   // ==========================================================================

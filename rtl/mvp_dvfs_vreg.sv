@@ -321,7 +321,7 @@ module mvp_dvfs_vreg
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       timeout_q <= '0;
-    end else begin
+    end else if ((|expired) || (|timeout_q)) begin
       timeout_q <= expired;
     end
   end
@@ -330,35 +330,61 @@ module mvp_dvfs_vreg
   // Rail target
   // ==========================================================================
   // The largest core code target plus HEADROOM, raised to the higher code of
-  // every core whose code cannot move, and kept under VMAX. The register
-  // loads only on a change, and decisions skip the cycle after a load, so
-  // they act on a target at most one cycle old.
+  // every core whose code cannot fall, and kept under VMAX. The maximum over
+  // the cores and the target are registered one after the other, each
+  // loading only on a change. Decisions skip the two cycles after a load,
+  // so they act on a target at most two cycles old. That is safe because a
+  // rail decrease is checked again on every core's present codes.
   vcode_t [NUM_CORES-1:0] rail_need;
-  vcode_t                 top_code;
+  vcode_t                 top_code_d;
+  vcode_t                 top_code_q;
+  vcode_t                 held_top_d;
+  vcode_t                 held_top_q;
   need_t                  top_room;
   vcode_t                 rail_target_d;
   vcode_t                 rail_target_q;
+  logic                   top_load;
   logic                   rail_target_load;
+  logic                   top_moved_q;
   logic                   rail_target_moved_q;
+  logic                   top_clk;
   logic                   rail_target_clk;
-  vcode_t                 held_top;
   need_t                  held_room;
 
   always_comb begin
-    top_code = '0;
-    held_top = '0;
+    top_code_d = '0;
+    held_top_d = '0;
     for (int core = 0; core < NUM_CORES; core++) begin
       rail_need[core] = held[core] ? vcode_max(target_code[core], code_high[core]) :
           target_code[core];
-      top_code = vcode_max(top_code, rail_need[core]);
+      top_code_d = vcode_max(top_code_d, rail_need[core]);
       if (held[core]) begin
-        held_top = vcode_max(held_top, code_high[core]);
+        held_top_d = vcode_max(held_top_d, code_high[core]);
       end
     end
-    top_room      = need_t'(top_code) + need_t'(headroom);
-    rail_target_d = (top_room > need_t'(vmax_limit)) ? vmax_limit : top_room[VcodeW-1:0];
   end
 
+  assign top_load = (top_code_d != top_code_q) || (held_top_d != held_top_q);
+
+  mvp_clock_gate u_top_gate (
+      .clk_i    (clk_i),
+      .en_i     (top_load),
+      .test_en_i(1'b0),
+      .clk_o    (top_clk)
+  );
+
+  always_ff @(posedge top_clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      top_code_q <= BootVcode;
+      held_top_q <= '0;
+    end else begin
+      top_code_q <= top_code_d;
+      held_top_q <= held_top_d;
+    end
+  end
+
+  assign top_room         = need_t'(top_code_q) + need_t'(headroom);
+  assign rail_target_d    = (top_room > need_t'(vmax_limit)) ? vmax_limit : top_room[VcodeW-1:0];
   assign rail_target_load = rail_target_d != rail_target_q;
 
   mvp_clock_gate u_rail_target_gate (
@@ -378,8 +404,10 @@ module mvp_dvfs_vreg
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      top_moved_q         <= 1'b1;
       rail_target_moved_q <= 1'b1;
-    end else begin
+    end else if (top_load || rail_target_load || top_moved_q || rail_target_moved_q) begin
+      top_moved_q         <= top_load;
       rail_target_moved_q <= rail_target_load;
     end
   end
@@ -393,22 +421,22 @@ module mvp_dvfs_vreg
     end
   end
 
-  assign rail_target_o    = rail_target_q;
-  assign rail_target_ok_o = (&target_valid) && !rail_target_moved_q;
-  assign rail_fit_o       = &fits_target;
+  assign rail_target_o = rail_target_q;
+  assign rail_target_ok_o = (&target_valid) && !top_moved_q && !rail_target_moved_q;
+  assign rail_fit_o = &fits_target;
 
   // Floor from the cores whose code cannot fall, active HEADROOM
-  assign held_room        = need_t'(held_top) + need_t'(vf_active_i.headroom);
-  assign held_floor_o     = (|held) ? (held_room[VcodeW] ? '1 : held_room[VcodeW-1:0]) : '0;
+  assign held_room = need_t'(held_top_q) + need_t'(vf_active_i.headroom);
+  assign held_floor_o = (held_top_q != '0) ? (held_room[VcodeW] ? '1 : held_room[VcodeW-1:0]) : '0;
 
   // ==========================================================================
   // Outputs
   // ==========================================================================
-  assign core_vcode_o     = req_code;
-  assign core_vreq_o      = pending;
-  assign core_timeout_o   = timeout_q;
-  assign idle_o           = idle;
-  assign boot_done_o      = boot_done;
+  assign core_vcode_o = req_code;
+  assign core_vreq_o = pending;
+  assign core_timeout_o = timeout_q;
+  assign idle_o = idle;
+  assign boot_done_o = boot_done;
 
   always_comb begin
     for (int core = 0; core < NUM_CORES; core++) begin

@@ -295,6 +295,62 @@ request made before the reset. A new V/F table is adopted only at a
 control-period boundary with no handshake outstanding, after the rail is
 raised under the old table to cover both tables at every core's ratio.
 
+With ``CORE_RAIL_EN = 1`` a third level sits between the rail and the
+ratios. ``mvp_dvfs_vreg`` holds each core regulator's handshake, its timeout
+and its boot count, the per-core code rules, the rail target and the floor of
+the held cores, and ``mvp_dvfs_codes`` finds the core code targets. Per core
+there is no table lookup. The code targets are looked up by a two-stage scan
+over the cores, through one read port on each table: a priority pick of the
+lowest core whose code is not valid, then the lookup and the write. A code is
+valid while it was found under the present group for the ratio the core asks
+for now, which is a six-bit compare per core, so every core's rules read a
+valid code or wait, and a change of the group clears every code. Every rule
+is then a compare of eight-bit codes per core in parallel, and a decision in
+progress on one core is blocked in the same cycle on the others it could
+break (a core code decrease blocks that core's ratio increase, a rail
+decrease blocks every core code increase).
+
+The rail target is the largest core code target, and for a core held by a
+fault its higher code, plus HEADROOM. A 16-input maximum and the add do not
+fit one cycle with the compares behind them, so the maximum and the target are
+registered one after the other, each loaded only when it changes. The rail
+rules skip the two cycles after either load. A rail decrease acting on a
+target two cycles old stays safe, because it is checked again against every
+core's present codes, and a late increase is only late. The floor reported to
+the allocator is registered the same way, with the code of RATIO_MIN in a
+register of its own.
+
+During an adoption the table search finds the cap under the lower VMAX less
+the larger HEADROOM, the code lookups take the higher need of the two groups,
+and the headroom tests take the larger HEADROOM. The switch waits for every
+core at its worst case, so a handshake past its timeout no longer holds the
+adoption off unless its core would be illegal under the new group. A frozen
+core is not lowered below the cap to fit its frozen code, because that would
+need a search per core; the adoption waits for its fault to clear instead.
+
+The state added per core is about 44 bits: acknowledged and requested code
+(16), pending and timed-out flags, an eight-bit tick count, a two-bit boot
+count, the timeout pulse, and the looked-up code with its ratio and a valid
+bit (15). The handshake bits load only on an issue, an acknowledge, a tick
+while waiting or a boot step, and the looked-up code only on its write, each
+group behind its own clock gate.
+
+The internal signals that hold the per-core state are listed below for
+the proofs and the testbench, and keep their names.
+
+===================================================== =========================================
+Signal (in ``mvp_dvfs_seq.g_vreg.u_vreg``)            Meaning
+===================================================== =========================================
+``ack_code``, ``req_code``                            Acknowledged and requested core code
+``pending``, ``timed_out``                            Request up, request past its timeout
+``timeout_q``                                         Timeout pulse, ``core_timeout_o``
+``frozen``, ``held``                                  Frozen by a fault, held at its higher code
+``code_low``, ``code_high``                           v and u of the invariant
+``target_code``, ``target_valid``                     Core code target and its valid bit
+``adopt_free_o``, ``adopt_ready_o``                   Adoption may start, core ready to switch
+``rail_target_q``, ``top_code_q``, ``held_top_q``     Rail target and its first stage
+===================================================== =========================================
+
 Register File
 =============
 

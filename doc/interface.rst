@@ -755,6 +755,233 @@ the first may belong to a request made before the reset.
 BOOT_DONE is then set, the acknowledged state is the boot state, and targets
 are taken.
 
+Per-core rails
+--------------
+
+With ``CORE_RAIL_EN = 1`` every core has its own integrated regulator fed
+from the shared rail, so the sequencer drives three levels: the shared rail,
+each core's regulator and each core's ratio. The subsections above describe
+the shared rail alone and hold unchanged with ``CORE_RAIL_EN = 0``. With the
+option, the subsections below replace them where they differ. The core
+regulator handshake uses these ports.
+
+================ ===== ======= ===============================================
+Port             Dir   Width   Description
+================ ===== ======= ===============================================
+``core_vcode_o`` out   8 x N   Core regulator code, 5 mV steps
+``core_vreq_o``  out   1 x N   Core regulator request
+``core_vack_i``  in    1 x N   Core regulator acknowledge
+================ ===== ======= ===============================================
+
+Each core regulator handshake follows the rules of *Handshakes* exactly. While
+``rst_ni`` is low, ``core_vreq_o`` is low, ``core_vcode_o`` holds the boot
+core code (120) and ``rail_vcode_o`` holds the boot rail code (128). Without
+the option the three ports are held at zero and ``core_vack_i`` is ignored.
+
+VREG_STATUS shows each core regulator as DVFS_STATUS shows the clock
+generator. Its fields are listed below.
+
+=========== ===================================================================
+Field       Meaning
+=========== ===================================================================
+ACK_CODE    Acknowledged core code. It takes the requested code in the cycle
+            after the first cycle with the acknowledge and the request both
+            high, also during the resynchronization.
+REQ_CODE    ``core_vcode_o``
+TARGET_CODE Core code target, ``CODE[g] + GUARD`` for the core's goal g (see
+            *Timing with per-core rails*), defined from BOOT_DONE on
+PENDING     ``core_vreq_o``
+TIMED_OUT   The request has timed out (see *Core regulator faults*)
+=========== ===================================================================
+
+Per-core legality
+-----------------
+
+HEADROOM is the regulator dropout margin, in codes, of the active V/F group.
+Every target is clamped to at least RATIO_MIN and at most RMAX, which with
+per-core rails is the highest ratio r with ``CODE[r] + GUARD <= VMAX -
+HEADROOM``. The core code target is ``CODE[g] + GUARD`` for the core's goal
+g, and the rail target is the largest core code target plus HEADROOM, capped
+at VMAX.
+
+For each core k, let f be the higher of the acknowledged and the requested
+ratio, v the lower of ACK_CODE and any requested core code, u the higher of
+the two, and R the lower of the acknowledged rail code and any requested rail
+code. At every cycle after BOOT_DONE is set, both of these hold for every
+core:
+
+#. ``CODE[f] + GUARD <= v``
+#. ``u + HEADROOM <= R``
+
+Per-core rules
+--------------
+
+The sequencer applies six rules at every cycle, to every handshake that is
+idle. A core is frozen while its VREG_FAULT bit is set, and also in the first
+cycle in which its VREG_STATUS.TIMED_OUT reads set.
+
+#. A core whose goal is below its acknowledged ratio is requested at its goal
+   at once, as in rule 1 of *Rules*.
+#. A core code above the core code target is requested at the target when the
+   core's acknowledged and requested ratios are both at or below its goal, the
+   core is not frozen and its clock request is not TIMED_OUT.
+#. A core code below the core code target is requested at the target when
+   the target plus HEADROOM is at or below the acknowledged rail code, no rail
+   request at a lower code is outstanding, the rail is not lowered in the same
+   cycle, REG_FAULT is clear and the core is not frozen.
+#. A core whose goal is above its acknowledged ratio is requested at its goal
+   when the core code target is at or below ACK_CODE, no core code request at
+   a lower code is outstanding, no core code decrease is issued in the same
+   cycle, the core is not frozen, REG_FAULT is clear and no adoption is in
+   progress.
+#. The rail is requested at its target when the target is above the
+   acknowledged rail code and REG_FAULT is clear.
+#. The rail is requested at a lower target only when every core's u plus
+   HEADROOM is at or below the target, REG_FAULT is clear and no adoption is
+   in progress.
+
+Going up, the rail therefore rises first, then the core code, then the
+ratio. Going down, the ratio falls first, then the core code, then the rail.
+For a core that is frozen or whose clock request is TIMED_OUT, the rail
+target also covers that core's u plus HEADROOM, so the rail comes down only
+as far as that core allows. A clock timeout does not block the rail's
+decreases with per-core rails, because rule 6 tests every core's codes.
+
+Core regulator faults
+---------------------
+
+A core regulator request not acknowledged within VREG_TIMEOUT cycles sets the
+core's VREG_STATUS.TIMED_OUT. The timeout is counted exactly as the clock
+timeouts of *Timeouts and faults*, with VREG_TIMEOUT in place of CLK_TIMEOUT
+and on a prescaler of its own, so TIMED_OUT reads set from cycle r + L for a
+request that rises in cycle r, with ``VREG_TIMEOUT <= L <= VREG_TIMEOUT + 2P -
+2``. A write to VREG_TIMEOUT applies as a write to CLK_TIMEOUT does. The core's
+VREG_FAULT bit and STATUS.CORE_FAULT read set from the cycle after
+TIMED_OUT. TIMED_OUT clears in the cycle in which ACK_CODE takes
+the late acknowledge, which belongs to its own request.
+
+The faults act as follows.
+
+- A frozen core issues no core code request and no ratio increase. Its ratio
+  decreases are still requested. It stays frozen until software clears its
+  VREG_FAULT bit, and the other cores carry on.
+- While REG_FAULT is set, no rail request, no core code increase and no ratio
+  increase is issued. Core code decreases and ratio decreases are still
+  requested.
+- A core whose clock request is TIMED_OUT issues no core code decrease until
+  the acknowledge arrives.
+
+Adoption with per-core rails
+----------------------------
+
+A committed V/F group, HEADROOM included, is adopted at the first
+control-period boundary at which BOOT_DONE is set, the rail handshake is
+idle, and every clock and core regulator handshake is idle or TIMED_OUT. From
+the start of the adoption to the switch, every test of the rules takes both
+groups: a ratio's need is the higher of the old and the new ``CODE[r] +
+GUARD``, HEADROOM is the larger of the two, and VMAX the lower. Targets are
+clamped to the cap, the highest ratio whose need in both groups is at or
+below the lower VMAX less the larger HEADROOM. No ratio rises and the rail is
+not lowered. Each core's code target is the need of the lower of its goal
+and its f, so each core code moves to the need of its present ratio, and the
+rail rises to cover every code target plus the larger HEADROOM.
+
+The groups switch, and COMMIT.VF and ADOPTING clear, once every target code
+has been looked up under both groups, the rail handshake is idle with its
+acknowledged code at or above its target, and every core meets all of these
+conditions at its worst case:
+
+- its clock handshake is idle or TIMED_OUT, and its acknowledged and requested
+  ratios are at or below its goal,
+- its core regulator handshake is idle or TIMED_OUT, and v is at or above the
+  core code target,
+- u plus the larger HEADROOM is at or below the acknowledged rail code.
+
+A frozen core is therefore taken with its outstanding request at both ends,
+and the rail is raised to cover its u. Where a frozen core's v stays below
+its need under the new group, or a TIMED_OUT clock request is above the
+goal, the adoption waits until the fault is cleared and the handshake
+completes, and the commit stays pending. While ADOPTING is set,
+VREG_STATUS.TARGET_CODE shows the need of the lower of the goal and f under
+both groups, and RAIL_STATUS.TARGET_CODE the rail target with the larger
+HEADROOM.
+
+Resynchronization with per-core rails
+-------------------------------------
+
+The sequencer waits until every acknowledge is low, including every
+``core_vack_i``, and then completes five steps. Each step is two full
+handshakes on every interface it moves, and only the second acknowledge is
+trusted.
+
+#. The rail is requested at the reset VMAX (240).
+#. Every core code is requested at 232, the reset VMAX less the reset
+   HEADROOM. The commit check keeps VMAX less HEADROOM at or below 232 in
+   every accepted group, so every ratio the block can have set before the
+   reset is legal at 232.
+#. Every ratio is requested at the boot ratio (8).
+#. Every core code is requested at the boot core code (120).
+#. The rail is requested at the boot rail code (128).
+
+Each step ends when every handshake of the step has completed its second
+handshake. A core regulator timeout during the resynchronization sets the
+fault as at any other time. A frozen core's next core code request of the
+resynchronization waits until its VREG_FAULT bit is cleared.
+
+Rail floor
+----------
+
+The sequencer reports to the allocator the lowest rail code it can reach
+now. It is the largest of these values:
+
+- ``CODE[RATIO_MIN] + GUARD + HEADROOM`` in the active group (without the
+  option, ``CODE[RATIO_MIN] + GUARD``),
+- u plus the active HEADROOM for every core whose VREG_FAULT bit is set or
+  whose clock request is TIMED_OUT (with the option only),
+- the acknowledged rail code while REG_FAULT is set.
+
+The floor is registered. It follows REG_FAULT and the acknowledged rail code
+one cycle after they change, and the core faults, the core codes and the
+active group two cycles after. The held set copies it at each control-period
+boundary.
+
+Timing with per-core rails
+--------------------------
+
+A target written in cycle w reaches the goal, and the ratio rules, in cycle
+w + 2 as without the option. The core code targets are looked up one core per
+cycle, lowest core first, in two stages that share one lookup port per
+table. A core's target code is valid in cycle w + 4 + j, where j is the
+number of lower-numbered cores whose lookups are also pending, and rules 2 to
+4 wait for it. VREG_STATUS.TARGET_CODE reads the new code from that cycle.
+The rail target follows two cycles later, in w + 6 + j for the last lookup
+involved, and rules 5 and 6 act on it from the cycle after. Every target
+code is looked up again when ADOPTING rises and when the group switches, so
+the rules of every core pause for up to NUM_CORES + 1 cycles then. The
+searches of the table are unchanged at seven cycles each.
+
+The table below gives the cycles for an idle sequencer and one core whose
+target is written in cycle w.
+
+======================================== ==========================
+Event                                    Cycle
+======================================== ==========================
+Goal, ratio decrease decided             w + 2
+Ratio decrease on ``ratio_req_o``        w + 3
+VREG_STATUS.TARGET_CODE                  w + 4
+RAIL_STATUS.TARGET_CODE                  w + 6
+Rail increase on ``rail_req_o``          w + 8
+======================================== ==========================
+
+When a late acknowledge, a write that clears the core's VREG_FAULT bit and a
+write of a new target all fall in one cycle t, each takes effect as it would
+alone. ACK_CODE takes the late code and PENDING and TIMED_OUT clear in t + 1,
+and the core is no longer frozen from t + 1. The new goal invalidates the
+core code target in t + 2, before the acknowledge can have fallen, so the
+next core code request is made for the new target, in t + 4 at the earliest.
+A timeout pulse in t sets the VREG_FAULT bit, because a hardware set wins
+over the clear.
+
 Interval Path
 =============
 

@@ -67,6 +67,12 @@ module mvp_dvfs_seq
   localparam int unsigned PrescaleW        = TimerW - TicksPerTimeoutW - 1;
   // verilog_format: on
 
+  // Rail floor sums, and the code they saturate at
+  // verilog_format: off
+  localparam int unsigned FloorW  = VcodeW + 2;
+  localparam vcode_t      VmaxMax = '1;
+  // verilog_format: on
+
   // Stages from the table limits to the rail target: clamped target, goal,
   // highest ratio over the cores and rail target
   localparam int unsigned TargetStages = 4;
@@ -77,6 +83,7 @@ module mvp_dvfs_seq
   typedef logic [TickShiftW-1:0] tick_shift_t;
   typedef logic [PrescaleW-1:0]  prescale_t;
   typedef logic [BootCountW-1:0] boot_count_t;
+  typedef logic [FloorW-1:0]     floor_t;
   // verilog_format: on
 
   typedef enum logic [2:0] {
@@ -186,6 +193,8 @@ module mvp_dvfs_seq
   logic                        reg_timeout_q;
 
   // Core regulators, all zero without per-core rails
+  ratio_t      [NUM_CORES-1:0] vreg_goal;
+  ratio_t      [NUM_CORES-1:0] rule_goal;
   logic        [NUM_CORES-1:0] vreg_idle;
   logic        [NUM_CORES-1:0] vreg_boot_done;
   logic        [NUM_CORES-1:0] vreg_rise_ok;
@@ -319,13 +328,13 @@ module mvp_dvfs_seq
       core_acked[core] = ratio_req_q[core] && ratio_ack_i[core];
 
       // Rule 1, and the caps while adopting
-      core_lower[core] = act && core_idle[core] && (goal_q[core] < core_ack_q[core]);
+      core_lower[core] = act && core_idle[core] && (rule_goal[core] < core_ack_q[core]);
 
       // Rule 3, held in the cycle of a rail decrease. With per-core rails
       // the ratio is checked against its own core code instead.
       if (CORE_RAIL_EN) begin
         core_raise[core] = act && core_idle[core] && !adopting_q && !fault_hold &&
-            (goal_q[core] > core_ack_q[core]) && vreg_rise_ok[core];
+            (rule_goal[core] > core_ack_q[core]) && vreg_rise_ok[core];
       end else begin
         core_raise[core] = act && core_idle[core] && !adopting_q && !fault_hold &&
             !rail_lower_pending && !rail_lower && ack_valid &&
@@ -355,6 +364,10 @@ module mvp_dvfs_seq
 
   // With per-core rails the rail follows the core codes, and a decrease
   // needs every core's higher code plus HEADROOM under the new code
+  // With per-core rails a frozen core's goal may be limited further while
+  // adopting
+  assign rule_goal = CORE_RAIL_EN ? vreg_goal : goal_q;
+
   if (CORE_RAIL_EN) begin : g_rail_rules
     // The rail-wide ratio checks serve the shared rail only
     /* verilator lint_off UNUSEDSIGNAL */
@@ -466,7 +479,7 @@ module mvp_dvfs_seq
         // Issue
         if (issue) begin
           pending_q <= 1'b1;
-          request_q <= core_boot_issue[core] ? BootRatio : goal_q[core];
+          request_q <= core_boot_issue[core] ? BootRatio : rule_goal[core];
           ticks_q   <= '0;
         end
 
@@ -608,6 +621,7 @@ module mvp_dvfs_seq
         .core_vreq_o         (core_vreq_o),
         .core_timeout_o      (core_timeout_o),
         .core_vreg_status_o  (core_vreg_status_o),
+        .goal_o              (vreg_goal),
         .idle_o              (vreg_idle),
         .boot_done_o         (vreg_boot_done),
         .ratio_rise_ok_o     (vreg_rise_ok),
@@ -623,28 +637,31 @@ module mvp_dvfs_seq
     /* verilator lint_off UNUSEDSIGNAL */
     logic [NUM_CORES-1:0] unused_vreg;
     logic [         15:0] unused_timeout;
-
     logic                 unused_rules;
     /* verilator lint_on UNUSEDSIGNAL */
 
-    assign unused_vreg         = core_vack_i ^ core_fault_i ^ core_capped_worst ^ vreg_adopt_free
-        ^ vreg_adopt_ready;
+    assign unused_vreg = core_vack_i ^ core_fault_i ^ core_capped_worst ^ vreg_adopt_free ^
+        vreg_adopt_ready;
     assign unused_timeout = core_timeout_i;
-    assign unused_rules        = vreg_rail_target_ok ^ vreg_rail_fit ^ (|vreg_rail_target) ^
+    assign unused_rules = vreg_rail_target_ok ^ vreg_rail_fit ^ (|vreg_rail_target) ^
         vreg_boot_restart ^ (|vreg_held_floor);
-    assign core_vcode_o = '0;
-    assign core_vreq_o = '0;
-    assign core_timeout_o = '0;
-    assign core_vreg_status_o = '0;
-    assign vreg_idle = '1;
-    assign vreg_boot_done = '1;
-    assign vreg_rise_ok = '0;
-    assign vreg_adopt_free = '1;
-    assign vreg_adopt_ready = '1;
-    assign vreg_rail_target = '0;
+
+    // verilog_format: off
+    assign core_vcode_o        = '0;
+    assign core_vreq_o         = '0;
+    assign core_timeout_o      = '0;
+    assign core_vreg_status_o  = '0;
+    assign vreg_goal           = goal_q;
+    assign vreg_idle           = '1;
+    assign vreg_boot_done      = '1;
+    assign vreg_rise_ok        = '0;
+    assign vreg_adopt_free     = '1;
+    assign vreg_adopt_ready    = '1;
+    assign vreg_rail_target    = '0;
     assign vreg_rail_target_ok = 1'b0;
-    assign vreg_rail_fit = 1'b0;
-    assign vreg_held_floor = '0;
+    assign vreg_rail_fit       = 1'b0;
+    assign vreg_held_floor     = '0;
+    // verilog_format: on
   end
 
   // ==========================================================================
@@ -653,11 +670,6 @@ module mvp_dvfs_seq
   // The lowest rail code the sequencer can reach now. HEADROOM reads zero
   // without per-core rails. The code of RATIO_MIN is registered apart,
   // because it changes only with the active group.
-  localparam int unsigned FloorW = VcodeW + 2;
-  localparam vcode_t VmaxMax = '1;
-
-  typedef logic [FloorW-1:0] floor_t;
-
   vcode_t floor_headroom;
   floor_t floor_sum;
   vcode_t floor_min_d;
@@ -915,7 +927,9 @@ module mvp_dvfs_seq
         need_t'(rail_ack_q);
 
     for (genvar core = 0; core < NUM_CORES; core++) begin : g_core
+      /* verilator lint_off UNUSEDSIGNAL */
       core_vreg_t vreg;
+      /* verilator lint_on UNUSEDSIGNAL */
       ratio_t     frequency;
       need_t      code_low;
       need_t      code_high;
@@ -1037,7 +1051,7 @@ module mvp_dvfs_seq
       && ((stage_valid_q & (stage_valid_q + TargetStages'(1))) == '0);
 
   // Boot steps: the rail at the reset VMAX, the cores, then the boot code
-  assign boot_consistent = (boot_rank <= RankRun)
+  assign boot_consistent = (CORE_RAIL_EN ? (boot_rank <= RankRun) : (boot_state_q <= BootRun))
       && ((boot_state_q != BootWaitIdle) || (!rail_req_q && rail_boot_q == '0
           && rail_ack_q == RailBootVcode))
       && ((boot_state_q != BootRailSafe) || ((!rail_req_q || rail_code_q == VmaxReset)

@@ -130,7 +130,8 @@ module mvp_dvfs_table
 
   assign need_rmax = !rmax_done_q;
   assign need_cap = adopting_i && !cap_done_q;
-  assign need_ack = !ack_valid_o;
+  // The rail's own ratio limit is not used with per-core rails
+  assign need_ack = !CORE_RAIL_EN && !ack_valid_o;
   assign need_pend = pend_search_i && !pend_valid_o;
 
   // A table change abandons the search in flight

@@ -36,6 +36,7 @@ module mvp_dvfs_vreg
     output logic       [NUM_CORES-1:0] core_vreq_o,
     output logic       [NUM_CORES-1:0] core_timeout_o,
     output core_vreg_t [NUM_CORES-1:0] core_vreg_status_o,
+    output ratio_t     [NUM_CORES-1:0] goal_o,
     output logic       [NUM_CORES-1:0] idle_o,
     output logic       [NUM_CORES-1:0] boot_done_o,
     output logic       [NUM_CORES-1:0] ratio_rise_ok_o,
@@ -109,19 +110,49 @@ module mvp_dvfs_vreg
   // ==========================================================================
   // The highest ratio each core may run at, and the ratio its code target
   // is looked up for. While adopting no ratio rises, so the code target is
-  // the need of the lower of the goal and the present ratio.
+  // the need of the lower of the goal and the present ratio. A frozen core
+  // cannot move its code, so while adopting its goal is limited, one ratio
+  // at a time, until its lower code covers the need.
   ratio_t [NUM_CORES-1:0] frequency;
+  ratio_t [NUM_CORES-1:0] goal;
+  ratio_t [NUM_CORES-1:0] limit_q;
   ratio_t [NUM_CORES-1:0] key_ratio;
   vcode_t [NUM_CORES-1:0] target_code;
   logic   [NUM_CORES-1:0] target_valid;
+  logic   [NUM_CORES-1:0] limit_step;
+  logic                   limit_clk;
 
   always_comb begin
     for (int core = 0; core < NUM_CORES; core++) begin
       frequency[core] = (ratio_req_i[core] > ratio_ack_i[core]) ? ratio_req_i[core] :
           ratio_ack_i[core];
-      key_ratio[core] = goal_i[core];
-      if (adopting_i && (frequency[core] < goal_i[core])) begin
+      goal[core] = (limit_q[core] < goal_i[core]) ? limit_q[core] : goal_i[core];
+      key_ratio[core] = goal[core];
+      if (adopting_i && (frequency[core] < goal[core])) begin
         key_ratio[core] = frequency[core];
+      end
+      limit_step[core] = adopting_i && core_fault_i[core] && target_valid[core] &&
+          (target_code[core] > code_low[core]) && (key_ratio[core] != '0);
+    end
+  end
+
+  mvp_clock_gate u_limit_gate (
+      .clk_i    (clk_i),
+      .en_i     (table_change_i || (|limit_step)),
+      .test_en_i(1'b0),
+      .clk_o    (limit_clk)
+  );
+
+  always_ff @(posedge limit_clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      limit_q <= '1;
+    end else begin
+      for (int core = 0; core < NUM_CORES; core++) begin
+        if (table_change_i) begin
+          limit_q[core] <= '1;
+        end else if (limit_step[core]) begin
+          limit_q[core] <= key_ratio[core] - ratio_t'(1);
+        end
       end
     end
   end
@@ -228,7 +259,7 @@ module mvp_dvfs_vreg
       // Core code decrease, once no ratio of the core is above its goal
       lower[core] = act_i && idle[core] && target_valid[core] && !frozen[core] &&
           !clk_timed_out_i[core] && (target_code[core] < ack_code[core]) &&
-          (frequency[core] <= goal_i[core]);
+          (frequency[core] <= goal[core]);
 
       boot_issue[core] = (boot_safe_i || boot_final_i) && idle[core] && !boot_done[core] &&
           !frozen[core];
@@ -242,7 +273,7 @@ module mvp_dvfs_vreg
       // core is legal under both groups at its worst case
       adopt_free_o[core] = idle[core] || timed_out[core];
       adopt_ready_o[core] = adopt_free_o[core] && target_valid[core] &&
-          (frequency[core] <= goal_i[core]) && (code_low[core] >= target_code[core]) &&
+          (frequency[core] <= goal[core]) && (code_low[core] >= target_code[core]) &&
           (high_room[core] <= need_t'(rail_ack_i));
     end
   end
@@ -435,6 +466,7 @@ module mvp_dvfs_vreg
   assign core_vcode_o = req_code;
   assign core_vreq_o = pending;
   assign core_timeout_o = timeout_q;
+  assign goal_o = goal;
   assign idle_o = idle;
   assign boot_done_o = boot_done;
 

@@ -114,6 +114,7 @@ module mvp_dvfs_vreg
   // cannot move its code, so while adopting its goal is limited, one ratio
   // at a time, until its lower code covers the need.
   ratio_t [NUM_CORES-1:0] frequency;
+  vcode_t [NUM_CORES-1:0] code_low;
   ratio_t [NUM_CORES-1:0] goal;
   ratio_t [NUM_CORES-1:0] limit_q;
   ratio_t [NUM_CORES-1:0] key_ratio;
@@ -232,7 +233,6 @@ module mvp_dvfs_vreg
   logic   [NUM_CORES-1:0] boot_issue;
   logic   [NUM_CORES-1:0] boot_done;
   vcode_t [NUM_CORES-1:0] code_high;
-  vcode_t [NUM_CORES-1:0] code_low;
   need_t  [NUM_CORES-1:0] target_room;
   need_t  [NUM_CORES-1:0] high_room;
 

@@ -325,13 +325,15 @@ the larger HEADROOM, the code lookups take the higher need of the two groups,
 and the headroom tests take the larger HEADROOM. The switch waits for every
 core at its worst case, so a handshake past its timeout no longer holds the
 adoption off unless its core would be illegal under the new group. A frozen
-core is not lowered below the cap to fit its frozen code, because that would
-need a search per core; the adoption waits for its fault to clear instead.
+core's goal is limited by a linear scan down from its present ratio through
+the same code lookups, one ratio per lookup, because its code cannot follow
+the need. This replaces a search per core and takes at most 64 lookups for a
+core that is rare and already faulted.
 
-The state added per core is about 44 bits: acknowledged and requested code
+The state added per core is about 50 bits: acknowledged and requested code
 (16), pending and timed-out flags, an eight-bit tick count, a two-bit boot
-count, the timeout pulse, and the looked-up code with its ratio and a valid
-bit (15). The handshake bits load only on an issue, an acknowledge, a tick
+count, the timeout pulse, the looked-up code with its ratio and a valid bit
+(15), and the six-bit goal limit of the adoption. The handshake bits load only on an issue, an acknowledge, a tick
 while waiting or a boot step, and the looked-up code only on its write, each
 group behind its own clock gate.
 
@@ -348,8 +350,13 @@ Signal (in ``mvp_dvfs_seq.g_vreg.u_vreg``)            Meaning
 ``code_low``, ``code_high``                           v and u of the invariant
 ``target_code``, ``target_valid``                     Core code target and its valid bit
 ``adopt_free_o``, ``adopt_ready_o``                   Adoption may start, core ready to switch
+``limit_q``, ``goal``                                  Adoption limit, goal under the limit
 ``rail_target_q``, ``top_code_q``, ``held_top_q``     Rail target and its first stage
 ===================================================== =========================================
+
+The adoption flags are ``adopting_q`` and ``vf_adopt_q`` in
+``mvp_dvfs_seq``, and the lookup state of each code (``code_q``, ``ratio_q``
+and ``fresh_q``) is in ``u_vreg.u_codes``.
 
 Register File
 =============

@@ -898,10 +898,16 @@ conditions at its worst case:
 - u plus the larger HEADROOM is at or below the acknowledged rail code.
 
 A frozen core is therefore taken with its outstanding request at both ends,
-and the rail is raised to cover its u. Where a frozen core's v stays below
-its need under the new group, or a TIMED_OUT clock request is above the
-goal, the adoption waits until the fault is cleared and the handshake
-completes, and the commit stays pending. While ADOPTING is set,
+and the rail is raised to cover its u. Because a frozen core's code cannot
+move, its goal is limited while ADOPTING is set. Whenever the code target of
+a frozen core is above its v, the limit is set one ratio below the ratio
+that target was looked up for, and the target is looked up again, until the
+target is at or below v or the limit reaches ratio 0. Rule 1 lowers the
+core's ratio to the limited goal where its clock handshake is free. Where
+ratio 0 still needs more than v, or a TIMED_OUT clock request stays above
+the goal, the adoption waits until the fault is cleared and the handshake
+completes, and the commit stays pending. The limit is removed when the
+groups switch. While ADOPTING is set,
 VREG_STATUS.TARGET_CODE shows the need of the lower of the goal and f under
 both groups, and RAIL_STATUS.TARGET_CODE the rail target with the larger
 HEADROOM.

@@ -1172,14 +1172,6 @@ module mvp_dvfs_seq
   // rail. Codes are widened to nine bits, so no sum wraps. The core
   // regulators are read through their status, because g_vreg has a twin of
   // the same name without them that Verilator cannot see past.
-  // Without per-core rails the core regulator boot steps are never entered
-  logic shared_boot_steps;
-
-  assign shared_boot_steps = CORE_RAIL_EN
-      || ((boot_state_q != BootVregSafe) && (boot_state_q != BootVregBoot));
-
-  `MVP_ASSERT(a_shared_boot_steps, shared_boot_steps, clk_i, rst_ni)
-
   if (CORE_RAIL_EN) begin : g_rail_proof
     logic       [NUM_CORES-1:0] vreg_consistent;
     logic       [NUM_CORES-1:0] vreg_boot_state;

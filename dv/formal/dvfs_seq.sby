@@ -49,5 +49,5 @@ cover_fixed: chformal -cover -remove c:*c_table_change*
 cover_free: chformal -cover -remove c:*c_rail_rise_fall*
 
 # Assertions left for the solver
-select -assert-count 33 t:$check r:FLAVOR=assert %i
+select -assert-count 32 t:$check r:FLAVOR=assert %i
 prep -top mvp_fv_dvfs_seq

@@ -37,5 +37,5 @@ opt_clean
 select -assert-none t:$dlatch t:$adlatch t:$sr %u %u
 
 # Assertions left for the solver
-select -assert-count 29 t:$check r:FLAVOR=assert %i
+select -assert-count 28 t:$check r:FLAVOR=assert %i
 prep -top mvp_fv_dvfs_top

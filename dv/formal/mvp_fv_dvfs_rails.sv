@@ -321,18 +321,19 @@ module mvp_fv_dvfs_rails
 
   // Rising-table lemma at the ratios the sequencer holds, proved for every
   // table and pair by vf_rising.lemma
-  localparam int unsigned LemmaRatios = 4 * NUM_CORES + 1;
+  localparam int unsigned LemmaRatios = 5 * NUM_CORES + 1;
 
   ratio_t [LemmaRatios-1:0] lemma_ratios;
 
   for (genvar core = 0; core < NUM_CORES; core++) begin : g_lemma
-    assign lemma_ratios[4*core]   = core_status[core].ack;
-    assign lemma_ratios[4*core+1] = u_dut.ratio_q[core];
-    assign lemma_ratios[4*core+2] = u_dut.goal_q[core];
-    assign lemma_ratios[4*core+3] = u_dut.g_rail_proof.frequency[core];
+    assign lemma_ratios[5*core]   = core_status[core].ack;
+    assign lemma_ratios[5*core+1] = u_dut.ratio_q[core];
+    assign lemma_ratios[5*core+2] = u_dut.goal_q[core];
+    assign lemma_ratios[5*core+3] = u_dut.g_rail_proof.frequency[core];
+    assign lemma_ratios[5*core+4] = u_dut.vreg_goal[core];
   end
 
-  assign lemma_ratios[4*NUM_CORES] = '0;
+  assign lemma_ratios[5*NUM_CORES] = '0;
 
   logic active_rising;
   logic shadow_rising;

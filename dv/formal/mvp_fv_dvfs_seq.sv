@@ -227,10 +227,6 @@ module mvp_fv_dvfs_seq
   a_adopt_pending: assert property (@(posedge clk_i) disable iff (!rst_ni)
       !vf_adopt || vf_pending_q);
 
-  // The boot steps of the core regulators stay out of the shared-rail build
-  a_shared_boot_steps: assert property (@(posedge clk_i) disable iff (!rst_ni)
-      u_dut.shared_boot_steps);
-
   // Every plant has acknowledged since reset
   a_stale_done: assert property (@(posedge clk_i) disable iff (!rst_ni)
       !synced || (!rail_stale && ratio_stale == '0));

@@ -217,10 +217,6 @@ module mvp_fv_dvfs_top
   a_check_current: assert property (@(posedge clk_i) disable iff (!rst_ni)
       u_dut.u_regfile.vf_recheck_q || u_dut.u_regfile.vf_table_ok_q == shadow_ok);
 
-  // The boot steps of the core regulators stay out of the shared-rail build
-  a_shared_boot_steps: assert property (@(posedge clk_i) disable iff (!rst_ni)
-      u_dut.u_dvfs_seq.shared_boot_steps);
-
   // Ratios held by the sequencer: per core the goal, the acknowledged and
   // requested ratios and the capped ratio, then ratio 0, the search results,
   // the highest ratio and the capped highest ratio

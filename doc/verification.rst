@@ -59,7 +59,11 @@ Target             Unit                   What it checks
                                           HEADROOM change and with a timed-out core regulator, the five
                                           resynchronization steps with two handshakes each, the plants
                                           legal under the group of before a reset up to the ratio step,
-                                          targets and the rail floor. 2, 4 and 16 cores.
+                                          targets rising again while a core code or rail decrease is
+                                          outstanding, targets and the rail floor, and last an
+                                          accepted group whose ratio 0 does not fit both groups at the
+                                          larger HEADROOM (test_adoption_ratio_zero). 2, 4 and 16
+                                          cores.
 ``test-func-eval`` ``mvp_func_eval``      All 65,536 inputs of 2^x and 1/x against double precision,
                                           fixed latency, order and tags, with both clients colliding.
 ``test-alloc``     ``mvp_budget_alloc``   Every output against the control model with the real

@@ -1673,6 +1673,25 @@ module tb_dvfs_rails #(
     settle("soak end");
   endtask
 
+  // Counts so far, and a failure for any error
+  task automatic report(input string what);
+    int unsigned plant_errors;
+    plant_errors = rail_errors;
+    for (int core = 0; core < NUM_CORES; core++) begin
+      plant_errors += clk_errors[core] + vreg_errors[core];
+    end
+    $display(
+        "tb_dvfs_rails NUM_CORES=%0d seed=%0d, %s: invariant checked on the ports in %0d cycles, on the plants in %0d, rail floor in %0d",
+        NUM_CORES, seed, what, checked_port, checked_plant, checked_floor);
+    $display(
+        "  %0d ratio, %0d core code and %0d rail requests, %0d adoptions, %0d boots, timeouts %0d clock %0d core %0d rail",
+        ratio_requests, core_requests, rail_requests, adoptions, boots, clk_timeouts_seen,
+        core_timeouts_seen, reg_timeouts_seen);
+    if (errors + plant_errors != 0) begin
+      $fatal(1, "tb_dvfs_rails: FAIL with %0d errors", errors + plant_errors);
+    end
+  endtask
+
   // ==========================================================================
   // Sequence
   // ==========================================================================
@@ -1733,21 +1752,11 @@ module tb_dvfs_rails #(
     test_reset_mid_transition();
     test_resync_top();
     test_random_soak(SoakRounds);
+    report("before test_adoption_ratio_zero");
+
     // Last, because the sequencer's own assertion stops the run here
     test_adoption_ratio_zero();
-
-    errors += rail_errors;
-    for (int core = 0; core < NUM_CORES; core++) errors += clk_errors[core] + vreg_errors[core];
-    $display(
-        "tb_dvfs_rails NUM_CORES=%0d seed=%0d: invariant checked on the ports in %0d cycles, on the plants in %0d, rail floor in %0d",
-        NUM_CORES, seed_arg, checked_port, checked_plant, checked_floor);
-    $display(
-        "  %0d ratio, %0d core code and %0d rail requests, %0d adoptions, %0d boots, timeouts %0d clock %0d core %0d rail",
-        ratio_requests, core_requests, rail_requests, adoptions, boots, clk_timeouts_seen,
-        core_timeouts_seen, reg_timeouts_seen);
-    if (errors != 0) begin
-      $fatal(1, "tb_dvfs_rails: FAIL with %0d errors", errors);
-    end
+    report("all tests");
     $display("tb_dvfs_rails: PASS");
     $finish;
   end

@@ -32,10 +32,11 @@ test-dvfs-seq-shared:
 	  $(DVFS_SEQ_BUILD)/n$$cores/Vtb_dvfs_seq $(SIM_PLUSARGS); \
 	done
 
+# Every core count runs even when one fails, and the target fails if any did
 test-dvfs-seq-rails:
-	set -e; for cores in $(DVFS_SEQ_RAIL_CORES); do \
+	status=0; for cores in $(DVFS_SEQ_RAIL_CORES); do \
 	  mkdir -p $(DVFS_SEQ_BUILD)/rails_n$$cores; \
 	  $(VERILATOR) $(VERILATOR_FLAGS) --top-module tb_dvfs_rails -GNUM_CORES=$$cores \
-	    -I$(MVP_ROOT)/rtl --Mdir $(DVFS_SEQ_BUILD)/rails_n$$cores $(DVFS_SEQ_RAIL_SRCS); \
-	  $(DVFS_SEQ_BUILD)/rails_n$$cores/Vtb_dvfs_rails $(SIM_PLUSARGS); \
-	done
+	    -I$(MVP_ROOT)/rtl --Mdir $(DVFS_SEQ_BUILD)/rails_n$$cores $(DVFS_SEQ_RAIL_SRCS) \
+	  && $(DVFS_SEQ_BUILD)/rails_n$$cores/Vtb_dvfs_rails $(SIM_PLUSARGS) || status=1; \
+	done; exit $$status

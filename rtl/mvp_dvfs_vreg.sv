@@ -93,6 +93,11 @@ module mvp_dvfs_vreg
     return (a < b) ? a : b;
   endfunction
 
+  // A code fits a room, the rail code less HEADROOM with its borrow on top
+  function automatic logic fits(input vcode_t code, input need_t room);
+    return !room[VcodeW] && (code <= room[VcodeW-1:0]);
+  endfunction
+
   // ==========================================================================
   // Headroom and limits
   // ==========================================================================
@@ -104,6 +109,11 @@ module mvp_dvfs_vreg
       vf_shadow_i.headroom : vf_active_i.headroom;
   assign vmax_limit = (adopting_i && (vf_shadow_i.vmax < vf_active_i.vmax)) ? vf_shadow_i.vmax :
       vf_active_i.vmax;
+
+  // Room under the acknowledged rail, formed once for every core
+  need_t ack_room;
+
+  assign ack_room = need_t'(rail_ack_i) - need_t'(headroom);
 
   // ==========================================================================
   // Core code targets
@@ -233,8 +243,6 @@ module mvp_dvfs_vreg
   logic   [NUM_CORES-1:0] boot_issue;
   logic   [NUM_CORES-1:0] boot_done;
   vcode_t [NUM_CORES-1:0] code_high;
-  need_t  [NUM_CORES-1:0] target_room;
-  need_t  [NUM_CORES-1:0] high_room;
 
   // A timeout pulse freezes the core like the fault bit it sets
   assign frozen = core_fault_i | timeout_q;
@@ -247,14 +255,12 @@ module mvp_dvfs_vreg
       lower_pending[core] = pending[core] && (req_code[core] < ack_code[core]);
       code_high[core] = pending[core] ? vcode_max(ack_code[core], req_code[core]) : ack_code[core];
       code_low[core] = pending[core] ? vcode_min(ack_code[core], req_code[core]) : ack_code[core];
-      target_room[core] = need_t'(target_code[core]) + need_t'(headroom);
-      high_room[core] = need_t'(code_high[core]) + need_t'(headroom);
 
       // Core code increase, under the acknowledged rail with no lower rail
       // request outstanding or issued
       raise[core] = act_i && idle[core] && target_valid[core] && !frozen[core] &&
           !fault_hold_i && (target_code[core] > ack_code[core]) &&
-          (target_room[core] <= need_t'(rail_ack_i)) && !rail_lower_pending_i && !rail_lower_i;
+          fits(target_code[core], ack_room) && !rail_lower_pending_i && !rail_lower_i;
 
       // Core code decrease, once no ratio of the core is above its goal
       lower[core] = act_i && idle[core] && target_valid[core] && !frozen[core] &&
@@ -274,7 +280,7 @@ module mvp_dvfs_vreg
       adopt_free_o[core] = idle[core] || timed_out[core];
       adopt_ready_o[core] = adopt_free_o[core] && target_valid[core] &&
           (frequency[core] <= goal[core]) && (code_low[core] >= target_code[core]) &&
-          (high_room[core] <= need_t'(rail_ack_i));
+          fits(code_high[core], ack_room);
     end
   end
 
@@ -444,11 +450,14 @@ module mvp_dvfs_vreg
   end
 
   // Every core's higher code plus HEADROOM fits under the target
-  logic [NUM_CORES-1:0] fits_target;
+  need_t                 target_room;
+  logic  [NUM_CORES-1:0] fits_target;
+
+  assign target_room = need_t'(rail_target_q) - need_t'(headroom);
 
   always_comb begin
     for (int core = 0; core < NUM_CORES; core++) begin
-      fits_target[core] = high_room[core] <= need_t'(rail_target_q);
+      fits_target[core] = fits(code_high[core], target_room);
     end
   end
 
@@ -507,6 +516,18 @@ module mvp_dvfs_vreg
                 boot_final_i,
                 clk_i, rst_ni)
   end
+`endif
+
+  // ==========================================================================
+  // Cover points
+  // ==========================================================================
+`ifndef SYNTHESIS
+  // Timeouts, late acknowledges, the frozen core's limit and decreases
+  `MVP_COVER(c_vreg_timeout, |core_timeout_o, clk_i, rst_ni)
+  `MVP_COVER(c_vreg_late_ack, |(acked & timed_out), clk_i, rst_ni)
+  `MVP_COVER(c_vreg_limit_step, |limit_step, clk_i, rst_ni)
+  `MVP_COVER(c_vreg_adopt_past_timeout, adopting_i && (|(pending & timed_out)), clk_i, rst_ni)
+  `MVP_COVER(c_vreg_lower_after_cut, |(lower & ~pending), clk_i, rst_ni)
 `endif
 
 endmodule

@@ -335,7 +335,12 @@ The state added per core is about 50 bits: acknowledged and requested code
 count, the timeout pulse, the looked-up code with its ratio and a valid bit
 (15), and the six-bit goal limit of the adoption. The handshake bits load only on an issue, an acknowledge, a tick
 while waiting or a boot step, and the looked-up code only on its write, each
-group behind its own clock gate.
+group behind its own clock gate. In a flat generic Yosys synthesis of
+``mvp_dvfs_seq`` alone (``read_slang``, then ``synth -flatten``) the
+sequencer comes to 7,091 cells at 4 cores without the option and 12,200 with
+it, and to 11,545 and 24,865 cells at 16 cores. The per-core part with the
+option is therefore about 830 cells, mostly the eight-bit compares of the
+rules, the two maxima over the cores and the timeout tick counter.
 
 The internal signals that hold the per-core state are listed below for
 the proofs and the testbench, and keep their names.

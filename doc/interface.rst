@@ -963,7 +963,7 @@ number of lower-numbered cores whose lookups are also pending, and rules 2 to
 The rail target follows two cycles later, in w + 6 + j for the last lookup
 involved, and rules 5 and 6 act on it from the cycle after. Every target
 code is looked up again when ADOPTING rises and when the group switches, so
-the rules of every core pause for up to NUM_CORES + 1 cycles then. The
+rules 2 to 6 pause for up to NUM_CORES + 2 cycles then. The
 searches of the table are unchanged at seven cycles each.
 
 The table below gives the cycles for an idle sequencer and one core whose
@@ -983,10 +983,11 @@ When a late acknowledge, a write that clears the core's VREG_FAULT bit and a
 write of a new target all fall in one cycle t, each takes effect as it would
 alone. ACK_CODE takes the late code and PENDING and TIMED_OUT clear in t + 1,
 and the core is no longer frozen from t + 1. The new goal invalidates the
-core code target in t + 2, before the acknowledge can have fallen, so the
-next core code request is made for the new target, in t + 4 at the earliest.
-A timeout pulse in t sets the VREG_FAULT bit, because a hardware set wins
-over the clear.
+core code target in t + 2. Only a regulator that lowers its acknowledge in
+t + 1 can therefore see a request for the old target, decided in t + 1. With
+the acknowledge low from t + 2 or later, the next core code request is for
+the new target, decided in t + 4 at the earliest. A timeout pulse in t sets
+the VREG_FAULT bit, because a hardware set wins over the clear.
 
 Interval Path
 =============

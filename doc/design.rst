@@ -338,9 +338,9 @@ while waiting or a boot step, and the looked-up code only on its write, each
 group behind its own clock gate. In a flat generic Yosys synthesis of
 ``mvp_dvfs_seq`` alone (``read_slang``, then ``synth -flatten``) the
 sequencer comes to 7,091 cells at 4 cores without the option and 12,200 with
-it, and to 11,545 and 24,865 cells at 16 cores. The per-core part with the
-option is therefore about 830 cells, mostly the eight-bit compares of the
-rules, the two maxima over the cores and the timeout tick counter.
+it, and to 11,545 and 24,865 cells at 16 cores. The option therefore adds
+about 680 cells per core and 2,400 shared, mostly the eight-bit compares of
+the rules, the two maxima over the cores and the timeout tick counters.
 
 The internal signals that hold the per-core state are listed below for
 the proofs and the testbench, and keep their names.

@@ -714,6 +714,10 @@ the sequencer proof. In ``make formal-extra`` the top-level proof took
 present scripts on a machine loaded with two layout flows, 11 min 16 s and
 11 min 53 s.
 
+The per-core rail proof and the shared-rail sequencer proof, run together
+with two jobs on the shared machine under load, took 7 min 16 s (5 min 22 s
+of process time) and 8 min 12 s (6 min 20 s).
+
 All runs are at two cores. The sequencer's invariants are written for any
 core count, and the unit and top-level simulations check them at 2 to 16
 cores, but no proof runs above two.

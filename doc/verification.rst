@@ -541,6 +541,8 @@ dvfs_seq.prove       Frequency and voltage invariant on           Proved, unboun
 dvfs_rails.prove     Both per-core rail invariant parts on        Proved, unbounded,  smtbmc
                      mvp_dvfs_seq with ``CORE_RAIL_EN = 1``, any  k-induction depth 2 bitwuzla
                      V/F group and HEADROOM software can commit
+dvfs_rails.cover     A core code rise after resynchronization in  Cover, reached at   smtbmc
+                     the per-core rail run                        cycle 32            bitwuzla
 alloc_seq.prove      The allocator sequencer's post and pipeline  Proved, unbounded   abc pdr
                      timing (``a_weights_post_free``,
                      ``a_freed_post_free``, ``a_weights_back``,
@@ -581,7 +583,9 @@ commit check with HEADROOM passes. The rail, clock and core regulator plants
 start in any state and are bound only by the handshake rules, the timeouts and
 VREG_FAULT bits are free inputs, and the boundary, targets and shadow writes
 are free as in the shared-rail run. The shared-rail runs instantiate the
-sequencer and ``mvp_pcu`` with ``CORE_RAIL_EN = 0``.
+sequencer and ``mvp_pcu`` with ``CORE_RAIL_EN = 0``. The per-core rail cover
+shows that the run's assumptions leave the five resynchronization steps, a
+rail rise and a core code rise reachable.
 
 Induction strengthening
 -----------------------

@@ -14,6 +14,7 @@ FORMAL_TIMEOUT ?= 1200
 # first and start first under make -j.
 FORMAL_RUNS       := dvfs_seq.prove \
                      dvfs_rails.prove \
+                     dvfs_rails.cover \
                      droop_top.stretch \
                      droop_top.throttle \
                      droop_path.default \

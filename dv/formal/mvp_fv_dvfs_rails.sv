@@ -282,6 +282,13 @@ module mvp_fv_dvfs_rails
       vf_shadow_q, vf_active_q
   ));
 
+`ifdef FORMAL
+  // A core code rise after resynchronization, which needs the rail to rise
+  // first
+  c_core_code_rise: cover property (@(posedge clk_i) disable iff (!rst_ni)
+      rail_status.boot_done && vreg_level[0] > BootVcode);
+`endif
+
   a_adopting_pending :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       !(rail_status.adopting || vf_adopt) || vf_pending_q);

@@ -760,7 +760,10 @@ module tb_dvfs_rails #(
       default:                    done = 1'b0;
     endcase
     if (done) begin
-      step    = step_e'(step + 1);
+      step = step_e'(step + 1);
+      // Past the ratio step the plants are at the boot point of the reset
+      // group, which is what a reset before BOOT_DONE starts from
+      if (step == StepCoreBoot) pre_reset_group = vf_reset_group(1'b1);
       rail_hs = 0;
       rail_rq = 0;
       for (int core = 0; core < NUM_CORES; core++) begin
@@ -1242,21 +1245,26 @@ module tb_dvfs_rails #(
     return group;
   endfunction
 
+  // Ratio 0 of two groups fits both at the larger HEADROOM
+  function automatic logic zero_fits(input vf_group_t first, input vf_group_t second);
+    return max_of(need_of(first, 0), need_of(second, 0)) +
+        max_of(first.headroom, second.headroom) <= min_of(first.vmax, second.vmax);
+  endfunction
+
   // A random group that the commit check accepts. Groups whose ratio 0 does
-  // not fit both groups at the larger HEADROOM are left to
+  // not fit both groups at the larger HEADROOM, against the active group or
+  // the reset group that tests return to, are left to
   // test_adoption_ratio_zero, so that random runs go on past them.
   function automatic vf_group_t random_accepted_group();
     vf_group_t group;
     group = random_group();
     while (!commit_ok(
         group, vf_active
-    ) || (max_of(
-        need_of(group, 0), need_of(vf_active, 0)
-    ) + max_of(
-        group.headroom, vf_active.headroom
-    ) > min_of(
-        group.vmax, vf_active.vmax
-    ))) begin
+    ) || !zero_fits(
+        group, vf_active
+    ) || !zero_fits(
+        group, vf_reset_group(1'b1)
+    )) begin
       group = random_group();
     end
     return group;

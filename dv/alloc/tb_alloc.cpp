@@ -41,14 +41,17 @@ constexpr int      kDetail      = 6;    // failures printed in full per case
 constexpr int      kSeqChecks   = 4;    // sequencer assertion conditions on seq_checks_o
 
 // Packed layouts of the mvp_pkg types on the ports
-constexpr int kHeldCoreBase = 100;  // core[0] above rail, max_temp, averages, package
-constexpr int kHeldCoreW    = 80;
-constexpr int kHeldRatioLsb = 0;    // within core_result_t
-constexpr int kHeldStaleLsb = 6;
-constexpr int kHeldLeakLsb  = 7;
-constexpr int kHeldDynLsb   = 27;
-constexpr int kHeldSumLsb   = 47;
-constexpr int kHeldRailLsb  = 0;
+constexpr int kHeldCoreBase  = 108;  // core[0] above rail floor, rail, max_temp, averages, package
+constexpr int kHeldCoreW     = 120;
+constexpr int kHeldRatioLsb  = 0;    // within core_result_t
+constexpr int kHeldStaleLsb  = 6;
+constexpr int kHeldThetaLsb  = 7;
+constexpr int kHeldCurLsb    = 27;
+constexpr int kHeldLeakLsb   = 47;
+constexpr int kHeldDynLsb    = 67;
+constexpr int kHeldSumLsb    = 87;
+constexpr int kHeldFloorLsb  = 0;
+constexpr int kHeldRailLsb   = 8;
 constexpr int kCfgW         = 20;   // alloc_cfg_t: request, floor, weight
 constexpr int kVfCodesLsb   = 22;   // vf_group_t: codes, guard, vmax, ratio_min
 constexpr int kVfGuardLsb   = 14;
@@ -380,11 +383,14 @@ class Bench {
       set_bits(top_->held_i, base + kHeldDynLsb, 20, static_cast<uint64_t>(uniform(0, kPowerMax)));
       set_bits(top_->held_i, base + kHeldStaleLsb, 1, static_cast<uint64_t>(uniform(0, 1)));
       set_bits(top_->held_i, base + kHeldRatioLsb, 6, static_cast<uint64_t>(uniform(0, 63)));
+      set_bits(top_->held_i, base + kHeldCurLsb, 20, static_cast<uint64_t>(uniform(0, kPowerMax)));
+      set_bits(top_->held_i, base + kHeldThetaLsb, 20, static_cast<uint64_t>(uniform(0, kPowerMax)));
     }
+    set_bits(top_->held_i, kHeldFloorLsb, 8, static_cast<uint64_t>(uniform(0, 255)));
     // Package values the allocator does not read
-    set_bits(top_->held_i, 8, 12, static_cast<uint64_t>(uniform(0, 0xFFF)));
-    set_bits(top_->held_i, 20, 40, uniform64(0, low_mask(40)));
-    set_bits(top_->held_i, 60, 40, uniform64(0, low_mask(40)));
+    set_bits(top_->held_i, 16, 12, static_cast<uint64_t>(uniform(0, 0xFFF)));
+    set_bits(top_->held_i, 28, 40, uniform64(0, low_mask(40)));
+    set_bits(top_->held_i, 68, 40, uniform64(0, low_mask(40)));
     set_bits(top_->held_i, kHeldRailLsb, 8, in.held_vcode);
     present_config(in);
   }

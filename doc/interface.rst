@@ -1000,7 +1000,9 @@ copied, and reads only the held set and the values it samples in that cycle.
 It first computes the minimum feasible budget and hands it to the capping
 controller, which answers with the package budget B. It then searches for the
 rail code of the period, splits B across the cores at that code and publishes
-one target ratio per core. Every quantity below is an integer. Division is
+one target ratio per core. With ``CORE_RAIL_EN`` the allocator works in
+current, as given in *Allocation with per-core rails*. Every quantity below
+is an integer. Division is
 floor division, ``>>`` and ``>>>`` are floor shifts as in *Dynamic power*, and
 sat20(x) = min(x, 2^20 - 1). Sums are exact and are not saturated unless
 sat20 is written.
@@ -1168,6 +1170,175 @@ STATUS.FLOOR_CONFLICT Set, with its interrupt   When the target set of a run
                                                 with a floor conflict is
                                                 published
 ===================== ========================= ==============================
+
+Allocation with per-core rails
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+With ``CORE_RAIL_EN`` every core runs at its own core code, and the shared
+rail sits HEADROOM codes above the highest of them. The allocator then works
+in current. Each core is costed at the voltage of its own ratio, the budget is
+turned into a current budget at the rail code c under test, and the search
+picks the rail code. The steps and their order are those of release 1.0 given
+above, with the changes in this section. Without ``CORE_RAIL_EN`` the
+allocator is exactly as given above.
+
+A run samples the values below in its first cycle, in addition to REQ_i,
+FLOOR_i, w_i, CODE[r], GUARD, VMAX, RATIO_MIN and POWER_SCALE. It reads
+neither the held leakage L_i nor the held rail code v_h.
+
+=================================== ==========================================
+Symbol                              Source
+=================================== ==========================================
+S_i                                 Held activity sum of core i
+Theta_i                             Held temperature factor of core i (power
+                                    format, L0 x 2^(a(T_i - T0)))
+c_fl                                Held rail floor
+HEADROOM                            Active V/F group
+b                                   LEAK_COEF.COEF_V, signed, 16 fraction
+                                    bits (H table only)
+V0                                  LEAK_REF.V0 (H table only)
+=================================== ==========================================
+
+Codes and limits
+''''''''''''''''
+
+The table enters through V(r) = CODE[r] + GUARD (9 bits), the core code of
+ratio r, and n(r) = V(r) + HEADROOM (10 bits), the rail code it needs. cnt(x)
+is the number of ratios r in 0 to 63 with n(r) at or below x, R(x) = cnt(x) -
+1 is the highest ratio legal at rail code x, and rho(x) = cnt(x - 1) is the
+lowest ratio with n(r) at or above x. The V/F group is one that the commit
+check accepts, so n(RATIO_MIN) is at most VMAX.
+
+==================== ==========================================================
+Quantity             Definition
+==================== ==========================================================
+RMAX                 R(VMAX)
+c_lo                 max(c_fl, n(RATIO_MIN)), the lowest rail code of the run
+q_i                  min(max(REQ_i, RATIO_MIN), RMAX), the clamped request
+f_i                  min(max(FLOOR_i, RATIO_MIN), q_i), the clamped floor
+==================== ==========================================================
+
+Leakage current table
+'''''''''''''''''''''
+
+H(r) is the leakage current per watt of temperature factor at V(r), with 12
+fraction bits, so that core i leaks Theta_i x H(r) / 2^12 amperes in the
+current format. Each entry r from 0 to 63 is formed from two evaluator calls:
+
+#. x = b x (V(r) - V0), signed with 16 fraction bits,
+#. s = x >>> 16 and f = x mod 2^16,
+#. E = evaluator 2^x at argument f (17 bits, 1.16),
+#. e = floor(log2 V(r)), with e = 0 for V(r) = 0, and m = ((V(r) << 16) >> e)
+   mod 2^16,
+#. Q = evaluator 1/x at argument m (17 bits, 1.16),
+#. h(r) = min(65535, floor(E x Q x 200 x 2^s / 2^(20 + e))), exact for any
+   s of either sign.
+
+The table is then made non-decreasing by a running maximum, H(0) = h(0) and
+H(r) = max(H(r - 1), h(r)), so cost rises with ratio for every b.
+
+The table is kept between runs. A run builds it, from the values it sampled
+in its first cycle, when no build has completed since reset, or when
+``table_changed_i`` was high in some cycle from the start cycle of the last
+run whose build completed (that cycle included) to the cycle before the run's
+own start cycle. A run abandoned during its build leaves the table to be
+built by the next run. At the top level ``table_changed_i`` is high in the
+cycle a V/F group is adopted and in the cycle of an accepted write to
+LEAK_L0, LEAK_COEF or LEAK_REF.
+
+Cost
+''''
+
+The cost I(r, i) of core i at ratio r is its current in the current format
+(8 fraction bits, amperes). It does not depend on the rail code. With POWER_SCALE
+taken as an integer with 8 fraction bits:
+
+#. k_i = max(0, L(S_i) - 16) and S16_i = S_i >> k_i, where L is the bit
+   length (zero for zero), as for the estimator,
+#. j_i = max(0, L(Theta_i) - 16) and T16_i = Theta_i >> j_i,
+#. Gd(r) = min(65535, (POWER_SCALE x V(r) x r) >> 8),
+#. Id = floor(S16_i x Gd(r) x 25 x 2^k_i / 2^23), the dynamic current,
+#. Il = floor(T16_i x H(r) x 2^j_i / 2^12), the leakage current,
+#. I(r, i) = min(2^20 - 1, Id + Il) for r of 1 or more, and I(0, i) = 0.
+
+Id is the estimator's dynamic power at core code V(r) divided by the core
+voltage, V(r) x 5 mV. I(r, i) does not decrease as r rises. A core at ratio 0
+is costed at zero, as in release 1.0, and the sequencer runs it at RATIO_MIN.
+
+Current budget
+''''''''''''''
+
+At rail code c the package budget B becomes the current budget
+
+   Bc(c) = floor(B x 200 x (Qc - 1) / 2^(16 + e_c)),
+
+where e_c = floor(log2 c) (0 for c = 0), m_c = ((c << 16) >> e_c) mod 2^16
+and Qc is the evaluator 1/x at argument m_c. Qc is faithful, so
+c x Bc(c) <= 200 x B. A sum of currents J fits the budget at code c when
+c x J <= 200 x B, which is the test in watts, exact in integers.
+
+Minimum feasible budget and floors
+''''''''''''''''''''''''''''''''''
+
+The minimum feasible budget is every core at RATIO_MIN at the lowest rail
+code of the run, rounded up to the power format:
+
+   MF = min(2^20 - 1, ceil(c_lo x sum_i I(RATIO_MIN, i) / 200)).
+
+The floors are tested once per run at c_f = max(c_lo, n(max_i f_i)). They
+hold when c_f x sum_i I(f_i, i) <= 200 x B, and base_i = f_i. Otherwise there
+is a floor conflict and base_i = RATIO_MIN.
+
+Allocation at a rail code
+'''''''''''''''''''''''''
+
+An allocation at rail code c with caps u_i follows the six steps of
+*Allocation at a code* with I(r, i) in place of P(c, r, i), and with no
+leakage term, since leakage is part of each cost. The dynamic budget of step 2
+becomes
+
+   A1 = min(2^21 - 1, max(0, Bc(c) - sum_i K_i)),
+
+and the allocation fits when c x sum_i K_i <= 200 x B. The shares, caps,
+freed budget A2 and fit are then as in release 1.0, in current.
+
+Rail code search
+''''''''''''''''
+
+The search runs over ratios, so that every code it tries is one of the
+distinct values n(r). A trial at ratio t is the allocation at rail code
+c = n(t) with the caps u_i = q_i. It answers yes when the allocation fits and
+at least one r_i is at or above rho(n(t)).
+
+#. lo = R(c_lo), hi = RMAX, and lo_0 = lo.
+#. While lo < hi: mid = lo + ((hi - lo + 1) >> 1). If the trial at mid
+   answers yes, lo = mid, otherwise hi = mid - 1.
+#. The rail code of the run is c* = c_lo when lo = lo_0, and n(lo)
+   otherwise.
+
+Ratio lo_0 is never tried, and a search takes at most six trials. The rail
+code c* is then allocated with the caps u_i = min(q_i, R(c*)).
+
+Final check and granted sum
+'''''''''''''''''''''''''''
+
+Let J = sum_i I(r_i, i). When c* x J > 200 x B, the excess in current is
+X = J - Bc(c*), and cores are stepped down from core N-1 towards core 0
+exactly as in *Final check*, with a = I(r_j, j) and I in place of P. Because
+a core at ratio 0 costs nothing, J then ends at or below Bc(c*). The granted
+sum is
+
+   G = min(2^20 - 1, ceil(c* x J / 200)),
+
+with J after the check, and it is never above B.
+
+Results with per-core rails
+'''''''''''''''''''''''''''
+
+MIN_FEASIBLE shows MF and GRANTED_SUM shows G, both in the power format, and
+ALLOC_STATUS.RATIO and STATUS.FLOOR_CONFLICT are as in release 1.0. The rail
+code c* is not a register. The sequencer derives the rail from the published
+targets.
 
 Timing
 ~~~~~~

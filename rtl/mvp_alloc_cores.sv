@@ -6,7 +6,8 @@ module mvp_alloc_cores
   import mvp_pkg::*;
   import mvp_alloc_pkg::*;
 #(
-    parameter int unsigned NUM_CORES = 16
+    parameter int unsigned NUM_CORES    = 16,
+    parameter bit          CORE_RAIL_EN = 1'b0
 ) (
     input  logic                           clk_i,
     /* verilator lint_off SYNCASYNCNET */
@@ -17,7 +18,8 @@ module mvp_alloc_cores
     input  logic                           run_active_i,
     input  logic                           start_i,
     input  alloc_cfg_t     [NUM_CORES-1:0] alloc_cfg_i,
-    // Of the held set only the activity sums and the leakage are read here
+    // Of the held set only the activity sums, the leakage and the temperature
+    // factors are read here
     /* verilator lint_off UNUSEDSIGNAL */
     input  held_set_t                      held_i,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -36,16 +38,26 @@ module mvp_alloc_cores
     input  ratio_t                         rmax_i,
     input  ratio_t                         rcap_i,
     input  table_count_t                   rho_i,
+    // The code under test is read only without per-core rails
+    /* verilator lint_off UNUSEDSIGNAL */
     input  logic                           code_load_i,
     input  vcode_t                         code_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic           [         15:0] power_scale_i,
+    // The table, guard and leakage current table are read only with
+    // per-core rails
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  vf_table_t                      codes_i,
+    input  vcode_t                         guard_i,
+    input  htab_t          [NumRatios-1:0] htab_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  pool_t                          pool_i,
     input  logic           [         15:0] recip_weights_i,
     input  logic           [          3:0] exp_weights_i,
     input  logic           [         15:0] recip_freed_i,
     input  logic           [          3:0] exp_freed_i,
     input  power_t                         reserve_i,
-    input  power_t                         budget_i,
+    input  budget_cur_t                    budget_i,
     output ratio_t         [NUM_CORES-1:0] ratio_o,
     output logic                           cost_idle_o,
     output logic                           share_idle_o,
@@ -247,6 +259,9 @@ module mvp_alloc_cores
   logic              issue_clk;
   cost_tag_t         cost_issue_tag_q;
   act_sum_t          cost_issue_sum_q;
+  /* verilator lint_off UNUSEDSIGNAL */
+  power_t            cost_issue_theta_q;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic              cost_ahead_valid;
   logic              cost_valid;
   logic              cost_used;
@@ -297,31 +312,65 @@ module mvp_alloc_cores
     cost_issue_sum_q <= held_i.core[issue_core].act_sum;
   end
 
+  if (CORE_RAIL_EN) begin : g_issue_theta
+    always_ff @(posedge issue_clk) begin
+      cost_issue_theta_q <= held_i.core[issue_core].temp_factor;
+    end
+  end else begin : g_no_issue_theta
+    assign cost_issue_theta_q = '0;
+  end
+
   // Results still in flight when a run is abandoned drain during the prep
   // phase, which outlasts both pipelines, and are dropped there.
   assign cost_used = cost_valid
       && (phase_i[PhaseBase] || phase_i[PhaseCap] || phase_i[PhaseFit] || phase_i[PhaseStepFit]);
   assign share_used = share_valid && (phase_i[PhaseShare1] || phase_i[PhaseShare2]);
 
-  mvp_alloc_cost #(
-      .TagW(CostTagW)
-  ) u_cost (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .code_load_i  (code_load_i),
-      .code_i       (code_i),
-      .power_scale_i(power_scale_i),
-      .valid_i      (cost_issue_valid_q),
-      .tag_i        (cost_issue_tag_q),
-      .act_sum_i    (cost_issue_sum_q),
-      .ratio_i      (cost_issue_tag_q.ratio),
-      .ahead_valid_o(cost_ahead_valid),
-      .ahead_tag_o  (cost_ahead_tag),
-      .valid_o      (cost_valid),
-      .tag_o        (cost_tag),
-      .cost_o       (cost),
-      .busy_o       (cost_busy)
-  );
+  // Power at the code under test, or with per-core rails the current at the
+  // core's own code
+  if (CORE_RAIL_EN) begin : g_current
+    mvp_alloc_current #(
+        .TagW(CostTagW)
+    ) u_current (
+        .clk_i        (clk_i),
+        .rst_ni       (rst_ni),
+        .codes_i      (codes_i),
+        .guard_i      (guard_i),
+        .power_scale_i(power_scale_i),
+        .htab_i       (htab_i),
+        .valid_i      (cost_issue_valid_q),
+        .tag_i        (cost_issue_tag_q),
+        .act_sum_i    (cost_issue_sum_q),
+        .theta_i      (cost_issue_theta_q),
+        .ratio_i      (cost_issue_tag_q.ratio),
+        .ahead_valid_o(cost_ahead_valid),
+        .ahead_tag_o  (cost_ahead_tag),
+        .valid_o      (cost_valid),
+        .tag_o        (cost_tag),
+        .cost_o       (cost),
+        .busy_o       (cost_busy)
+    );
+  end else begin : g_power
+    mvp_alloc_cost #(
+        .TagW(CostTagW)
+    ) u_cost (
+        .clk_i        (clk_i),
+        .rst_ni       (rst_ni),
+        .code_load_i  (code_load_i),
+        .code_i       (code_i),
+        .power_scale_i(power_scale_i),
+        .valid_i      (cost_issue_valid_q),
+        .tag_i        (cost_issue_tag_q),
+        .act_sum_i    (cost_issue_sum_q),
+        .ratio_i      (cost_issue_tag_q.ratio),
+        .ahead_valid_o(cost_ahead_valid),
+        .ahead_tag_o  (cost_ahead_tag),
+        .valid_o      (cost_valid),
+        .tag_o        (cost_tag),
+        .cost_o       (cost),
+        .busy_o       (cost_busy)
+    );
+  end
 
   mvp_alloc_share #(
       .TagW (ShareTagW),
@@ -481,7 +530,7 @@ module mvp_alloc_cores
   always_ff @(posedge step_clk) begin
     step_cost_q <= aux_q[step_next_core];
     if (phase_i[PhaseSum]) begin
-      excess_q <= granted_q - cost_sum_t'(budget_i);
+      excess_q <= granted_q - budget_i;
     end else begin
       excess_q <= excess_q - cost_sum_t'(step_cost_q);
     end
@@ -732,7 +781,7 @@ module mvp_alloc_cores
   assign share_rho_current = share_tag.rho_fits
       == (!rho_i[RatioW] && (rho_i[RatioW-1:0] <= share_request));
   assign step_operands_current = (step_cost_q == aux_q[step_core_q])
-      && (excess_q == granted_q - cost_sum_t'(budget_i));
+      && (excess_q == granted_q - budget_i);
 `endif
 
   `MVP_ASSERT(a_cost_expected, cost_valid && !phase_i[PhasePrep] |-> cost_used, clk_i, rst_ni)

@@ -19,6 +19,12 @@ package mvp_alloc_pkg;
   localparam int unsigned NeedW       = VcodeW + 1;
   localparam int unsigned SlotW       = 6;
   localparam int unsigned BitW        = 3;
+  localparam int unsigned RailNeedW   = VcodeW + 2;
+  localparam int unsigned HtabW       = 16;
+  localparam int unsigned HtabFracW   = 12;
+  localparam int unsigned BudgetCurW  = CostSumW;
+  localparam int unsigned WattsW      = VcodeW + CostSumW;
+  localparam int unsigned Budget200W  = PowerW + 8;
   // verilog_format: on
 
   // verilog_format: off
@@ -31,14 +37,28 @@ package mvp_alloc_pkg;
   typedef logic [NeedW-1:0]       need_t;
   typedef logic [SlotW-1:0]       slot_t;
   typedef logic [BitW-1:0]        bit_t;
+  typedef logic [RailNeedW-1:0]   rail_need_t;
+  typedef logic [HtabW-1:0]       htab_t;
+  typedef logic [BudgetCurW-1:0]  budget_cur_t;
+  typedef logic [WattsW-1:0]      watts_t;
+  typedef logic [Budget200W-1:0]  budget200_t;
   // verilog_format: on
 
   // --------------------------------------------------------------------------
   // Schedule
   // --------------------------------------------------------------------------
   // A fit result is written four cycles after its issue decision, in time
-  // for the next round when a round takes at least five slots.
+  // for the next round when a round takes at least five slots. The current
+  // pipeline of per-core rails is three stages longer.
   localparam int unsigned FitTurn = 5;
+  localparam int unsigned FitTurnRail = 8;
+
+  function automatic int unsigned fit_turn(input bit core_rail_en);
+    return core_rail_en ? FitTurnRail : FitTurn;
+  endfunction
+
+  // Cycles the registered watts compare needs after its operands settle
+  localparam int unsigned WattsSettle = 2;
 
   // Prep slot of core 0, after the table count at VMAX has settled
   localparam int unsigned PrepFirstCore = 4;
@@ -65,11 +85,12 @@ package mvp_alloc_pkg;
     PhaseSum     = 4'd11,
     PhaseStep    = 4'd12,
     PhaseStepFit = 4'd13,
-    PhasePublish = 4'd14
+    PhasePublish = 4'd14,
+    PhaseDivide  = 4'd15
   } alloc_phase_e;
 
   // One-hot phase, indexed by alloc_phase_e
-  localparam int unsigned NumPhases = 15;
+  localparam int unsigned NumPhases = 16;
 
   typedef logic [NumPhases-1:0] phase_set_t;
 

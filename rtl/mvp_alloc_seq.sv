@@ -6,7 +6,8 @@ module mvp_alloc_seq
   import mvp_pkg::*;
   import mvp_alloc_pkg::*;
 #(
-    parameter int unsigned NUM_CORES = 16
+    parameter int unsigned NUM_CORES    = 16,
+    parameter bit          CORE_RAIL_EN = 1'b0
 ) (
     input  logic           clk_i,
     /* verilator lint_off SYNCASYNCNET */
@@ -18,6 +19,13 @@ module mvp_alloc_seq
     input  vcode_t         vmax_i,
     input  vcode_t         code_lo_i,
     input  vcode_t         code_floor_i,
+    input  ratio_t         ratio_lo_i,
+    input  ratio_t         rmax_i,
+    input  vcode_t         search_code_i,
+    output ratio_t         search_ratio_o,
+    input  logic           htab_busy_i,
+    input  logic           div_done_i,
+    output logic           div_start_o,
     input  logic           budget_valid_i,
     input  logic           over_budget_i,
     input  logic           cost_idle_i,
@@ -53,7 +61,8 @@ module mvp_alloc_seq
   // Local types and constants
   // ==========================================================================
   // verilog_format: off
-  localparam int unsigned RoundSlots = (NUM_CORES > FitTurn) ? NUM_CORES : FitTurn;
+  localparam int unsigned Turn       = fit_turn(CORE_RAIL_EN);
+  localparam int unsigned RoundSlots = (NUM_CORES > Turn) ? NUM_CORES : Turn;
   // verilog_format: on
 
   typedef enum logic [1:0] {
@@ -71,8 +80,9 @@ module mvp_alloc_seq
   localparam slot_t CoreSlots = slot_t'(NUM_CORES);
   localparam slot_t PairSlots = slot_t'(2 * NUM_CORES);
   localparam slot_t RoundEnd  = slot_t'(RoundSlots - 1);
-  localparam slot_t TurnEnd   = slot_t'(FitTurn - 1);
+  localparam slot_t TurnEnd   = slot_t'(Turn - 1);
   localparam bit_t TopBit     = bit_t'(RatioW - 1);
+  localparam logic [1:0] Settle = CORE_RAIL_EN ? 2'(WattsSettle) : 2'd0;
   // verilog_format: on
 
   function automatic phase_set_t phase_bit(input alloc_phase_e phase);
@@ -125,7 +135,10 @@ module mvp_alloc_seq
   logic           eval_post;
   logic           mf_publish;
   logic           run_active;
-  logic           run_clk;
+  alloc_phase_e   publish_next;
+
+  assign publish_next = CORE_RAIL_EN ? PhaseDivide : PhasePublish;
+  logic run_clk;
 
   assign run_active = start_i || !phase_q[PhaseIdle];
 
@@ -139,20 +152,36 @@ module mvp_alloc_seq
   // ==========================================================================
   // Rail code search
   // ==========================================================================
-  vcode_t code_q;
-  vcode_t code_d;
-  vcode_t lo_q;
-  vcode_t lo_d;
-  vcode_t hi_q;
-  vcode_t hi_d;
-  vcode_t search_mid;
+  vcode_t       code_q;
+  vcode_t       code_d;
+  vcode_t       lo_q;
+  vcode_t       lo_d;
+  vcode_t       hi_q;
+  vcode_t       hi_d;
+  vcode_t       search_mid;
+  vcode_t       point_q;
+  vcode_t       point_d;
+  logic         raised_q;
+  logic         raised_d;
+  vcode_t       trial_point;
+  logic         settled;
+  logic         div_start;
+  logic   [1:0] settle_q;
+  logic   [1:0] settle_d;
 
-  assign search_mid = lo_q + vcode_t'((9'(hi_q) - 9'(lo_q) + 9'd1) >> 1);
+  // Without per-core rails the search runs over codes. With them it runs
+  // over ratios, and a trial takes the rail code its ratio needs.
+  assign search_mid     = lo_q + vcode_t'((9'(hi_q) - 9'(lo_q) + 9'd1) >> 1);
+  assign search_ratio_o = ratio_t'((lo_q < hi_q) ? search_mid : lo_q);
+  assign settled        = (settle_q == Settle);
+  assign trial_point    = CORE_RAIL_EN ? point_q : code_q;
 
   always_ff @(posedge run_clk) begin
-    code_q <= code_d;
-    lo_q   <= lo_d;
-    hi_q   <= hi_d;
+    code_q   <= code_d;
+    lo_q     <= lo_d;
+    hi_q     <= hi_d;
+    point_q  <= point_d;
+    raised_q <= raised_d;
   end
 
   // ==========================================================================
@@ -166,6 +195,10 @@ module mvp_alloc_seq
     code_d          = code_q;
     lo_d            = lo_q;
     hi_d            = hi_q;
+    point_d         = point_q;
+    raised_d        = raised_q;
+    settle_d        = '0;
+    div_start       = 1'b0;
     conflict_d      = conflict_q;
     weights_ready_d = weights_ready_q;
     freed_ready_d   = freed_ready_q;
@@ -184,7 +217,9 @@ module mvp_alloc_seq
       // request left by an abandoned run is taken within two cycles of the
       // start, and nothing else is posted before this slot.
       PhasePrep: begin
-        if (slot_flags_q.prep_end) begin
+        if (slot_flags_q.prep_end && CORE_RAIL_EN && (htab_busy_i || !eval_free_i)) begin
+          slot_op = SlotHold;
+        end else if (slot_flags_q.prep_end) begin
           state_d   = PhaseSetup;
           context_d = CtxMin;
           code_d    = code_lo_i;
@@ -221,17 +256,24 @@ module mvp_alloc_seq
             slot_op = SlotClear;
             unique case (context_q)
               CtxMin: begin
-                mf_publish = 1'b1;
-                state_d    = PhaseSetup;
-                context_d  = CtxFloor;
-                code_d     = code_floor_i;
+                if (CORE_RAIL_EN) begin
+                  state_d = PhaseDivide;
+                end else begin
+                  mf_publish = 1'b1;
+                  state_d    = PhaseSetup;
+                  context_d  = CtxFloor;
+                  code_d     = code_floor_i;
+                end
               end
               CtxFloor: begin
                 state_d = PhaseBudget;
               end
               default: begin
-                if ((context_q == CtxTrial) && over_budget_i) begin
-                  hi_d    = code_q - vcode_t'(1);
+                if ((context_q == CtxTrial) && !settled) begin
+                  slot_op  = SlotHold;
+                  settle_d = settle_q + 2'd1;
+                end else if ((context_q == CtxTrial) && over_budget_i) begin
+                  hi_d    = trial_point - vcode_t'(1);
                   state_d = PhaseSearch;
                 end else if (weights_ready_q) begin
                   state_d = PhaseShare1;
@@ -246,10 +288,13 @@ module mvp_alloc_seq
 
       PhaseBudget: begin
         slot_op = SlotClear;
-        if (budget_seen_q) begin
+        if (budget_seen_q && !settled) begin
+          settle_d = settle_q + 2'd1;
+        end else if (budget_seen_q) begin
           conflict_d = over_budget_i;
-          lo_d       = code_lo_i;
-          hi_d       = vmax_i;
+          lo_d       = CORE_RAIL_EN ? vcode_t'(ratio_lo_i) : code_lo_i;
+          hi_d       = CORE_RAIL_EN ? vcode_t'(rmax_i) : vmax_i;
+          raised_d   = 1'b0;
           state_d    = PhaseSearch;
         end
       end
@@ -259,10 +304,14 @@ module mvp_alloc_seq
         state_d = PhaseSetup;
         if (lo_q < hi_q) begin
           context_d = CtxTrial;
-          code_d    = search_mid;
+          code_d    = CORE_RAIL_EN ? search_code_i : search_mid;
+          point_d   = search_mid;
         end else begin
           context_d = CtxFinal;
           code_d    = lo_q;
+          if (CORE_RAIL_EN) begin
+            code_d = raised_q ? search_code_i : code_lo_i;
+          end
         end
       end
 
@@ -311,9 +360,10 @@ module mvp_alloc_seq
             if (context_q == CtxTrial) begin
               state_d = PhaseSearch;
               if (trial_yes_i) begin
-                lo_d = code_q;
+                lo_d     = trial_point;
+                raised_d = 1'b1;
               end else begin
-                hi_d = code_q - vcode_t'(1);
+                hi_d = trial_point - vcode_t'(1);
               end
             end else begin
               state_d = PhaseFit;
@@ -339,9 +389,12 @@ module mvp_alloc_seq
       end
 
       PhaseSum: begin
-        if (!slot_flags_q.core) begin
+        if (!slot_flags_q.core && !settled) begin
+          slot_op  = SlotHold;
+          settle_d = settle_q + 2'd1;
+        end else if (!slot_flags_q.core) begin
           slot_op = SlotClear;
-          state_d = over_budget_i ? PhaseStep : PhasePublish;
+          state_d = over_budget_i ? PhaseStep : publish_next;
         end
       end
 
@@ -351,7 +404,7 @@ module mvp_alloc_seq
           state_d = PhaseStepFit;
           bit_d   = TopBit;
         end else if (step_last_i) begin
-          state_d = PhasePublish;
+          state_d = publish_next;
         end
       end
 
@@ -364,7 +417,29 @@ module mvp_alloc_seq
         end else if (slot_flags_q.turn_past) begin
           slot_op = SlotHold;
           if (cost_idle_i) begin
-            state_d = PhasePublish;
+            state_d = publish_next;
+          end
+        end
+      end
+
+      // The watts of MF or of the granted sum are rounded up, from the cycle
+      // after the last charge settled
+      PhaseDivide: begin
+        if (slot_flags_q.post) begin
+          div_start = 1'b1;
+        end
+        if (slot_flags_q.count) begin
+          slot_op = SlotHold;
+          if (div_done_i) begin
+            slot_op = SlotClear;
+            if (context_q == CtxMin) begin
+              mf_publish = 1'b1;
+              state_d    = PhaseSetup;
+              context_d  = CtxFloor;
+              code_d     = code_floor_i;
+            end else begin
+              state_d = PhasePublish;
+            end
           end
         end
       end
@@ -437,7 +512,9 @@ module mvp_alloc_seq
       freed_ready_q   <= 1'b0;
       budget_wait_q   <= 1'b0;
       budget_seen_q   <= 1'b0;
+      settle_q        <= '0;
     end else begin
+      settle_q        <= settle_d;
       state_q         <= state_d;
       phase_q         <= phase_bit(state_d);
       context_q       <= context_d;
@@ -474,6 +551,7 @@ module mvp_alloc_seq
   assign eval_post_o   = eval_post;
   assign mf_publish_o  = mf_publish;
   assign budget_load_o = budget_valid_i && budget_wait_q;
+  assign div_start_o   = div_start;
 
   // ==========================================================================
   // Assertions
@@ -485,18 +563,22 @@ module mvp_alloc_seq
 
   `MVP_ASSERT(a_budget_after_mf, budget_valid_i |-> budget_wait_q, clk_i, rst_ni)
 
-  // Request register empty for the weight reciprocal
-  `MVP_ASSERT(a_weights_post_free, phase_q[PhasePrep] && slot_flags_q.prep_end |-> eval_free_i,
-              clk_i, rst_ni)
+  // With per-core rails the leakage unit's requests are not spaced, so
+  // these waits are taken there
+  if (!CORE_RAIL_EN) begin : g_shared_rail_waits
+    // Request register empty for the weight reciprocal
+    `MVP_ASSERT(a_weights_post_free, phase_q[PhasePrep] && slot_flags_q.prep_end |-> eval_free_i,
+                clk_i, rst_ni)
 
-  // Request register empty for the pool reciprocal
-  `MVP_ASSERT(a_freed_post_free,
-              phase_q[PhaseRecip] && !freed_ready_q && slot_flags_q.zero |-> eval_free_i, clk_i,
-              rst_ni)
+    // Request register empty for the pool reciprocal
+    `MVP_ASSERT(a_freed_post_free,
+                phase_q[PhaseRecip] && !freed_ready_q && slot_flags_q.zero |-> eval_free_i, clk_i,
+                rst_ni)
 
-  // Weight reciprocal back before the floor context
-  `MVP_ASSERT(a_weights_back, phase_q[PhaseBase] && (context_q != CtxMin) |-> weights_ready_q,
-              clk_i, rst_ni)
+    // Weight reciprocal back before the floor context
+    `MVP_ASSERT(a_weights_back, phase_q[PhaseBase] && (context_q != CtxMin) |-> weights_ready_q,
+                clk_i, rst_ni)
+  end
 
   // Cost of the last step turn written before the turn ends
   `MVP_ASSERT(a_step_fit_drained, phase_q[PhaseStepFit] && slot_flags_q.turn_past |-> cost_idle_i,

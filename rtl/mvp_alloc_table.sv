@@ -5,7 +5,9 @@
 module mvp_alloc_table
   import mvp_pkg::*;
   import mvp_alloc_pkg::*;
-(
+#(
+    parameter bit CORE_RAIL_EN = 1'b0
+) (
     input  logic           clk_i,
     /* verilator lint_off SYNCASYNCNET */
     // The assertion disable clauses read rst_ni, which Verilator counts as a
@@ -24,6 +26,10 @@ module mvp_alloc_table
     /* verilator lint_on UNUSEDSIGNAL */
     input  vcode_t         code_i,
     input  ratio_t         floor_max_i,
+    input  vcode_t         rail_floor_i,
+    input  ratio_t         search_ratio_i,
+    output vcode_t         search_code_o,
+    output ratio_t         ratio_lo_o,
     output ratio_t         rmax_o,
     output table_count_t   rho_o,
     output ratio_t         rcap_o,
@@ -43,8 +49,8 @@ module mvp_alloc_table
   localparam int unsigned GroupW    = RatioW - EntryW;
   // verilog_format: on
 
-  // Code less guard band, with the borrow in the top bit
-  typedef logic [NeedW:0] room_t;
+  // Code less guard band and headroom, with the borrow in the top bit
+  typedef logic [NeedW+1:0] room_t;
 
   // verilog_format: off
   typedef logic [EntryW-1:0] entry_t;
@@ -53,13 +59,22 @@ module mvp_alloc_table
   // verilog_format: on
   typedef vcode_t [NumGroups-1:0][GroupSize-1:0] group_table_t;
 
-  function automatic vcode_t code_of(input need_t need);
-    return need[VcodeW] ? '1 : need[VcodeW-1:0];
+  function automatic logic fits(input vcode_t code, input room_t room);
+    return !room[NeedW+1] && (rail_need_t'(code) <= room[NeedW:0]);
   endfunction
 
-  function automatic logic fits(input vcode_t code, input room_t room);
-    return !room[NeedW] && (need_t'(code) <= room[NeedW-1:0]);
+  function automatic vcode_t code_of_rail(input rail_need_t need);
+    return (need[RailNeedW-1:VcodeW] != '0) ? '1 : need[VcodeW-1:0];
   endfunction
+
+  function automatic vcode_t vcode_max(input vcode_t a, input vcode_t b);
+    return (a > b) ? a : b;
+  endfunction
+
+  // HEADROOM counts only with per-core rails
+  vcode_t headroom;
+
+  assign headroom = CORE_RAIL_EN ? vf_i.headroom : '0;
 
   // Index of the first entry that does not fit
   function automatic group_count_t first_miss(input logic [GroupSize-1:0] fit);
@@ -114,9 +129,11 @@ module mvp_alloc_table
   // code itself in the final pass
   assign table_load = (phase_i[PhasePrep] || phase_i[PhaseSetup]) && slot_flags_i.zero;
 
+  // With per-core rails the minimum context counts at its own code, which
+  // gives the lowest ratio of the search
   always_comb begin
     table_key = need_t'(code_i) - need_t'(1);
-    if (context_i == CtxFinal) begin
+    if ((context_i == CtxFinal) || (CORE_RAIL_EN && (context_i == CtxMin))) begin
       table_key = need_t'(code_i);
     end
     if (phase_i[PhasePrep]) begin
@@ -156,7 +173,7 @@ module mvp_alloc_table
 
   always_ff @(posedge run_clk) begin
     if (table_load) begin
-      table_room_q <= room_t'(table_key) - room_t'(vf_i.guard);
+      table_room_q <= room_t'(table_key) - room_t'(vf_i.guard) - room_t'(headroom);
     end
     if (level1_q) begin
       group_q <= first_miss(group_fits);
@@ -166,10 +183,19 @@ module mvp_alloc_table
     end
   end
 
-  // Codes of the minimum ratio and the floors, one ratio per cycle
-  assign lookup_ratio = slot_flags_i.prep_end ? floor_max_i : vf_i.ratio_min;
-  assign lookup_code  = group_codes[lookup_ratio[EntryW-1:0]];
-  assign lookup_rail  = code_of(need_t'(lookup_code) + need_t'(vf_i.guard));
+  // Codes of the minimum ratio and the floors, one ratio per cycle, and of
+  // the ratio under test of a search over ratios
+  always_comb begin
+    lookup_ratio = slot_flags_i.prep_end ? floor_max_i : vf_i.ratio_min;
+    if (CORE_RAIL_EN && phase_i[PhaseSearch]) begin
+      lookup_ratio = search_ratio_i;
+    end
+  end
+
+  assign lookup_code = group_codes[lookup_ratio[EntryW-1:0]];
+  assign lookup_rail = code_of_rail(
+      rail_need_t'(lookup_code) + rail_need_t'(vf_i.guard) + rail_need_t'(headroom)
+  );
 
   // ==========================================================================
   // Counts and codes of the run
@@ -177,17 +203,24 @@ module mvp_alloc_table
   ratio_t       rmax_q;
   table_count_t rho_q;
   ratio_t       rcap_q;
+  ratio_t       ratio_lo_q;
   vcode_t       code_lo_q;
   vcode_t       code_floor_q;
+  vcode_t       code_lo;
+  vcode_t       code_floor;
+
+  // With per-core rails the run starts no lower than the rail floor
+  assign code_lo    = CORE_RAIL_EN ? vcode_max(rail_floor_i, lookup_rail) : lookup_rail;
+  assign code_floor = CORE_RAIL_EN ? vcode_max(code_lo_q, lookup_rail) : lookup_rail;
 
   always_ff @(posedge run_clk) begin
     // Codes of the minimum ratio and the floors
     if (phase_i[PhasePrep] && slot_flags_i.count) begin
       rmax_q    <= ratio_t'(table_count_q - table_count_t'(1));
-      code_lo_q <= lookup_rail;
+      code_lo_q <= code_lo;
     end
     if (phase_i[PhasePrep] && slot_flags_i.prep_end) begin
-      code_floor_q <= lookup_rail;
+      code_floor_q <= code_floor;
     end
 
     // Table counts of the code under test
@@ -195,13 +228,18 @@ module mvp_alloc_table
       rho_q  <= table_count_q;
       rcap_q <= ratio_t'(table_count_q - table_count_t'(1));
     end
+    if (phase_i[PhaseSetup] && slot_flags_i.count && (context_i == CtxMin)) begin
+      ratio_lo_q <= ratio_t'(table_count_q - table_count_t'(1));
+    end
   end
 
-  assign rmax_o       = rmax_q;
-  assign rho_o        = rho_q;
-  assign rcap_o       = rcap_q;
-  assign code_lo_o    = code_lo_q;
-  assign code_floor_o = code_floor_q;
+  assign search_code_o = lookup_rail;
+  assign ratio_lo_o    = ratio_lo_q;
+  assign rmax_o        = rmax_q;
+  assign rho_o         = rho_q;
+  assign rcap_o        = rcap_q;
+  assign code_lo_o     = code_lo_q;
+  assign code_floor_o  = code_floor_q;
 
   // ==========================================================================
   // Assertions
@@ -213,15 +251,15 @@ module mvp_alloc_table
   logic  lookup_min;
   logic  lookup_floor;
 
-  function automatic need_t need_of(input ratio_t index);
-    return need_t'(vf_i.codes[index]) + need_t'(vf_i.guard);
+  function automatic rail_need_t need_of(input ratio_t index);
+    return rail_need_t'(vf_i.codes[index]) + rail_need_t'(vf_i.guard) + rail_need_t'(headroom);
   endfunction
 
   function automatic table_count_t count_of(input need_t key);
     table_count_t count;
     count = '0;
     for (int r = 0; r < NumRatios; r++) begin
-      count += table_count_t'(need_of(ratio_t'(r)) <= key);
+      count += table_count_t'(need_of(ratio_t'(r)) <= rail_need_t'(key));
     end
     return count;
   endfunction
@@ -240,10 +278,10 @@ module mvp_alloc_table
   `MVP_ASSERT(a_table_rising, !phase_i[PhaseIdle] |-> vf_rising(vf_i.codes), clk_i, rst_ni)
   `MVP_ASSERT(a_table_count_exact, table_count_used |-> table_count_q == count_of(table_key_q),
               clk_i, rst_ni)
-  `MVP_ASSERT(a_lookup_min_exact, lookup_min |-> lookup_rail == code_of(need_of(vf_i.ratio_min)),
-              clk_i, rst_ni)
-  `MVP_ASSERT(a_lookup_floor_exact, lookup_floor |-> lookup_rail == code_of(need_of(floor_max_i)),
-              clk_i, rst_ni)
+  `MVP_ASSERT(a_lookup_min_exact, lookup_min |-> lookup_rail == code_of_rail(
+                                  need_of(vf_i.ratio_min)), clk_i, rst_ni)
+  `MVP_ASSERT(a_lookup_floor_exact,
+              lookup_floor |-> lookup_rail == code_of_rail(need_of(floor_max_i)), clk_i, rst_ni)
 `endif
 
 endmodule

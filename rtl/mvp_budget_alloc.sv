@@ -16,7 +16,8 @@ module mvp_budget_alloc
     input  logic                        rst_ni,
     /* verilator lint_on SYNCASYNCNET */
     input  logic                        start_i,
-    // Of the held set only the activity sums, the leakage and the rail are read
+    // Of the held set only the activity sums, leakage, temperature factors,
+    // rail and rail floor are read
     /* verilator lint_off UNUSEDSIGNAL */
     input  held_set_t                   held_i,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -24,8 +25,12 @@ module mvp_budget_alloc
     input  vf_group_t                   vf_active_i,
     input  logic        [         15:0] power_scale_i,
     input  logic        [         15:0] coef_v_i,
+    // The leakage reference and table changes are read only with per-core
+    // rails
+    /* verilator lint_off UNUSEDSIGNAL */
     input  vcode_t                      v0_i,
     input  logic                        table_changed_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     output power_t                      min_feasible_o,
     output logic                        min_feasible_valid_o,
     input  power_t                      budget_i,
@@ -51,10 +56,14 @@ module mvp_budget_alloc
 
   typedef logic signed [SpareW-1:0] spare_t;
 
+  // With per-core rails the leakage request carries the reciprocal of the
+  // code under test instead
   typedef enum logic [2:0] {
-    EvalLeak    = 3'd0,
-    EvalWeights = 3'd1,
-    EvalFreed   = 3'd2
+    EvalLeak       = 3'd0,
+    EvalWeights    = 3'd1,
+    EvalFreed      = 3'd2,
+    EvalTableExp   = 3'd3,
+    EvalTableRecip = 3'd4
   } eval_kind_e;
 
   typedef struct packed {
@@ -65,6 +74,19 @@ module mvp_budget_alloc
   if ((NUM_CORES < 2) || (NUM_CORES > MaxCores)) begin : g_num_cores_check
     $error("mvp_budget_alloc: NUM_CORES must be 2 to %0d", MaxCores);
   end
+
+  // A negative remainder is clamped at zero, and with per-core rails a
+  // remainder above the power range is clamped to it
+  function automatic pool_t pool_of(input spare_t value);
+    pool_t pool;
+    pool = pool_t'(value);
+    if (value < 0) begin
+      pool = '0;
+    end else if (CORE_RAIL_EN && (value > spare_t'((1 << PowerW) - 1))) begin
+      pool = pool_t'((1 << PowerW) - 1);
+    end
+    return pool;
+  endfunction
 
   function automatic power_t saturate_power(input cost_sum_t sum);
     return (sum[CostSumW-1:PowerW] != '0) ? '1 : sum[PowerW-1:0];
@@ -109,6 +131,9 @@ module mvp_budget_alloc
   vf_group_t        vf_q;
   logic      [15:0] scale_q;
   logic      [15:0] coef_q;
+  /* verilator lint_off UNUSEDSIGNAL */
+  vcode_t           v0_q;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic             sample_clk;
   logic             run_clk;
 
@@ -130,6 +155,7 @@ module mvp_budget_alloc
     vf_q    <= vf_active_i;
     scale_q <= power_scale_i;
     coef_q  <= coef_v_i;
+    v0_q    <= v0_i;
   end
 
   // ==========================================================================
@@ -140,6 +166,26 @@ module mvp_budget_alloc
   ratio_t                       rcap;
   vcode_t                       code_lo;
   vcode_t                       code_floor;
+  ratio_t                       ratio_lo;
+  ratio_t                       search_ratio;
+  vcode_t                       search_code;
+  // Per-core-rail signals, tied off without the option
+  /* verilator lint_off UNUSEDSIGNAL */
+  htab_t        [NumRatios-1:0] htab;
+  logic                         htab_busy;
+  budget_cur_t                  budget_cur;
+  logic                         budget_cur_valid;
+  logic                         watts_over;
+  logic                         div_start;
+  logic                         div_done;
+  power_t                       div_result;
+  logic                         eval_free;
+  logic                         table_exp_return;
+  logic                         table_recip_return;
+  logic                         htab_post;
+  logic                         htab_post_recip;
+  logic         [ EvalArgW-1:0] htab_post_arg;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic         [         15:0] recip_weights_q;
   logic         [          3:0] exp_weights_q;
   logic         [         15:0] recip_freed_q;
@@ -161,7 +207,10 @@ module mvp_budget_alloc
   cost_sum_t                    granted;
   logic                         step_fits;
   logic                         step_last;
+  // The leakage sum is read only without per-core rails
+  /* verilator lint_off UNUSEDSIGNAL */
   leak_sum_t                    leak_sum;
+  /* verilator lint_on UNUSEDSIGNAL */
   weight_sum_t                  weight_sum;
   ratio_t                       floor_max;
   logic         [ EvalArgW-1:0] leak_arg;
@@ -173,23 +222,30 @@ module mvp_budget_alloc
   spare_t                       spare;
 
   // Budget less the demand of the base pass, the floor cost or the granted
-  // sum, one phase at a time
-  assign demand = spare_t'(cost_sum) + spare_t'(reserve);
+  // sum, one phase at a time. With per-core rails the budget is the current
+  // budget of the code under test, and the tests are made in watts.
+  spare_t                       budget_base;
+  logic                         granted_charge;
+
+  assign demand         = spare_t'(cost_sum) + spare_t'(reserve);
+  assign granted_charge = phase[PhaseSum] || (phase[PhaseDivide] && (run_context == CtxFinal));
+  assign budget_base    = CORE_RAIL_EN ? spare_t'(budget_cur) : spare_t'(budget_q);
 
   always_comb begin
     charge = demand;
     if (phase[PhaseBudget]) begin
       charge = spare_t'(floor_cost_q);
     end
-    if (phase[PhaseSum]) begin
+    if (granted_charge) begin
       charge = spare_t'(granted);
     end
   end
 
-  assign spare = spare_t'(budget_q) - charge;
+  assign spare = budget_base - charge;
 
   mvp_alloc_cores #(
-      .NUM_CORES(NUM_CORES)
+      .NUM_CORES   (NUM_CORES),
+      .CORE_RAIL_EN(CORE_RAIL_EN)
   ) u_cores (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
@@ -210,13 +266,16 @@ module mvp_budget_alloc
       .code_load_i    (code_load),
       .code_i         (code),
       .power_scale_i  (scale_q),
+      .codes_i        (vf_q.codes),
+      .guard_i        (vf_q.guard),
+      .htab_i         (htab),
       .pool_i         (pool_q),
       .recip_weights_i(recip_weights_q),
       .exp_weights_i  (exp_weights_q),
       .recip_freed_i  (recip_freed_q),
       .exp_freed_i    (exp_freed_q),
       .reserve_i      (reserve),
-      .budget_i       (budget_q),
+      .budget_i       (CORE_RAIL_EN ? budget_cur : budget_cur_t'(budget_q)),
       .ratio_o        (ratio),
       .cost_idle_o    (cost_idle),
       .share_idle_o   (share_idle),
@@ -232,41 +291,104 @@ module mvp_budget_alloc
       .floor_max_o    (floor_max)
   );
 
-  mvp_alloc_leak #(
-      .LeakSumW(LeakSumW)
-  ) u_leak (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .load_i         (leak_load),
-      .code_i         (code),
-      .held_code_i    (held_i.rail),
-      .coef_v_i       (coef_q),
-      .leak_sum_i     (leak_sum),
-      .arg_o          (leak_arg),
-      .exp_valid_i    (leak_exp_valid),
-      .exp_i          (eval_rsp_i.result),
-      .reserve_o      (reserve),
-      .reserve_valid_o(reserve_valid)
-  );
+  // Leakage reserve at the code under test, or with per-core rails the
+  // current budget, the watts compare and the rounding to watts
+  if (CORE_RAIL_EN) begin : g_volt
+    mvp_alloc_volt u_volt (
+        .clk_i             (clk_i),
+        .rst_ni            (rst_ni),
+        .run_active_i      (run_active),
+        .load_i            (leak_load),
+        .code_i            (code),
+        .budget_i          (budget_q),
+        .charge_i          (cost_sum_t'(charge)),
+        .arg_o             (leak_arg),
+        .recip_valid_i     (leak_exp_valid),
+        .recip_i           (eval_rsp_i.result),
+        .budget_cur_o      (budget_cur),
+        .budget_cur_valid_o(budget_cur_valid),
+        .over_o            (watts_over),
+        .div_start_i       (div_start),
+        .div_done_o        (div_done),
+        .div_result_o      (div_result)
+    );
+
+    mvp_alloc_htable u_htable (
+        .clk_i          (clk_i),
+        .rst_ni         (rst_ni),
+        .start_i        (start_i),
+        .table_changed_i(table_changed_i),
+        .codes_i        (vf_q.codes),
+        .guard_i        (vf_q.guard),
+        .coef_v_i       (coef_q),
+        .v0_i           (v0_q),
+        .post_o         (htab_post),
+        .post_recip_o   (htab_post_recip),
+        .post_arg_o     (htab_post_arg),
+        .post_ready_i   (eval_free || eval_req_ready_i),
+        .exp_return_i   (table_exp_return),
+        .recip_return_i (table_recip_return),
+        .result_i       (eval_rsp_i.result),
+        .busy_o         (htab_busy),
+        .htab_o         (htab)
+    );
+
+    assign reserve       = '0;
+    assign reserve_valid = budget_cur_valid;
+  end else begin : g_leak
+    mvp_alloc_leak #(
+        .LeakSumW(LeakSumW)
+    ) u_leak (
+        .clk_i          (clk_i),
+        .rst_ni         (rst_ni),
+        .load_i         (leak_load),
+        .code_i         (code),
+        .held_code_i    (held_i.rail),
+        .coef_v_i       (coef_q),
+        .leak_sum_i     (leak_sum),
+        .arg_o          (leak_arg),
+        .exp_valid_i    (leak_exp_valid),
+        .exp_i          (eval_rsp_i.result),
+        .reserve_o      (reserve),
+        .reserve_valid_o(reserve_valid)
+    );
+
+    assign budget_cur       = '0;
+    assign budget_cur_valid = 1'b0;
+    assign watts_over       = 1'b0;
+    assign div_done         = 1'b0;
+    assign div_result       = '0;
+    assign htab             = '0;
+    assign htab_busy        = 1'b0;
+    assign htab_post        = 1'b0;
+    assign htab_post_recip  = 1'b0;
+    assign htab_post_arg    = '0;
+  end
 
   // ==========================================================================
   // Table counts
   // ==========================================================================
-  mvp_alloc_table u_table (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .run_active_i(run_active),
-      .vf_i        (vf_q),
-      .phase_i     (phase),
-      .context_i   (run_context),
-      .slot_flags_i(slot_flags),
-      .code_i      (code),
-      .floor_max_i (floor_max),
-      .rmax_o      (rmax),
-      .rho_o       (rho),
-      .rcap_o      (rcap),
-      .code_lo_o   (code_lo),
-      .code_floor_o(code_floor)
+  mvp_alloc_table #(
+      .CORE_RAIL_EN(CORE_RAIL_EN)
+  ) u_table (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .run_active_i  (run_active),
+      .vf_i          (vf_q),
+      .phase_i       (phase),
+      .context_i     (run_context),
+      .slot_flags_i  (slot_flags),
+      .code_i        (code),
+      .floor_max_i   (floor_max),
+      .rail_floor_i  (held_i.rail_floor),
+      .search_ratio_i(search_ratio),
+      .search_code_o (search_code),
+      .ratio_lo_o    (ratio_lo),
+      .rmax_o        (rmax),
+      .rho_o         (rho),
+      .rcap_o        (rcap),
+      .code_lo_o     (code_lo),
+      .code_floor_o  (code_floor)
   );
 
   // ==========================================================================
@@ -289,12 +411,12 @@ module mvp_budget_alloc
   // the generation bit in its tag drops its response.
   logic             eval_valid_q;
   eval_req_t        eval_req_q;
-  logic             eval_free;
   eval_req_t        eval_post_req;
   logic             eval_mine;
   eval_tag_t        eval_rsp_tag;
   logic             weights_return;
   logic             freed_return;
+  logic             request_load;
   logic      [15:0] eval_less_one;
 
   assign eval_free = !eval_valid_q;
@@ -304,15 +426,22 @@ module mvp_budget_alloc
   assign leak_exp_valid = eval_mine && (eval_rsp_tag.kind == EvalLeak);
   assign weights_return = eval_mine && (eval_rsp_tag.kind == EvalWeights);
   assign freed_return = eval_mine && (eval_rsp_tag.kind == EvalFreed);
+  assign table_exp_return = eval_mine && (eval_rsp_tag.kind == EvalTableExp);
+  assign table_recip_return = eval_mine && (eval_rsp_tag.kind == EvalTableRecip);
 
   // 1/1 returns 0x10000, whose low half less one is still the reciprocal
   // less one ulp
   assign eval_less_one = eval_rsp_i.result[15:0] - 16'd1;
 
-  // Request of the phase that posts
+  // Request of the phase that posts. The table build posts while the prep
+  // phase waits for it.
+  eval_kind_e table_kind;
+
+  assign table_kind = htab_post_recip ? EvalTableRecip : EvalTableExp;
+
   always_comb begin
     eval_post_req = '{
-        func: FuncExp2,
+        func: CORE_RAIL_EN ? FuncRecip : FuncExp2,
         arg: leak_arg,
         tag: eval_tag_t'{generation: generation, kind: EvalLeak}
     };
@@ -330,12 +459,23 @@ module mvp_budget_alloc
           tag: eval_tag_t'{generation: generation, kind: EvalFreed}
       };
     end
+    if (htab_post) begin
+      eval_post_req = '{
+          func: htab_post_recip ? FuncRecip : FuncExp2,
+          arg: htab_post_arg,
+          tag: eval_tag_t'{generation: generation, kind: table_kind}
+      };
+    end
   end
+
+  // The table build refills the register in the cycle the evaluator takes
+  // its request, so it posts one request a cycle
+  assign request_load = eval_post || (htab_post && (eval_free || eval_req_ready_i));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       eval_valid_q <= 1'b0;
-    end else if (eval_post) begin
+    end else if (request_load) begin
       eval_valid_q <= 1'b1;
     end else if (eval_req_ready_i) begin
       eval_valid_q <= 1'b0;
@@ -343,7 +483,7 @@ module mvp_budget_alloc
   end
 
   always_ff @(posedge run_clk) begin
-    if (eval_post) begin
+    if (request_load) begin
       eval_req_q <= eval_post_req;
     end
   end
@@ -358,12 +498,13 @@ module mvp_budget_alloc
   logic weights_zero;
   logic freed_zero;
 
-  assign over_budget  = spare < 0;
+  assign over_budget  = CORE_RAIL_EN ? watts_over : (spare < 0);
   assign weights_zero = weight_sum == '0;
   assign freed_zero   = (freed_weight == '0) || (freed == '0);
 
   mvp_alloc_seq #(
-      .NUM_CORES(NUM_CORES)
+      .NUM_CORES   (NUM_CORES),
+      .CORE_RAIL_EN(CORE_RAIL_EN)
   ) u_seq (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
@@ -371,6 +512,13 @@ module mvp_budget_alloc
       .vmax_i          (vf_q.vmax),
       .code_lo_i       (code_lo),
       .code_floor_i    (code_floor),
+      .ratio_lo_i      (ratio_lo),
+      .rmax_i          (rmax),
+      .search_code_i   (search_code),
+      .search_ratio_o  (search_ratio),
+      .htab_busy_i     (htab_busy),
+      .div_done_i      (div_done),
+      .div_start_o     (div_start),
       .budget_valid_i  (budget_valid_i),
       .over_budget_i   (over_budget),
       .cost_idle_i     (cost_idle),
@@ -434,7 +582,7 @@ module mvp_budget_alloc
       if (run_context == CtxFloor) begin
         floor_cost_q <= cost_sum_t'(demand);
       end
-      pool_q <= over_budget ? '0 : pool_t'(spare);
+      pool_q <= pool_of(spare);
     end
   end
 
@@ -463,11 +611,11 @@ module mvp_budget_alloc
       granted_sum_q  <= '0;
     end else begin
       if (mf_publish) begin
-        min_feasible_q <= saturate_power(cost_sum_t'(demand));
+        min_feasible_q <= CORE_RAIL_EN ? div_result : saturate_power(cost_sum_t'(demand));
       end
       if (publish) begin
         target_ratio_q <= ratio;
-        granted_sum_q  <= saturate_power(granted);
+        granted_sum_q  <= CORE_RAIL_EN ? div_result : saturate_power(granted);
       end
     end
   end
@@ -504,7 +652,7 @@ module mvp_budget_alloc
   // Assertions
   // ==========================================================================
 `ifndef SYNTHESIS
-  logic [1:0] eval_outstanding_q;
+  logic [2:0] eval_outstanding_q;
   logic       eval_accept;
   logic       eval_returned;
 
@@ -515,20 +663,24 @@ module mvp_budget_alloc
     if (!rst_ni) begin
       eval_outstanding_q <= '0;
     end else begin
-      eval_outstanding_q <= eval_outstanding_q + 2'(eval_accept) - 2'(eval_returned);
+      eval_outstanding_q <= eval_outstanding_q + 3'(eval_accept) - 3'(eval_returned);
     end
   end
-
-  logic granted_over;
-  logic reserve_over;
-
-  assign granted_over = granted > cost_sum_t'(budget_q);
-  assign reserve_over = cost_sum_t'(reserve) > cost_sum_t'(budget_q);
 
   `MVP_ASSERT(a_eval_hold, eval_req_valid_o && !eval_req_ready_i |=> eval_req_valid_o && $stable
                            (eval_req_o), clk_i, rst_ni)
   `MVP_ASSERT(a_eval_rsp_owned, eval_returned |-> eval_outstanding_q != '0, clk_i, rst_ni)
-  `MVP_ASSERT(a_granted_within_budget, publish && granted_over |-> reserve_over, clk_i, rst_ni)
+  if (CORE_RAIL_EN) begin : g_watts_check
+    `MVP_ASSERT(a_granted_within_budget, publish |-> div_result <= budget_q, clk_i, rst_ni)
+  end else begin : g_power_check
+    logic granted_over;
+    logic reserve_over;
+
+    assign granted_over = granted > cost_sum_t'(budget_q);
+    assign reserve_over = cost_sum_t'(reserve) > cost_sum_t'(budget_q);
+
+    `MVP_ASSERT(a_granted_within_budget, publish && granted_over |-> reserve_over, clk_i, rst_ni)
+  end
 `endif
 
   // ==========================================================================

@@ -22,6 +22,9 @@ ${MVP_ROOT}/rtl/mvp_alloc_pkg.sv
 ${MVP_ROOT}/rtl/mvp_alloc_cost.sv
 ${MVP_ROOT}/rtl/mvp_alloc_share.sv
 ${MVP_ROOT}/rtl/mvp_alloc_leak.sv
+${MVP_ROOT}/rtl/mvp_alloc_current.sv
+${MVP_ROOT}/rtl/mvp_alloc_volt.sv
+${MVP_ROOT}/rtl/mvp_alloc_htable.sv
 ${MVP_ROOT}/rtl/mvp_alloc_cores.sv
 ${MVP_ROOT}/rtl/mvp_alloc_table.sv
 ${MVP_ROOT}/rtl/mvp_alloc_seq.sv

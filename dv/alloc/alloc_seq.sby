@@ -17,7 +17,7 @@ prove: abc pdr
 cover: smtbmc bitwuzla
 
 [script]
-read_slang -D FORMAL -G NUM_CORES=2 --top mvp_fv_alloc_seq -I @MVP_ROOT@/rtl @MVP_ROOT@/rtl/mvp_pkg.sv @MVP_ROOT@/dv/formal/mvp_fv_clock_gate.sv @MVP_ROOT@/rtl/mvp_func_eval_table.sv @MVP_ROOT@/rtl/mvp_func_eval.sv @MVP_ROOT@/rtl/mvp_alloc_pkg.sv @MVP_ROOT@/rtl/mvp_alloc_cost.sv @MVP_ROOT@/rtl/mvp_alloc_share.sv @MVP_ROOT@/rtl/mvp_alloc_leak.sv @MVP_ROOT@/rtl/mvp_alloc_cores.sv @MVP_ROOT@/rtl/mvp_alloc_table.sv @MVP_ROOT@/rtl/mvp_alloc_seq.sv @MVP_ROOT@/rtl/mvp_budget_alloc.sv @MVP_ROOT@/dv/alloc/mvp_fv_alloc_seq.sv
+read_slang -D FORMAL -G NUM_CORES=2 --top mvp_fv_alloc_seq -I @MVP_ROOT@/rtl @MVP_ROOT@/rtl/mvp_pkg.sv @MVP_ROOT@/dv/formal/mvp_fv_clock_gate.sv @MVP_ROOT@/rtl/mvp_func_eval_table.sv @MVP_ROOT@/rtl/mvp_func_eval.sv @MVP_ROOT@/rtl/mvp_alloc_pkg.sv @MVP_ROOT@/rtl/mvp_alloc_cost.sv @MVP_ROOT@/rtl/mvp_alloc_share.sv @MVP_ROOT@/rtl/mvp_alloc_leak.sv @MVP_ROOT@/rtl/mvp_alloc_current.sv @MVP_ROOT@/rtl/mvp_alloc_volt.sv @MVP_ROOT@/rtl/mvp_alloc_htable.sv @MVP_ROOT@/rtl/mvp_alloc_cores.sv @MVP_ROOT@/rtl/mvp_alloc_table.sv @MVP_ROOT@/rtl/mvp_alloc_seq.sv @MVP_ROOT@/rtl/mvp_budget_alloc.sv @MVP_ROOT@/dv/alloc/mvp_fv_alloc_seq.sv
 hierarchy -top mvp_fv_alloc_seq
 proc
 

@@ -55,7 +55,8 @@ module mvp_fv_alloc_seq
   );
 
   mvp_budget_alloc #(
-      .NUM_CORES(NUM_CORES)
+      .NUM_CORES   (NUM_CORES),
+      .CORE_RAIL_EN(1'b0)
   ) u_budget_alloc (
       .clk_i               (clk_i),
       .rst_ni              (rst_ni),
@@ -65,6 +66,8 @@ module mvp_fv_alloc_seq
       .vf_active_i         (vf_active_i),
       .power_scale_i       (power_scale_i),
       .coef_v_i            (coef_v_i),
+      .v0_i                ('0),
+      .table_changed_i     (1'b0),
       .min_feasible_o      (min_feasible),
       .min_feasible_valid_o(min_feasible_valid),
       .budget_i            (budget_i),

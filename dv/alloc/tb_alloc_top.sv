@@ -6,7 +6,8 @@ module tb_alloc_top
   import mvp_pkg::*;
   import mvp_alloc_pkg::*;
 #(
-    parameter int unsigned NUM_CORES = 16
+    parameter int unsigned NUM_CORES    = 16,
+    parameter bit          CORE_RAIL_EN = 1'b0
 ) (
     input  logic                        clk_i,
     input  logic                        rst_ni,
@@ -16,6 +17,8 @@ module tb_alloc_top
     input  vf_group_t                   vf_active_i,
     input  logic        [         15:0] power_scale_i,
     input  logic        [         15:0] coef_v_i,
+    input  vcode_t                      v0_i,
+    input  logic                        table_changed_i,
     output power_t                      min_feasible_o,
     output logic                        min_feasible_valid_o,
     input  power_t                      budget_i,
@@ -32,7 +35,9 @@ module tb_alloc_top
     output eval_req_t                   alloc_req_o,
     output logic                        rsp_valid_o,
     output eval_rsp_t                   rsp_o,
-    output logic        [          3:0] seq_checks_o
+    output logic        [          3:0] seq_checks_o,
+    output logic                        htab_busy_o,
+    output htab_t       [ NumRatios-1:0] htab_o
 );
 
   logic      [EvalClients-1:0] req_valid;
@@ -57,7 +62,8 @@ module tb_alloc_top
   );
 
   mvp_budget_alloc #(
-      .NUM_CORES(NUM_CORES)
+      .NUM_CORES   (NUM_CORES),
+      .CORE_RAIL_EN(CORE_RAIL_EN)
   ) u_budget_alloc (
       .clk_i               (clk_i),
       .rst_ni              (rst_ni),
@@ -67,6 +73,8 @@ module tb_alloc_top
       .vf_active_i         (vf_active_i),
       .power_scale_i       (power_scale_i),
       .coef_v_i            (coef_v_i),
+      .v0_i                (v0_i),
+      .table_changed_i     (table_changed_i),
       .min_feasible_o      (min_feasible_o),
       .min_feasible_valid_o(min_feasible_valid_o),
       .budget_i            (budget_i),
@@ -99,5 +107,9 @@ module tb_alloc_top
   assign seq_checks_o[2] = seq_phase[PhaseRecip] && !u_budget_alloc.u_seq.freed_ready_q
       && seq_flags.zero;
   assign seq_checks_o[3] = seq_phase[PhaseStepFit] && seq_flags.turn_past;
+
+  // Table build in progress, for the bench's count of builds
+  assign htab_busy_o = u_budget_alloc.htab_busy;
+  assign htab_o      = u_budget_alloc.htab;
 
 endmodule

@@ -14,26 +14,41 @@ ALLOC_RTL := $(shell sed -n -e 's|$${MVP_ROOT}|$(MVP_ROOT)|' \
 ALLOC_SRCS := $(ALLOC_RTL) $(ALLOC_DIR)/tb_alloc_top.sv $(ALLOC_DIR)/tb_alloc.cpp \
               $(ALLOC_TOP_DIR)/ref_control.cpp $(ALLOC_TOP_DIR)/func_eval_model.cpp
 
+# With per-core rails the bench checks against its own model of the
+# interface datasheet's allocation in current
+ALLOC_RAIL_SRCS := $(ALLOC_RTL) $(ALLOC_DIR)/tb_alloc_top.sv $(ALLOC_DIR)/tb_alloc_rail.cpp \
+                   $(ALLOC_DIR)/ref_alloc_rail.cpp $(ALLOC_TOP_DIR)/func_eval_model.cpp
+
 ALLOC_VFLAGS := --cc --exe --build --assert --x-assign unique --x-initial unique \
                 -Wno-fatal -Wno-DECLFILENAME -Wno-UNUSEDSIGNAL $(VERILATOR_BUILD) \
                 -I$(MVP_ROOT)/rtl --top-module tb_alloc_top \
-                -CFLAGS "-std=c++17 -I$(ALLOC_TOP_DIR)"
+                -CFLAGS "-std=c++17 -I$(ALLOC_TOP_DIR) -I$(ALLOC_DIR)"
 
 TEST_TARGETS += test-alloc
 
-.PHONY: test-alloc $(addprefix test-alloc-,$(ALLOC_CORES))
+.PHONY: test-alloc $(addprefix test-alloc-,$(ALLOC_CORES)) \
+        $(addprefix test-alloc-rail-,$(ALLOC_CORES))
 
-test-alloc: $(addprefix test-alloc-,$(ALLOC_CORES))
+test-alloc: $(addprefix test-alloc-,$(ALLOC_CORES)) $(addprefix test-alloc-rail-,$(ALLOC_CORES))
 
 # Every seed runs even after a failing one
 define ALLOC_RULES
 test-alloc-$(1):
 	mkdir -p $(BUILD)/alloc-$(1)
-	$(VERILATOR) $(ALLOC_VFLAGS) -GNUM_CORES=$(1) -CFLAGS "-DMVP_NUM_CORES=$(1)" \
+	$(VERILATOR) $(ALLOC_VFLAGS) -GNUM_CORES=$(1) -GCORE_RAIL_EN=0 -CFLAGS "-DMVP_NUM_CORES=$(1)" \
 	  --Mdir $(BUILD)/alloc-$(1) -o Vtb_alloc_top $(ALLOC_SRCS)
 	status=0; for seed in $(ALLOC_SEEDS); do \
 	  $(BUILD)/alloc-$(1)/Vtb_alloc_top $(SIM_PLUSARGS) +verilator+seed+$$$$seed +seed=$$$$seed \
 	    +runs=$(ALLOC_RUNS) || status=1; \
+	done; exit $$$$status
+
+test-alloc-rail-$(1):
+	mkdir -p $(BUILD)/alloc-rail-$(1)
+	$(VERILATOR) $(ALLOC_VFLAGS) -GNUM_CORES=$(1) -GCORE_RAIL_EN=1 -CFLAGS "-DMVP_NUM_CORES=$(1)" \
+	  --Mdir $(BUILD)/alloc-rail-$(1) -o Vtb_alloc_top $(ALLOC_RAIL_SRCS)
+	status=0; for seed in $(ALLOC_SEEDS); do \
+	  $(BUILD)/alloc-rail-$(1)/Vtb_alloc_top $(SIM_PLUSARGS) +verilator+seed+$$$$seed \
+	    +seed=$$$$seed +runs=$(ALLOC_RUNS) || status=1; \
 	done; exit $$$$status
 endef
 $(foreach cores,$(ALLOC_CORES),$(eval $(call ALLOC_RULES,$(cores))))

@@ -45,7 +45,7 @@ module mvp_alloc_current
   localparam int unsigned ProductW  = 2 * NormW;
   localparam int unsigned DynW      = ProductW + 5;
   localparam int unsigned PartW     = CurrentW + 1;
-  localparam int unsigned Stages    = 5;
+  localparam int unsigned Stages     = 6;
   localparam int unsigned DynShift  = 23;
   // verilog_format: on
 
@@ -88,8 +88,9 @@ module mvp_alloc_current
   // Pipeline
   // ==========================================================================
   // Operands, then the code times the ratio beside the leakage product, then
-  // the scaled factor, then the activity product, then the dynamic current.
-  // The sum is saturated from the last registers in the cycle that takes it.
+  // the scaled factor, then the activity product, then the dynamic current,
+  // then the saturated sum. The cost leaves from a register because the
+  // freed-budget update that takes it is already near the clock period.
   logic         [  Stages-1:0] valid_q;
   tag_t         [  Stages-1:0] tag_q;
   logic         [  Stages-1:0] zero_q;
@@ -109,6 +110,7 @@ module mvp_alloc_current
   part_t        [         2:0] leak_q;
   product_t                    dyn_product_q;
   part_t                       dyn_q;
+  current_t                    cost_q;
   logic                        pipe_clk;
 
   sum_shift_t                  sum_shift;
@@ -188,6 +190,11 @@ module mvp_alloc_current
       leak_q[2] <= leak_q[1];
     end
 
+    // Saturated sum
+    if (valid_q[4]) begin
+      cost_q <= zero_q[4] ? '0 : ((cost_sum[PartW:CurrentW] != '0) ? '1 : cost_sum[CurrentW-1:0]);
+    end
+
     for (int stage = 1; stage < Stages; stage++) begin
       if (valid_q[stage-1]) begin
         tag_q[stage]  <= tag_q[stage-1];
@@ -197,10 +204,10 @@ module mvp_alloc_current
   end
 
   assign ahead_valid_o = valid_q[Stages-2];
-  assign ahead_tag_o = tag_q[Stages-2];
-  assign valid_o = valid_q[Stages-1];
-  assign tag_o = tag_q[Stages-1];
-  assign cost_o        = zero_q[Stages-1] ? '0 : ((cost_sum[PartW:CurrentW] != '0) ? '1 : cost_sum[CurrentW-1:0]);
-  assign busy_o = |valid_q;
+  assign ahead_tag_o   = tag_q[Stages-2];
+  assign valid_o       = valid_q[Stages-1];
+  assign tag_o         = tag_q[Stages-1];
+  assign cost_o        = cost_q;
+  assign busy_o        = |valid_q;
 
 endmodule

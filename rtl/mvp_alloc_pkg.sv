@@ -49,9 +49,9 @@ package mvp_alloc_pkg;
   // --------------------------------------------------------------------------
   // A fit result is written four cycles after its issue decision, in time
   // for the next round when a round takes at least five slots. The current
-  // pipeline of per-core rails is three stages longer.
+  // pipeline of per-core rails is four stages longer.
   localparam int unsigned FitTurn = 5;
-  localparam int unsigned FitTurnRail = 8;
+  localparam int unsigned FitTurnRail = 9;
 
   function automatic int unsigned fit_turn(input bit core_rail_en);
     return core_rail_en ? FitTurnRail : FitTurn;

@@ -125,6 +125,8 @@ struct RunOutcome {
   int                   publish_count = 0;
   uint64_t              publish_cycle = 0;
   uint64_t              length = 0;  // start to publication
+  uint64_t              start_cycle  = 0;
+  uint64_t              budget_cycle = 0;
   bool                  built  = false;
   std::vector<unsigned> target;
   std::vector<unsigned> ratio_reg;
@@ -159,6 +161,9 @@ class Bench {
   uint64_t runs() const { return runs_; }
   uint64_t cycle() const { return cycle_; }
   uint64_t worst_length() const { return worst_length_; }
+  uint64_t worst_tail() const { return worst_tail_; }
+  uint64_t worst_mf_built() const { return worst_mf_built_; }
+  uint64_t worst_mf_kept() const { return worst_mf_kept_; }
 
   int  uniform(int low, int high) { return std::uniform_int_distribution<int>(low, high)(rng_); }
   uint64_t uniform64(uint64_t low, uint64_t high) { return std::uniform_int_distribution<uint64_t>(low, high)(rng_); }
@@ -322,6 +327,7 @@ class Bench {
         top_->budget_valid_i = 1;
         budget_sent          = true;
         out.budget           = budget;
+        out.budget_cycle     = cycle_;
       }
       bool busy_before = top_->htab_busy_o;
       edge();
@@ -349,7 +355,8 @@ class Bench {
     }
     if (building_) fail("table build not finished within the run");
     out.expected = model_->run(plan.in, table_, out.budget);
-    out.length   = out.publish_cycle - start_cycle;
+    out.length      = out.publish_cycle - start_cycle;
+    out.start_cycle = start_cycle;
     check(plan, out);
     return out;
   }
@@ -537,6 +544,9 @@ class Bench {
       if (plan.period >= kPeriodLimit && out.length > kPeriodLimit)
         fail("published %" PRIu64 " cycles after the start, beyond three intervals", out.length);
       worst_length_ = std::max(worst_length_, out.length);
+      worst_tail_   = std::max(worst_tail_, out.publish_cycle - out.budget_cycle);
+      if (out.built) worst_mf_built_ = std::max(worst_mf_built_, out.mf_cycle - out.start_cycle);
+      else worst_mf_kept_ = std::max(worst_mf_kept_, out.mf_cycle - out.start_cycle);
       case_worst_   = std::max(case_worst_, out.length);
     }
     if (case_failures_ != before) dump(plan.in, out.budget);
@@ -563,6 +573,9 @@ class Bench {
   std::string case_name_;
   std::array<int, 6> tally_{};
   uint64_t    worst_length_ = 0;
+  uint64_t    worst_tail_   = 0;
+  uint64_t    worst_mf_built_ = 0;
+  uint64_t    worst_mf_kept_  = 0;
   uint64_t    case_worst_   = 0;
   RunOutcome* active_       = nullptr;
 
@@ -890,6 +903,9 @@ int main(int argc, char** argv) {
   }
   printf("INFO worst run: %" PRIu64 " cycles from the start to the publication (limit %" PRIu64 ")\n",
          bench.worst_length(), kPeriodLimit);
+  printf("INFO latest MF: start + %" PRIu64 " with a table build, start + %" PRIu64 " without; latest "
+         "publication: budget + %" PRIu64 "\n",
+         bench.worst_mf_built(), bench.worst_mf_kept(), bench.worst_tail());
   printf("SUMMARY test-alloc-rail N=%d seed=%" PRIu64 ": %" PRIu64 " runs, %" PRIu64 " cycles, %d failures\n", kCores,
          seed, bench.runs(), bench.cycle(), bench.failures());
   return bench.failures() == 0 ? 0 : 1;

@@ -62,7 +62,10 @@ Budget allocator     ``mvp_budget_alloc``   control period ``mvp_alloc_seq``,
                                                            ``mvp_alloc_cores``,
                                                            ``mvp_alloc_cost``,
                                                            ``mvp_alloc_share``,
-                                                           ``mvp_alloc_leak``
+                                                           ``mvp_alloc_leak``,
+                                                           ``mvp_alloc_current``,
+                                                           ``mvp_alloc_volt``,
+                                                           ``mvp_alloc_htable``
 DVFS sequencer       ``mvp_dvfs_seq``       event          ``mvp_dvfs_table``,
                                                            ``mvp_dvfs_targets``
 ==================== ====================== ============== =====================
@@ -218,6 +221,41 @@ worst setup slack of -98.2 ps on the allocator's freed-budget update, against
 +83.1 ps with them, because synthesis restructured the logic around them.
 ``mvp_alloc_seq`` asserts each of the four facts, and ``make formal-alloc``
 proves them at two cores with the leakage unit's spacing as the assumption.
+
+With ``CORE_RAIL_EN`` the allocator keeps its sequence, per-core state,
+share pipeline and final check, and works in current. Three submodules take
+the place of the cost and leakage pipelines. ``mvp_alloc_current`` costs one
+core at one ratio per cycle in six stages with one multiply per stage: the
+operands (the core code of the ratio from the table, H of the ratio and the
+normalized activity sum and temperature factor), then the code times the
+ratio beside the leakage product, then the scaled factor, then the activity
+product, then the dynamic current, then the saturated sum. The cost leaves
+from a register, so the freed-budget update of ``mvp_alloc_cores`` sees no
+new logic in front of its compare, and a fit turn lasts nine cycles instead
+of five. ``mvp_alloc_volt`` turns the budget into the current budget of the
+code under test on two 28x8 multipliers, forms the code times the charge
+against 200 times the budget in two registered steps, which the sequencer
+waits for before each test in watts, and divides by 200 two bits a cycle to
+round MF and the granted sum up to the power format. ``mvp_alloc_htable``
+builds the 64-entry H table on the evaluator. It posts one request a cycle,
+the exponent fraction and then the reciprocal of each entry, forms the next
+entry's operands while the present one posts, keeps the scale of each posted
+entry in a four-deep queue until its results return, and writes the running
+maximum. The table sits behind its own clock gate and loads only during a
+build, which the prep phase waits for. The search runs over ratios, so the
+sequencer holds ratio bounds and looks up the rail code of the ratio under
+test through the table's group port, and it takes at most six trials.
+
+The worst run measured by ``make test-alloc`` at 16 cores with per-core rails
+takes 1,366 cycles from the start to the publication of the target set,
+against a control period of three intervals (1,725 cycles). That run builds
+the table, and its budget came 163 cycles after MF. With a table build, the
+capping controller's 8-cycle answer and the leakage unit posting 48 requests
+back to back in every interval, the longest run took 1,270 cycles. The bench
+checks every run against 1,725 cycles and against the latest cycles of the
+interface datasheet, which add up to 47N + 668 cycles (1,420 at 16 cores).
+The evaluator serves at most 145 allocator requests in a run, 128 of them
+for a table build.
 
 The capping controller evaluates its three loops on one shared multiplier in
 turn, takes the minimum, clamps it, and updates the trims four cycles later.

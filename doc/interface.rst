@@ -1297,7 +1297,7 @@ An allocation at rail code c with caps u_i follows the six steps of
 leakage term, since leakage is part of each cost. The dynamic budget of step 2
 becomes
 
-   A1 = min(2^21 - 1, max(0, Bc(c) - sum_i K_i)),
+   A1 = min(2^20 - 1, max(0, Bc(c) - sum_i K_i)),
 
 and the allocation fits when c x sum_i K_i <= 200 x B. The shares, caps,
 freed budget A2 and fit are then as in release 1.0, in current.
@@ -1360,7 +1360,24 @@ Target set published                     budget + 53N + 420  budget + 1,268
 
 A run whose budget arrives within 300 cycles of MF therefore publishes within
 1,650 cycles at 16 cores, which is in time for every control period of three
-or more intervals (PERIOD_M1 of 2 or more). A run that has not published by
+or more intervals (PERIOD_M1 of 2 or more).
+
+With ``CORE_RAIL_EN`` a run makes at most 17 requests, and 128 more when it
+builds the H table. The build comes first, and the leakage unit's requests
+are not spaced, so any request can wait behind them. The latest cycles below
+hold while the leakage unit makes at most 48 requests in an interval.
+
+======================================== =================== =================
+Event                                    Latest cycle        At 16 cores
+======================================== =================== =================
+MF, no table build                       start + 2N + 50     start + 82
+MF, with a table build                   start + 2N + 260    start + 292
+Target set published                     budget + 45N + 400  budget + 1,120
+======================================== =================== =================
+
+With the capping controller's answer 8 cycles after MF, a run with a table
+build publishes within 1,420 cycles at 16 cores, inside a control period of
+three intervals. A run that has not published by
 the next boundary is abandoned there, and a new run starts from the new held
 set. With a shorter period a run can be abandoned every time, and the
 sequencer then keeps the last target set it was given (the boot ratio after

@@ -39,6 +39,13 @@ constexpr uint32_t kPowerMax    = (1u << 20) - 1;
 constexpr int      kLeakBurst   = 48;   // leakage-unit requests per interval with per-core rails
 constexpr int      kDetail      = 6;    // failures printed in full per case
 constexpr int      kBudgetDelay = 8;    // capping controller, MF to budget
+constexpr int      kRunRequests   = 17;   // evaluator requests of a run without a table build
+constexpr int      kTableRequests = 128;  // and of a table build
+
+// Latest cycles of the interface datasheet, for N cores
+constexpr uint64_t kMfLatest      = 2 * kCores + 50;   // after the start, no table build
+constexpr uint64_t kMfLatestBuilt = 2 * kCores + 260;  // after the start, with a table build
+constexpr uint64_t kPublishLatest = 45 * kCores + 400; // after the budget
 
 // Packed layouts of the mvp_pkg types on the ports
 constexpr int kHeldCoreBase = 108;  // core[0] above rail floor, rail, max_temp, averages, package
@@ -126,6 +133,7 @@ struct RunOutcome {
   uint64_t              publish_cycle = 0;
   uint64_t              length = 0;  // start to publication
   uint64_t              start_cycle  = 0;
+  int                   requests     = 0;
   uint64_t              budget_cycle = 0;
   bool                  built  = false;
   std::vector<unsigned> target;
@@ -162,6 +170,8 @@ class Bench {
   uint64_t cycle() const { return cycle_; }
   uint64_t worst_length() const { return worst_length_; }
   uint64_t worst_tail() const { return worst_tail_; }
+  bool     worst_built() const { return worst_built_; }
+  uint64_t worst_delay() const { return worst_delay_; }
   uint64_t worst_mf_built() const { return worst_mf_built_; }
   uint64_t worst_mf_kept() const { return worst_mf_kept_; }
 
@@ -455,6 +465,7 @@ class Bench {
       return;
     }
     RunOutcome& out = *active_;
+    if (top_->alloc_req_valid_o && top_->alloc_req_ready_o) ++out.requests;
     if (top_->min_feasible_valid_o) {
       ++out.mf_count;
       if (!out.mf_seen) {
@@ -512,11 +523,19 @@ class Bench {
     } else {
       if (out.mf != want.min_feasible) fail("MF 0x%05x, model 0x%05x", out.mf, want.min_feasible);
       if (out.mf_count != 1) fail("MF handed over %d times", out.mf_count);
+      uint64_t latest = out.built ? kMfLatestBuilt : kMfLatest;
+      if (out.mf_cycle - out.start_cycle > latest)
+        fail("MF at start + %" PRIu64 ", latest start + %" PRIu64, out.mf_cycle - out.start_cycle, latest);
     }
     if (!out.published) {
       fail("no target set published within %" PRIu64 " cycles", plan.period);
     } else {
       if (out.publish_count != 1) fail("target set published %d times", out.publish_count);
+      if (out.publish_cycle - out.budget_cycle > kPublishLatest)
+        fail("published at budget + %" PRIu64 ", latest budget + %" PRIu64, out.publish_cycle - out.budget_cycle,
+             kPublishLatest);
+      int most = kRunRequests + (out.built ? kTableRequests : 0);
+      if (out.requests > most) fail("%d evaluator requests in one run, at most %d", out.requests, most);
       compare_ratios("target_o", out.target, want.ratio);
       if (!out.ratio_reg.empty()) compare_ratios("alloc_ratio_o", out.ratio_reg, want.ratio);
       if (out.granted != want.granted_sum)
@@ -543,6 +562,10 @@ class Bench {
       if (want.trials > 6) fail("%u search trials, at most six", want.trials);
       if (plan.period >= kPeriodLimit && out.length > kPeriodLimit)
         fail("published %" PRIu64 " cycles after the start, beyond three intervals", out.length);
+      if (out.length > worst_length_) {
+        worst_built_ = out.built;
+        worst_delay_ = out.budget_cycle - out.mf_cycle;
+      }
       worst_length_ = std::max(worst_length_, out.length);
       worst_tail_   = std::max(worst_tail_, out.publish_cycle - out.budget_cycle);
       if (out.built) worst_mf_built_ = std::max(worst_mf_built_, out.mf_cycle - out.start_cycle);
@@ -574,6 +597,8 @@ class Bench {
   std::array<int, 6> tally_{};
   uint64_t    worst_length_ = 0;
   uint64_t    worst_tail_   = 0;
+  bool        worst_built_  = false;
+  uint64_t    worst_delay_  = 0;
   uint64_t    worst_mf_built_ = 0;
   uint64_t    worst_mf_kept_  = 0;
   uint64_t    case_worst_   = 0;
@@ -630,12 +655,14 @@ RailInputs random_inputs(Bench& b) {
   in.rail_floor = b.chance(0.6) ? 0 : static_cast<unsigned>(b.uniform(low, std::min(255u, low + 60)));
   for (int i = 0; i < kCores; ++i) {
     in.request[i] = static_cast<unsigned>(b.uniform(0, 63));
-    in.floor[i]   = b.chance(0.5) ? 0 : static_cast<unsigned>(b.uniform(0, 40));
+    in.floor[i]   = b.chance(0.6) ? 0 : static_cast<unsigned>(b.uniform(0, 30));
     in.weight[i]  = b.chance(0.1) ? 0 : static_cast<unsigned>(b.uniform(1, 255));
-    int shape     = b.uniform(0, 9);
-    in.act_sum[i] = shape == 0 ? 0 : shape < 8 ? b.uniform64(0x1000, 0x800000) : b.uniform64(0, (1ull << 33) - 1);
-    in.theta[i]   = b.chance(0.1) ? 0 : b.chance(0.1) ? static_cast<uint32_t>(b.uniform(0, kPowerMax))
-                                                      : static_cast<uint32_t>(b.uniform(0x10, 0x2000));
+    // Most sums keep the package within the power format at every ratio
+    int shape     = b.uniform(0, 99);
+    in.act_sum[i] = shape < 5 ? 0 : shape < 97 ? b.uniform64(0x1000, 0x1000000 / kCores)
+                                               : b.uniform64(0, (1ull << 33) - 1);
+    in.theta[i]   = b.chance(0.1) ? 0 : b.chance(0.02) ? static_cast<uint32_t>(b.uniform(0, kPowerMax))
+                                                      : static_cast<uint32_t>(b.uniform(0x10, 0x8000 / kCores));
   }
   int pick    = b.uniform(0, 9);
   in.coef_v   = pick < 2 ? 0 : pick < 6 ? b.uniform(0, 4000) : pick < 8 ? b.uniform(-4000, -1) : b.uniform(-32768, 32767);
@@ -901,8 +928,9 @@ int main(int argc, char** argv) {
     printf("FAIL N=%d seed=%" PRIu64 ": stopped: %s\n", kCores, seed, error.what());
     bench.fail("stopped: %s", error.what());
   }
-  printf("INFO worst run: %" PRIu64 " cycles from the start to the publication (limit %" PRIu64 ")\n",
-         bench.worst_length(), kPeriodLimit);
+  printf("INFO worst run: %" PRIu64 " cycles from the start to the publication (limit %" PRIu64
+         "), %s table build, budget %" PRIu64 " cycles after MF\n",
+         bench.worst_length(), kPeriodLimit, bench.worst_built() ? "with a" : "without a", bench.worst_delay());
   printf("INFO latest MF: start + %" PRIu64 " with a table build, start + %" PRIu64 " without; latest "
          "publication: budget + %" PRIu64 "\n",
          bench.worst_mf_built(), bench.worst_mf_kept(), bench.worst_tail());

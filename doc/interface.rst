@@ -1243,8 +1243,8 @@ in its first cycle, when no build has completed since reset, or when
 run whose build completed (that cycle included) to the cycle before the run's
 own start cycle. A run abandoned during its build leaves the table to be
 built by the next run. At the top level ``table_changed_i`` is high in the
-cycle a V/F group is adopted and in the cycle of an accepted write to
-LEAK_L0, LEAK_COEF or LEAK_REF.
+cycle of the sequencer's adoption pulse of a V/F group and in the cycle of
+the register file's pulse for an accepted write to LEAK_COEF or LEAK_REF.
 
 Cost
 ''''

@@ -5,19 +5,23 @@
 [tasks]
 prove
 cover
+prove_rail
 
 [options]
 prove: mode prove
+prove_rail: mode prove
 cover: mode cover
 cover: depth 30
 cover: vcd off
 
 [engines]
 prove: abc pdr
+prove_rail: abc pdr
 cover: smtbmc bitwuzla
 
 [script]
-read_slang -D FORMAL -G NUM_CORES=2 --top mvp_fv_alloc_seq -I @MVP_ROOT@/rtl @MVP_ROOT@/rtl/mvp_pkg.sv @MVP_ROOT@/dv/formal/mvp_fv_clock_gate.sv @MVP_ROOT@/rtl/mvp_func_eval_table.sv @MVP_ROOT@/rtl/mvp_func_eval.sv @MVP_ROOT@/rtl/mvp_alloc_pkg.sv @MVP_ROOT@/rtl/mvp_alloc_cost.sv @MVP_ROOT@/rtl/mvp_alloc_share.sv @MVP_ROOT@/rtl/mvp_alloc_leak.sv @MVP_ROOT@/rtl/mvp_alloc_current.sv @MVP_ROOT@/rtl/mvp_alloc_volt.sv @MVP_ROOT@/rtl/mvp_alloc_htable.sv @MVP_ROOT@/rtl/mvp_alloc_cores.sv @MVP_ROOT@/rtl/mvp_alloc_table.sv @MVP_ROOT@/rtl/mvp_alloc_seq.sv @MVP_ROOT@/rtl/mvp_budget_alloc.sv @MVP_ROOT@/dv/alloc/mvp_fv_alloc_seq.sv
+~prove_rail: read_slang -D FORMAL -G NUM_CORES=2 -G CORE_RAIL_EN=0 --top mvp_fv_alloc_seq -I @MVP_ROOT@/rtl @MVP_ROOT@/rtl/mvp_pkg.sv @MVP_ROOT@/dv/formal/mvp_fv_clock_gate.sv @MVP_ROOT@/rtl/mvp_func_eval_table.sv @MVP_ROOT@/rtl/mvp_func_eval.sv @MVP_ROOT@/rtl/mvp_alloc_pkg.sv @MVP_ROOT@/rtl/mvp_alloc_cost.sv @MVP_ROOT@/rtl/mvp_alloc_share.sv @MVP_ROOT@/rtl/mvp_alloc_leak.sv @MVP_ROOT@/rtl/mvp_alloc_current.sv @MVP_ROOT@/rtl/mvp_alloc_volt.sv @MVP_ROOT@/rtl/mvp_alloc_htable.sv @MVP_ROOT@/rtl/mvp_alloc_cores.sv @MVP_ROOT@/rtl/mvp_alloc_table.sv @MVP_ROOT@/rtl/mvp_alloc_seq.sv @MVP_ROOT@/rtl/mvp_budget_alloc.sv @MVP_ROOT@/dv/alloc/mvp_fv_alloc_seq.sv
+prove_rail: read_slang -D FORMAL -G NUM_CORES=2 -G CORE_RAIL_EN=1 --top mvp_fv_alloc_seq -I @MVP_ROOT@/rtl @MVP_ROOT@/rtl/mvp_pkg.sv @MVP_ROOT@/dv/formal/mvp_fv_clock_gate.sv @MVP_ROOT@/rtl/mvp_func_eval_table.sv @MVP_ROOT@/rtl/mvp_func_eval.sv @MVP_ROOT@/rtl/mvp_alloc_pkg.sv @MVP_ROOT@/rtl/mvp_alloc_cost.sv @MVP_ROOT@/rtl/mvp_alloc_share.sv @MVP_ROOT@/rtl/mvp_alloc_leak.sv @MVP_ROOT@/rtl/mvp_alloc_current.sv @MVP_ROOT@/rtl/mvp_alloc_volt.sv @MVP_ROOT@/rtl/mvp_alloc_htable.sv @MVP_ROOT@/rtl/mvp_alloc_cores.sv @MVP_ROOT@/rtl/mvp_alloc_table.sv @MVP_ROOT@/rtl/mvp_alloc_seq.sv @MVP_ROOT@/rtl/mvp_budget_alloc.sv @MVP_ROOT@/dv/alloc/mvp_fv_alloc_seq.sv
 hierarchy -top mvp_fv_alloc_seq
 proc
 
@@ -34,6 +38,7 @@ select -assert-none t:$dlatch t:$adlatch t:$sr %u %u
 
 # Assertions left for the solver, and the covers of their conditions
 prove: chformal -cover -remove
+prove_rail: chformal -cover -remove
 select -assert-count 4 t:$check r:FLAVOR=assert %i
 cover: select -assert-count 2 t:$check r:FLAVOR=cover %i
 prep -top mvp_fv_alloc_seq

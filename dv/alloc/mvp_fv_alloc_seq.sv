@@ -6,7 +6,8 @@ module mvp_fv_alloc_seq
   import mvp_pkg::*;
   import mvp_alloc_pkg::*;
 #(
-    parameter int unsigned NUM_CORES = 2
+    parameter int unsigned NUM_CORES    = 2,
+    parameter bit          CORE_RAIL_EN = 1'b0
 ) (
     input logic                       clk_i,
     input logic                       rst_ni,
@@ -16,6 +17,8 @@ module mvp_fv_alloc_seq
     input vf_group_t                  vf_active_i,
     input logic       [         15:0] power_scale_i,
     input logic       [         15:0] coef_v_i,
+    input vcode_t                     v0_i,
+    input logic                       table_changed_i,
     input power_t                     budget_i,
     input logic                       budget_valid_i,
     input logic                       leak_req_valid_i,
@@ -56,7 +59,7 @@ module mvp_fv_alloc_seq
 
   mvp_budget_alloc #(
       .NUM_CORES   (NUM_CORES),
-      .CORE_RAIL_EN(1'b0)
+      .CORE_RAIL_EN(CORE_RAIL_EN)
   ) u_budget_alloc (
       .clk_i               (clk_i),
       .rst_ni              (rst_ni),
@@ -66,8 +69,8 @@ module mvp_fv_alloc_seq
       .vf_active_i         (vf_active_i),
       .power_scale_i       (power_scale_i),
       .coef_v_i            (coef_v_i),
-      .v0_i                ('0),
-      .table_changed_i     (1'b0),
+      .v0_i                (v0_i),
+      .table_changed_i     (table_changed_i),
       .min_feasible_o      (min_feasible),
       .min_feasible_valid_o(min_feasible_valid),
       .budget_i            (budget_i),
@@ -102,10 +105,12 @@ module mvp_fv_alloc_seq
   m_reset_first: assume property (@(posedge clk_i) !first_cycle_q || !rst_ni);
   m_reset_once: assume property (@(posedge clk_i) first_cycle_q || rst_ni || !rst_seen_q);
 
-  // The leakage unit is idle in reset and never requests in two cycles
-  // running (a_req_spaced in mvp_leak_eval)
+  // The leakage unit is idle in reset. Without per-core rails it never
+  // requests in two cycles running (a_req_spaced in mvp_leak_eval), and with
+  // them its requests are left free.
   m_leak_reset: assume property (@(posedge clk_i) rst_ni || !leak_req_valid_i);
-  m_leak_spaced: assume property (@(posedge clk_i) !(leak_sent_q && leak_req_valid_i));
+  m_leak_spaced: assume property (@(posedge clk_i)
+      CORE_RAIL_EN || !(leak_sent_q && leak_req_valid_i));
 
   // ==========================================================================
   // Sequencer invariants
@@ -145,19 +150,58 @@ module mvp_fv_alloc_seq
     end
   end
 
-  // Both reciprocals are posted without a check of the request register
-  a_weights_post_free: assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !(phase[PhasePrep] && slot_flags.prep_end) || eval_free);
-  a_freed_post_free: assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !(phase[PhaseRecip] && !freed_ready && slot_flags.zero) || eval_free);
-
-  // The first split is entered without a wait for the weight reciprocal
-  a_weights_back: assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !(phase[PhaseBase] && (run_context != CtxMin)) || weights_ready_q);
-
   // The final check leaves the last step turn without a wait for the cost
   a_step_fit_drained: assert property (@(posedge clk_i) disable iff (!rst_ni)
       !(phase[PhaseStepFit] && slot_flags.turn_past) || cost_idle);
+
+  if (!CORE_RAIL_EN) begin : g_shared_rail
+    // Both reciprocals are posted without a check of the request register
+    a_weights_post_free: assert property (@(posedge clk_i) disable iff (!rst_ni)
+        !(phase[PhasePrep] && slot_flags.prep_end) || eval_free);
+    a_freed_post_free: assert property (@(posedge clk_i) disable iff (!rst_ni)
+        !(phase[PhaseRecip] && !freed_ready && slot_flags.zero) || eval_free);
+
+    // The first split is entered without a wait for the weight reciprocal
+    a_weights_back: assert property (@(posedge clk_i) disable iff (!rst_ni)
+        !(phase[PhaseBase] && (run_context != CtxMin)) || weights_ready_q);
+  end else begin : g_core_rail
+    // Table build: no cost is issued while the table is built, no request
+    // overwrites one the evaluator has not taken, and the queue of entry
+    // scales never holds more than its four entries
+    logic       table_busy;
+    logic       cost_issue;
+    logic       request_load;
+    logic       request_held;
+    logic       table_push;
+    logic       table_pop;
+    logic       table_start;
+    logic [2:0] table_queue_q;
+
+    assign table_busy   = u_budget_alloc.htab_busy;
+    assign cost_issue   = u_budget_alloc.u_cores.cost_issue;
+    assign request_load = u_budget_alloc.request_load;
+    assign request_held = req_valid[ClientAlloc] && !req_ready[ClientAlloc];
+    assign table_push   = u_budget_alloc.g_volt.u_htable.exp_accept;
+    assign table_pop    = u_budget_alloc.g_volt.u_htable.recip_return_i;
+    assign table_start  = u_budget_alloc.g_volt.u_htable.build_start;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        table_queue_q <= '0;
+      end else if (table_start) begin
+        table_queue_q <= '0;
+      end else begin
+        table_queue_q <= table_queue_q + 3'(table_push) - 3'(table_pop);
+      end
+    end
+
+    a_table_before_costs: assert property (@(posedge clk_i) disable iff (!rst_ni)
+        !(cost_issue && table_busy));
+    a_request_kept: assert property (@(posedge clk_i) disable iff (!rst_ni)
+        !(request_load && request_held));
+    a_table_queue: assert property (@(posedge clk_i) disable iff (!rst_ni)
+        table_queue_q <= 3'd4);
+  end
 
   // The assumptions leave runs that reach the weight reciprocal's post and
   // the floor context. The other conditions lie too deep for a cover run, and

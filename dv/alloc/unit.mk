@@ -54,11 +54,12 @@ endef
 $(foreach cores,$(ALLOC_CORES),$(eval $(call ALLOC_RULES,$(cores))))
 
 # ----------------------------------------------------------------------------
-# Sequencer timing invariants at two cores, proved with SymbiYosys
+# Sequencer timing invariants at two cores, proved with SymbiYosys in both
+# rail structures
 # ----------------------------------------------------------------------------
 # Each task passes only when sby exits cleanly and its status reads PASS
 ALLOC_FORMAL_BUILD   := $(BUILD)/formal-alloc
-ALLOC_FORMAL_TARGETS := formal-alloc-prove formal-alloc-cover
+ALLOC_FORMAL_TARGETS := formal-alloc-prove formal-alloc-cover formal-alloc-prove_rail
 
 .PHONY: formal-alloc $(ALLOC_FORMAL_TARGETS)
 

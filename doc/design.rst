@@ -244,7 +244,14 @@ entry in a four-deep queue until its results return, and writes the running
 maximum. The table sits behind its own clock gate and loads only during a
 build, which the prep phase waits for. The search runs over ratios, so the
 sequencer holds ratio bounds and looks up the rail code of the ratio under
-test through the table's group port, and it takes at most six trials.
+test through the table's group port, and it takes at most six trials. The
+leakage unit's requests are no longer spaced with per-core rails, so every
+post waits for a free request register, and ``make formal-alloc`` proves the
+rail structure's own invariants at two cores (no cost issued during a table
+build, no request overwritten before the evaluator takes it, at most four
+entries in the table's queue). The generation bit of the request tag still
+tells a run's responses from those of the run before, which holds while the
+leakage unit leaves the evaluator free once within every control period.
 
 The worst run measured by ``make test-alloc`` at 16 cores with per-core rails
 takes 1,366 cycles from the start to the publication of the target set,
@@ -256,6 +263,16 @@ checks every run against 1,725 cycles and against the latest cycles of the
 interface datasheet, which add up to 47N + 668 cycles (1,420 at 16 cores).
 The evaluator serves at most 145 allocator requests in a run, 128 of them
 for a table build.
+
+The allocator with per-core rails was synthesized on its own at 16 cores by
+the flow's synthesis step with ``MVP_TOP=mvp_budget_alloc`` and timed at the
+slow corner like ``make synth``. It has 41,459 cells against about 23,400
+for the shared-rail allocator, mostly the H table with its read multiplexer
+and the new multipliers, and a worst setup slack of +79.1 ps on the step
+core to the granted sum, a path of the shared-rail design. The table build's
+17x17 product (+84.1 ps) and the current pipeline's leakage product
+(+91.2 ps) follow. The size table below still gives the shared-rail unit,
+and ``make synth`` of the whole block has not been rerun.
 
 The capping controller evaluates its three loops on one shared multiplier in
 turn, takes the minimum, clamps it, and updates the trims four cycles later.

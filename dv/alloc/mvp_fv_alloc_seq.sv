@@ -105,6 +105,31 @@ module mvp_fv_alloc_seq
   m_reset_first: assume property (@(posedge clk_i) !first_cycle_q || !rst_ni);
   m_reset_once: assume property (@(posedge clk_i) first_cycle_q || rst_ni || !rst_seen_q);
 
+  // Control periods are at least one interval long and the leakage unit
+  // leaves the evaluator free within each, so a request of one run is taken
+  // before the run after next starts and its response never carries that
+  // run's generation. Here starts are 32 cycles apart at least and the
+  // leakage unit requests in at most 16 cycles running.
+  logic [4:0] since_start_q;
+  logic [4:0] leak_run_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      since_start_q <= '0;
+      leak_run_q    <= '0;
+    end else begin
+      if (start_i) begin
+        since_start_q <= 5'd31;
+      end else if (since_start_q != '0) begin
+        since_start_q <= since_start_q - 5'd1;
+      end
+      leak_run_q <= leak_req_valid_i ? leak_run_q + 5'd1 : '0;
+    end
+  end
+
+  m_start_spaced: assume property (@(posedge clk_i) !(start_i && (since_start_q != '0)));
+  m_leak_burst: assume property (@(posedge clk_i) !(leak_req_valid_i && (leak_run_q >= 5'd16)));
+
   // The leakage unit is idle in reset. Without per-core rails it never
   // requests in two cycles running (a_req_spaced in mvp_leak_eval), and with
   // them its requests are left free.

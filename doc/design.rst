@@ -260,7 +260,10 @@ the table, and its budget came 163 cycles after MF. With a table build, the
 capping controller's 8-cycle answer and the leakage unit posting 48 requests
 back to back in every interval, the longest run took 1,270 cycles. The bench
 checks every run against 1,725 cycles and against the latest cycles of the
-interface datasheet, which add up to 47N + 668 cycles (1,420 at 16 cores).
+interface datasheet, which add up to 1,482 cycles at 16 cores. Without
+leakage-unit requests the latest publication measured was the budget plus
+999 cycles at 16 cores, 518 at four and 441 at two, and the latest MF with a
+table build the start plus 182.
 The evaluator serves at most 145 allocator requests in a run, 128 of them
 for a table build.
 

@@ -1364,20 +1364,21 @@ or more intervals (PERIOD_M1 of 2 or more).
 
 With ``CORE_RAIL_EN`` a run makes at most 17 requests, and 128 more when it
 builds the H table. The build comes first, and the leakage unit's requests
-are not spaced, so any request can wait behind them. The latest cycles below
-hold while the leakage unit makes at most 48 requests in an interval.
+are not spaced, so any request can wait behind them. In the table below L is
+the largest number of requests the leakage unit makes in one interval, and
+the last column takes L = 48.
 
-======================================== =================== =================
-Event                                    Latest cycle        At 16 cores
-======================================== =================== =================
-MF, no table build                       start + 2N + 50     start + 82
-MF, with a table build                   start + 2N + 260    start + 292
-Target set published                     budget + 45N + 400  budget + 1,120
-======================================== =================== =================
+======================================== ========================== ============
+Event                                    Latest cycle               At 16 cores
+======================================== ========================== ============
+MF, no table build                       start + 2N + 40 + L        start + 120
+MF, with a table build                   start + 2N + 150 + 2L      start + 278
+Target set published                     budget + 42N + 380 + 3L    budget + 1,196
+======================================== ========================== ============
 
 With the capping controller's answer 8 cycles after MF, a run with a table
-build publishes within 1,420 cycles at 16 cores, inside a control period of
-three intervals. A run that has not published by
+build publishes within 1,482 cycles at 16 cores and L = 48, inside a control
+period of three intervals (1,725 cycles). A run that has not published by
 the next boundary is abandoned there, and a new run starts from the new held
 set. With a shorter period a run can be abandoned every time, and the
 sequencer then keeps the last target set it was given (the boot ratio after

@@ -42,10 +42,11 @@ constexpr int      kBudgetDelay = 8;    // capping controller, MF to budget
 constexpr int      kRunRequests   = 17;   // evaluator requests of a run without a table build
 constexpr int      kTableRequests = 128;  // and of a table build
 
-// Latest cycles of the interface datasheet, for N cores
-constexpr uint64_t kMfLatest      = 2 * kCores + 50;   // after the start, no table build
-constexpr uint64_t kMfLatestBuilt = 2 * kCores + 260;  // after the start, with a table build
-constexpr uint64_t kPublishLatest = 45 * kCores + 400; // after the budget
+// Latest cycles of the interface datasheet, for N cores and at most L
+// leakage-unit requests in an interval
+uint64_t mf_latest(int burst) { return 2 * kCores + 40 + burst; }                // after the start, no table build
+uint64_t mf_latest_built(int burst) { return 2 * kCores + 150 + 2 * burst; }     // with a table build
+uint64_t publish_latest(int burst) { return 42 * kCores + 380 + 3 * burst; }     // after the budget
 
 // Packed layouts of the mvp_pkg types on the ports
 constexpr int kHeldCoreBase = 108;  // core[0] above rail floor, rail, max_temp, averages, package
@@ -179,6 +180,7 @@ class Bench {
   uint64_t uniform64(uint64_t low, uint64_t high) { return std::uniform_int_distribution<uint64_t>(low, high)(rng_); }
   bool chance(double p) { return std::bernoulli_distribution(p)(rng_); }
   void set_leak_load(int burst, bool packed) { leak_burst_ = burst; leak_packed_ = packed; }
+  int  leak_burst() const { return leak_burst_; }
 
   uint32_t evaluator(int function, uint16_t arg) const {
     if (table_complete_) return table_value_[function][arg];
@@ -437,7 +439,7 @@ class Bench {
     uint64_t phase = cycle_ % kInterval;
     if (phase == 0) {
       leak_left_  = leak_burst_;
-      leak_start_ = static_cast<uint64_t>(uniform(0, static_cast<int>(kInterval) - 2 * leak_burst_ - 2));
+      leak_start_ = static_cast<uint64_t>(uniform(0, std::max(0, static_cast<int>(kInterval) - 2 * leak_burst_ - 2)));
     }
     bool send = leak_left_ > 0 && phase >= leak_start_ && (leak_packed_ || chance(0.5));
     top_->leak_req_valid_i = send ? 1 : 0;
@@ -523,7 +525,7 @@ class Bench {
     } else {
       if (out.mf != want.min_feasible) fail("MF 0x%05x, model 0x%05x", out.mf, want.min_feasible);
       if (out.mf_count != 1) fail("MF handed over %d times", out.mf_count);
-      uint64_t latest = out.built ? kMfLatestBuilt : kMfLatest;
+      uint64_t latest = out.built ? mf_latest_built(leak_burst_) : mf_latest(leak_burst_);
       if (out.mf_cycle - out.start_cycle > latest)
         fail("MF at start + %" PRIu64 ", latest start + %" PRIu64, out.mf_cycle - out.start_cycle, latest);
     }
@@ -531,9 +533,9 @@ class Bench {
       fail("no target set published within %" PRIu64 " cycles", plan.period);
     } else {
       if (out.publish_count != 1) fail("target set published %d times", out.publish_count);
-      if (out.publish_cycle - out.budget_cycle > kPublishLatest)
+      if (out.publish_cycle - out.budget_cycle > publish_latest(leak_burst_))
         fail("published at budget + %" PRIu64 ", latest budget + %" PRIu64, out.publish_cycle - out.budget_cycle,
-             kPublishLatest);
+             publish_latest(leak_burst_));
       int most = kRunRequests + (out.built ? kTableRequests : 0);
       if (out.requests > most) fail("%d evaluator requests in one run, at most %d", out.requests, most);
       compare_ratios("target_o", out.target, want.ratio);
@@ -872,7 +874,8 @@ void case_rail_floor(Bench& b) {
 // and every search trial, against three intervals
 void case_worst_run(Bench& b) {
   b.begin_case("p3_worst_run");
-  b.set_leak_load(kLeakBurst, true);
+  int burst = b.leak_burst();
+  b.set_leak_load(burst, true);
   for (int k = 0; k < 40; ++k) {
     RunPlan plan      = random_plan(b);
     plan.change_table = true;
@@ -881,7 +884,7 @@ void case_worst_run(Bench& b) {
     for (int i = 0; i < kCores; ++i) plan.in.weight[i] = static_cast<unsigned>(b.uniform(1, 255));
     b.run(plan);
   }
-  b.set_leak_load(kLeakBurst, false);
+  b.set_leak_load(burst, false);
   b.end_case();
 }
 
@@ -905,14 +908,17 @@ void case_abandon(Bench& b) {
 // Main
 // ============================================================================
 int main(int argc, char** argv) {
-  uint64_t seed = 1;
-  int      runs = 600;
+  uint64_t seed  = 1;
+  int      runs  = 600;
+  int      burst = kLeakBurst;
   for (int i = 1; i < argc; ++i) {
     if (!strncmp(argv[i], "+seed=", 6)) seed = strtoull(argv[i] + 6, nullptr, 0);
     if (!strncmp(argv[i], "+runs=", 6)) runs = atoi(argv[i] + 6);
+    if (!strncmp(argv[i], "+leak_burst=", 12)) burst = atoi(argv[i] + 12);
   }
 
   Bench bench(seed, argc, argv);
+  bench.set_leak_load(burst, false);
   try {
     bench.reset();
     bench.sweep_evaluator();

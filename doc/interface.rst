@@ -1250,8 +1250,8 @@ Cost
 ''''
 
 The cost I(r, i) of core i at ratio r is its current in the current format
-(8 fraction bits, amperes). It does not depend on the rail code. With POWER_SCALE
-taken as an integer with 8 fraction bits:
+(8 fraction bits, amperes). It does not depend on the rail code. With
+POWER_SCALE taken as an integer with 8 fraction bits:
 
 #. k_i = max(0, L(S_i) - 16) and S16_i = S_i >> k_i, where L is the bit
    length (zero for zero), as for the estimator,
@@ -1261,8 +1261,9 @@ taken as an integer with 8 fraction bits:
 #. Il = floor(T16_i x H(r) x 2^j_i / 2^12), the leakage current,
 #. I(r, i) = min(2^20 - 1, Id + Il) for r of 1 or more, and I(0, i) = 0.
 
-Id is the estimator's dynamic power at core code V(r) divided by the core
-voltage, V(r) x 5 mV. I(r, i) does not decrease as r rises. A core at ratio 0
+Id follows the estimator's dynamic power at core code V(r) divided by the
+core voltage V(r) x 5 mV, with its own rounding. I(r, i) does not decrease as
+r rises. A core at ratio 0
 is costed at zero, as in release 1.0, and the sequencer runs it at RATIO_MIN.
 
 Current budget

@@ -10,9 +10,11 @@ logic and half from datapath logic (the odd row goes to control). Each drawn
 line gets the first operator of the fixed list below that applies to it.
 Rows already in the table are kept as they are, and a line already in the
 table is never drawn again. Only synthesized logic is drawn: lines in an
-`ifndef SYNTHESIS block or below a ruled Assertions title are left out.
+`ifndef SYNTHESIS block or below a ruled Assertions title are left out. With
+--since REV, only the lines that differ from git revision REV are drawn, so a
+later draw can cover the new and changed lines of a feature.
 
-usage: draw.py UNIT:TEST:COUNT ...
+usage: draw.py [--since REV] UNIT:TEST:COUNT ...
 """
 
 import csv
@@ -125,6 +127,17 @@ def candidates(path):
     return control, data
 
 
+def changed_lines(path, revision):
+    """Numbers of the lines of path that differ from the file at revision."""
+    out = subprocess.run(["git", "diff", "-U0", revision, "--", path], cwd=ROOT,
+                         capture_output=True, text=True, check=True).stdout
+    numbers = set()
+    for match in re.finditer(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", out, re.MULTILINE):
+        first, count = int(match.group(1)), int(match.group(2) or "1")
+        numbers.update(range(first, first + count))
+    return numbers
+
+
 def shuffled(items, tag):
     """Returns the items in the order shuf gives with the fixed random source."""
     if not items:
@@ -149,13 +162,21 @@ def main():
             rows = list(csv.DictReader((line for line in handle if not line.startswith("#")), delimiter="\t"))
     taken = {(row["file"], row["line"]) for row in rows}
     next_id = 1 + max([int(row["id"][1:]) for row in rows] or [0])
-    for spec in sys.argv[1:]:
+    args = sys.argv[1:]
+    since = None
+    if args[:1] == ["--since"]:
+        since, args = args[1], args[2:]
+    for spec in args:
         stems, test, count = spec.split(":")
         count = int(count)
         pools = {"control": [], "data": []}
         for stem in stems.split("+"):
             path = os.path.join("rtl", stem + ".sv")
             control, data = candidates(os.path.join(ROOT, path))
+            if since is not None:
+                fresh = changed_lines(path, since)
+                control = [(n, t) for n, t in control if n in fresh]
+                data = [(n, t) for n, t in data if n in fresh]
             pools["control"] += [(path, n, t) for n, t in control if (path, str(n)) not in taken]
             pools["data"] += [(path, n, t) for n, t in data if (path, str(n)) not in taken]
         unit = stems.split("+")[0]

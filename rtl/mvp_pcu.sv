@@ -466,7 +466,8 @@ module mvp_pcu
   logic     current_set;
 
   mvp_window_mon #(
-      .CURRENT_LIMIT_EN(CURRENT_LIMIT_EN)
+      .CURRENT_LIMIT_EN(CURRENT_LIMIT_EN),
+      .CORE_RAIL_EN    (CORE_RAIL_EN)
   ) u_window_mon (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),

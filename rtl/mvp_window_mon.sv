@@ -5,7 +5,8 @@
 module mvp_window_mon
   import mvp_pkg::*;
 #(
-    parameter bit CURRENT_LIMIT_EN = 1'b1
+    parameter bit CURRENT_LIMIT_EN = 1'b1,
+    parameter bit CORE_RAIL_EN     = 1'b1
 ) (
     input  logic        clk_i,
     /* verilator lint_off SYNCASYNCNET */
@@ -198,7 +199,6 @@ module mvp_window_mon
     logic     above_q;
     logic     below_q;
     logic     active_q;
-    current_t pkg_current_q;
 
     assign threshold = (peak_current_i > current_hyst_i) ? peak_current_i - current_hyst_i : '0;
 
@@ -212,15 +212,12 @@ module mvp_window_mon
 
     always_ff @(posedge clk_update or negedge rst_ni) begin
       if (!rst_ni) begin
-        active_q      <= 1'b0;
-        pkg_current_q <= '0;
+        active_q <= 1'b0;
       end else begin
-        active_q      <= active_q ? !below_q : above_q;
-        pkg_current_q <= pkg_current_i;
+        active_q <= active_q ? !below_q : above_q;
       end
     end
 
-    assign pkg_current_o    = pkg_current_q;
     assign current_active_o = active_q;
     assign current_level_o  = active_q ? current_level_i : '0;
     assign current_set_o    = window_cycle && !active_q && above_q;
@@ -231,10 +228,27 @@ module mvp_window_mon
                 rst_ni)
     `MVP_ASSERT(a_current_hold, !window_cycle |=> $stable(active_q), clk_i, rst_ni)
   end else begin : g_no_current
-    assign pkg_current_o    = '0;
     assign current_active_o = 1'b0;
     assign current_level_o  = '0;
     assign current_set_o    = 1'b0;
+  end
+
+  // Package current, which per-core rails keep without the current limit
+  // because package power is formed from it
+  if (CURRENT_LIMIT_EN || CORE_RAIL_EN) begin : g_current_copy
+    current_t pkg_current_q;
+
+    always_ff @(posedge clk_update or negedge rst_ni) begin
+      if (!rst_ni) begin
+        pkg_current_q <= '0;
+      end else begin
+        pkg_current_q <= pkg_current_i;
+      end
+    end
+
+    assign pkg_current_o = pkg_current_q;
+  end else begin : g_no_current_copy
+    assign pkg_current_o = '0;
   end
 
   // ==========================================================================

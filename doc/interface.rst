@@ -761,13 +761,14 @@ Interval Path
 The interval path runs once per interval. It collects an activity snapshot
 from every core, estimates each core's dynamic power and leakage, forms the
 package power and current, and updates the window averages, the energy
-counter and the peak-current throttle. Its fixed points are listed below, in
-cycles of the interval.
+counter and the peak-current throttle. With ``CORE_RAIL_EN`` it also forms
+each core's current and temperature factor. Its fixed points are listed
+below, in cycles of the interval.
 
 ======= ==================================================================
 Cycle   Event
 ======= ==================================================================
-0       Rail code, ratios and filtered temperatures are sampled
+0       Rail code, core codes, ratios and filtered temperatures are sampled
 1       ``snap_req_o`` is high on every core
 20      The drain starts
 520     Drain deadline: every snapshot not complete is stale
@@ -777,16 +778,19 @@ Cycle   Event
 Every interval result uses the acknowledged rail code ``v``
 (RAIL_STATUS.ACK_CODE), each core's acknowledged ratio ``r``
 (DVFS_STATUS.ACK_RATIO), each core's filtered temperature ``T``
-(TEMP_STATUS.TEMP) as they are in cycle 0. An acknowledge first seen high in
-cycle 574 of the interval before or earlier therefore counts for the
-interval, and one first seen high in cycle 0 or later counts from the next
-interval, with no exception around the resynchronization. LEAK_L0, LEAK_COEF, LEAK_REF and
-WINDOW_CFG are also used as they are in cycle 0, and so are the snapshot
-fields of TELEM_CFG (FIRST_BEAT_TIMEOUT and STALL_LIMIT), which then hold for
-the whole interval. A write to TELEM_CFG in cycle 0 or later therefore changes
-the snapshot rules from the next interval on. In the formulas below ``>>`` is a shift that rounds toward minus
-infinity, products and sums are exact, and ``sat20(x)`` is the smaller of x and
-2^20 - 1.
+(TEMP_STATUS.TEMP) and, with ``CORE_RAIL_EN``, each core's acknowledged core
+code ``v_k`` (VREG_STATUS.ACK_CODE) as they are in cycle 0. An acknowledge
+first seen high in cycle 574 of the interval before or earlier therefore
+counts for the interval, and one first seen high in cycle 0 or later counts
+from the next interval, with no exception around the resynchronization.
+LEAK_L0, LEAK_COEF, LEAK_REF and WINDOW_CFG are also used as they are in
+cycle 0, and so are the snapshot fields of TELEM_CFG (FIRST_BEAT_TIMEOUT and
+STALL_LIMIT), which then hold for the whole interval. A write to TELEM_CFG in
+cycle 0 or later therefore changes the snapshot rules from the next interval
+on. In the formulas below ``>>`` is a shift that rounds toward minus
+infinity, products and sums are exact, ``sat20(x)`` is the smaller of x and
+2^20 - 1, and a core's code ``v_k`` stands for the rail code ``v`` in every
+build without ``CORE_RAIL_EN``.
 
 Snapshots
 ---------
@@ -878,14 +882,17 @@ weights. A count of 0xFFFF is an ordinary value. A stale core keeps its last
 complete activity sum, which is zero after reset. The dynamic power of every
 core is formed from its activity sum each interval:
 
-#. ``Q = v x v`` and ``QS = min(65535, (POWER_SCALE x (Q >> 4)) >> 8)``, where
-   POWER_SCALE (WINDOW_CFG) has 8 fraction bits,
+#. ``Q = v_k x v_k`` and ``QS = min(65535, (POWER_SCALE x (Q >> 4)) >> 8)``,
+   where POWER_SCALE (WINDOW_CFG) has 8 fraction bits,
 #. ``F = min(4095, (QS x r) >> 6)`` per core,
 #. ``k = max(0, L - 16)``, where L is the bit length of S (zero for S = 0),
    and ``S16 = S >> k``,
 #. ``P_DYN = sat20(((S16 x F) << k) >> 16)`` in the power format.
 
-The dynamic power of every core is final by cycle 542.
+Without ``CORE_RAIL_EN``, Q and QS are formed once from the rail code and
+shared by every core. With it they are formed per core from the core's own
+code, so cores at the same code get the same QS as a shared rail at that
+code. The dynamic power of every core is final by cycle 542.
 
 Thermal input
 -------------
@@ -919,11 +926,11 @@ the same cycle.
 Leakage and package current
 ---------------------------
 
-Each core's leakage is ``L0 x 2^(a(T - T0) + b(v - V0))``. The exponent is
+Each core's leakage is ``L0 x 2^(a(T - T0) + b(v_k - V0))``. The exponent is
 formed in fixed point and the evaluator supplies 2 to the power of its
 fraction:
 
-#. ``DT = T - T0 x 16`` and ``DV = v - V0``, both signed,
+#. ``DT = T - T0 x 16`` and ``DV = v_k - V0``, both signed,
 #. ``X = (COEF_T x DT + (COEF_V x DV) x 16) >> 4``, signed with 16 fraction
    bits,
 #. ``N = X >> 16`` and ``M = X - N x 65536``,
@@ -931,15 +938,55 @@ fraction:
 #. ``P_LEAK = sat20((L0 x E x 2^N) >> 16)``.
 
 A large exponent therefore saturates the leakage at 2^20 - 1, and a very
-negative one gives zero. The package power is
-``P_PKG = sat20(sum of P_DYN + sum of P_LEAK)`` over the cores. The package
-power and current are final by cycle 558.
+negative one gives zero. The reciprocal of a code ``c`` is formed the same
+way wherever it is used. With ``c = 0`` there is none. Otherwise, with ``e``
+the position of the highest one bit of c and
+``m = ((c x 65536) >> e) - 65536``, the evaluator gives
+``R = 1 / (1 + m / 65536)`` (17 bits, 1.16 format), and a power P becomes the
+current ``sat20((P x R x 200) >> (16 + e))``, which is 2^20 - 1 for ``c = 0``.
 
-The package current is ``P_PKG / V``. With ``v = 0`` it is 2^20 - 1. Otherwise,
-with ``e`` the position of the highest one bit of v and
-``m = (v x 65536 >> e) - 65536``, the evaluator gives ``R = 1 / (1 + m / 65536)``
-(17 bits, 1.16 format) and ``I = sat20((P_PKG x R x 200) >> (16 + e))``. The
-current exists only with ``CURRENT_LIMIT_EN``.
+Without ``CORE_RAIL_EN`` the package power is
+``P_PKG = sat20(sum of P_DYN + sum of P_LEAK)`` over the cores, and the
+package current I is P_PKG turned into a current at the rail code v. The
+current exists only with ``CURRENT_LIMIT_EN``. The package power and current
+are final by cycle 558.
+
+With ``CORE_RAIL_EN`` every core draws its own current from the rail, and
+the package power is taken at the rail, so it includes the dissipation of
+the core regulators. These results are formed in every build with the
+option, whatever ``CURRENT_LIMIT_EN`` is:
+
+#. ``P_CORE = sat20(P_DYN + P_LEAK)`` per core,
+#. ``I_k`` = P_CORE turned into a current at the core's code v_k, per core,
+#. ``I = sat20(sum of I_k)`` over the cores, the package current,
+#. ``W = (4096 x v) / 25`` rounded down, the rail voltage in volts with 15
+   fraction bits (at most 41,779),
+#. ``P_PKG = sat20((I x W) >> 15)``, the package power.
+
+Each core's temperature factor is the leakage at ``V0``,
+``THETA = L0 x 2^(a(T - T0))``, formed as P_LEAK with ``COEF_V`` taken as
+zero:
+
+#. ``X' = (COEF_T x DT) >> 4``, ``N' = X' >> 16`` and ``M' = X' - N' x 65536``,
+#. ``E' = 2^(M' / 65536)`` from the evaluator,
+#. ``THETA = sat20((L0 x E' x 2^N') >> 16)``.
+
+The results of the option take effect as listed below. Every one is
+final from the cycle given to cycle 0 of the next interval, when it starts
+to change, and the held set takes it in the boundary cycle.
+
+==================== ================ =============================================
+Result               Final by cycle   Register or reader
+==================== ================ =============================================
+F (per core)         27N + 3          Internal
+P_LEAK, THETA, R     6N + 16          LEAK_POWER and the held set
+I_k                  551              CURRENT through the held set
+I, P_PKG             557              PKG_CURRENT, PKG_POWER, window monitor
+==================== ================ =============================================
+
+The evaluator takes 3N requests of the leakage unit per interval, one 1/x
+and two 2^x per core, at most one in any two cycles, from cycle 6 on. The
+allocator's requests fill the other cycles.
 
 Window monitor
 --------------
@@ -972,13 +1019,16 @@ Held set
 
 In every control-period boundary cycle the interval results of the interval
 that has just ended are copied into a held set: each core's activity sum,
-dynamic power, leakage, stale flag and ratio, the package power and current,
-both averages, and the rail code of that interval, together with MAX_TEMP of
-the boundary cycle. The control path reads only the held set. The per-core
-registers ACT_SUM_LO, ACT_SUM_HI, DYN_POWER and LEAK_POWER read the held set,
-so with ``PERIOD_M1 = 0`` they show the results of every interval. The
-boundary in the first cycle after reset copies the reset values of the
-interval results, so these registers read zero until the next boundary.
+dynamic power, leakage, current, temperature factor, stale flag and ratio,
+the package power and current, both averages, and the rail code of that
+interval, together with MAX_TEMP and the sequencer's rail floor of the
+boundary cycle. The control path reads only the held set. Each core's
+current and temperature factor are held as zero without ``CORE_RAIL_EN``.
+The per-core registers ACT_SUM_LO, ACT_SUM_HI, DYN_POWER, LEAK_POWER and
+CURRENT read the held set, so with ``PERIOD_M1 = 0`` they show the results of
+every interval. The boundary in the first cycle after reset copies the reset
+values of the interval results, so these registers read zero until the next
+boundary.
 
 Control Path
 ============

@@ -938,12 +938,13 @@ fraction:
 #. ``P_LEAK = sat20((L0 x E x 2^N) >> 16)``.
 
 A large exponent therefore saturates the leakage at 2^20 - 1, and a very
-negative one gives zero. The reciprocal of a code ``c`` is formed the same
-way wherever it is used. With ``c = 0`` there is none. Otherwise, with ``e``
-the position of the highest one bit of c and
-``m = ((c x 65536) >> e) - 65536``, the evaluator gives
-``R = 1 / (1 + m / 65536)`` (17 bits, 1.16 format), and a power P becomes the
-current ``sat20((P x R x 200) >> (16 + e))``, which is 2^20 - 1 for ``c = 0``.
+negative one gives zero.
+
+A power P is turned into a current at a code c in one way throughout. For
+``c = 0`` the current is 2^20 - 1. Otherwise, with ``e`` the position of the
+highest one bit of c and ``m = ((c x 65536) >> e) - 65536``, the evaluator
+gives ``R = 1 / (1 + m / 65536)`` (17 bits, 1.16 format), and the current is
+``sat20((P x R x 200) >> (16 + e))``.
 
 Without ``CORE_RAIL_EN`` the package power is
 ``P_PKG = sat20(sum of P_DYN + sum of P_LEAK)`` over the cores, and the
@@ -971,22 +972,24 @@ zero:
 #. ``E' = 2^(M' / 65536)`` from the evaluator,
 #. ``THETA = sat20((L0 x E' x 2^N') >> 16)``.
 
-The results of the option take effect as listed below. Every one is
-final from the cycle given to cycle 0 of the next interval, when it starts
-to change, and the held set takes it in the boundary cycle.
+With ``CORE_RAIL_EN`` the results are final by the cycles below. Each
+then holds until the unit rewrites it in the next interval, after cycle 0,
+so the held set copies the results of the interval that has ended.
 
-==================== ================ =============================================
-Result               Final by cycle   Register or reader
-==================== ================ =============================================
-F (per core)         27N + 3          Internal
-P_LEAK, THETA, R     6N + 16          LEAK_POWER and the held set
-I_k                  551              CURRENT through the held set
-I, P_PKG             557              PKG_CURRENT, PKG_POWER, window monitor
-==================== ================ =============================================
+==================== ======================= ====================================
+Result               Final by cycle          Read through
+==================== ======================= ====================================
+P_LEAK, THETA        8 x NUM_CORES + 14      LEAK_POWER, held set
+I_k                  550                     CURRENT, held set
+I, P_PKG             555                     PKG_CURRENT, PKG_POWER, window
+==================== ======================= ====================================
 
-The evaluator takes 3N requests of the leakage unit per interval, one 1/x
-and two 2^x per core, at most one in any two cycles, from cycle 6 on. The
-allocator's requests fill the other cycles.
+The leakage unit has priority at the evaluator. With ``CORE_RAIL_EN`` it makes
+three requests per core and interval, one 1/x and two 2^x, never two in
+consecutive cycles and all by cycle ``8 x NUM_CORES + 8``. Without the
+option it makes one request of 2^x per core and, with ``CURRENT_LIMIT_EN``,
+one of 1/x. The allocator's requests are served in the cycles it leaves
+free.
 
 Window monitor
 --------------

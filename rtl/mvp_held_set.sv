@@ -111,6 +111,9 @@ module mvp_held_set
   `MVP_ASSERT(a_copy_on_boundary, boundary_i |=> core_q == $past(core_d) && pkg_power_q == $past
                                   (pkg_power_i) && rail_q == $past(rail_code_i)
                                   && max_temp_q == $past(max_temp_i), clk_i, rst_ni)
+  `MVP_ASSERT(a_copy_package, boundary_i |=> pkg_current_q == $past(pkg_current_i)
+                              && short_avg_q == $past(short_avg_i) && long_avg_q == $past
+                              (long_avg_i) && rail_floor_q == $past(rail_floor_i), clk_i, rst_ni)
   `MVP_ASSERT(a_hold_between, !boundary_i |=> $stable(held_o), clk_i, rst_ni)
   `MVP_ASSERT(a_boundary_isolated, boundary_i |=> !boundary_i, clk_i, rst_ni)
 

@@ -18,8 +18,10 @@ module mvp_leak_eval
     input  logic        [ EvalArgW-1:0] exp_arg_i,
     input  logic        [ EvalTagW-1:0] exp_tag_i,
     input  logic signed [ExponentW-1:0] exp_exponent_i,
+    input  logic                        exp_theta_i,
     input  logic                        recip_load_i,
     input  logic        [ EvalArgW-1:0] recip_arg_i,
+    input  logic        [ EvalTagW-1:0] recip_tag_i,
     output logic                        eval_req_valid_o,
     input  logic                        eval_req_ready_i,
     output eval_req_t                   eval_req_o,
@@ -29,7 +31,9 @@ module mvp_leak_eval
     output logic        [ EvalArgW-1:0] result_o,
     output logic        [ EvalTagW-1:0] result_tag_o,
     output logic signed [ExponentW-1:0] result_exponent_o,
-    output logic                        recip_valid_o
+    output logic                        result_theta_o,
+    output logic                        recip_valid_o,
+    output logic        [ EvalTagW-1:0] recip_tag_o
 );
 
   `include "mvp_assert.svh"
@@ -48,6 +52,7 @@ module mvp_leak_eval
   // Evaluator request awaiting its response
   typedef struct packed {
     func_e     func;
+    logic      theta;
     tag_t      tag;
     exponent_t exponent;
   } pending_t;
@@ -66,10 +71,10 @@ module mvp_leak_eval
 
   always_comb begin
     request_d = '{func: FuncExp2, arg: exp_arg_i, tag: exp_tag_i};
-    pending_d = '{func: FuncExp2, tag: exp_tag_i, exponent: exp_exponent_i};
+    pending_d = '{func: FuncExp2, theta: exp_theta_i, tag: exp_tag_i, exponent: exp_exponent_i};
     if (!exp_load_i) begin
-      request_d = '{func: FuncRecip, arg: recip_arg_i, tag: '0};
-      pending_d = '{func: FuncRecip, tag: '0, exponent: '0};
+      request_d = '{func: FuncRecip, arg: recip_arg_i, tag: recip_tag_i};
+      pending_d = '{func: FuncRecip, theta: 1'b0, tag: recip_tag_i, exponent: '0};
     end
   end
 
@@ -147,6 +152,7 @@ module mvp_leak_eval
   logic      [EvalArgW-1:0] result_q;
   tag_t                     result_tag_q;
   exponent_t                result_exponent_q;
+  logic                     result_theta_q;
   logic                     clk_result;
 
   assign exp_response  = response && (pending_head.func == FuncExp2);
@@ -171,12 +177,15 @@ module mvp_leak_eval
     result_q          <= eval_rsp_i.result[EvalArgW-1:0];
     result_tag_q      <= pending_head.tag;
     result_exponent_q <= pending_head.exponent;
+    result_theta_q    <= pending_head.theta;
   end
 
   assign result_wait_o     = result_wait_q;
   assign result_o          = result_q;
   assign result_tag_o      = result_tag_q;
   assign result_exponent_o = result_exponent_q;
+  assign result_theta_o    = result_theta_q;
+  assign recip_tag_o       = pending_head.tag;
 
   // ==========================================================================
   // Assertions

@@ -49,6 +49,7 @@ module mvp_power_est
   localparam int unsigned ScaleFracW = 8;
   localparam int unsigned RatioFracW = 6;
   localparam int unsigned RailFracW  = 4;
+  localparam int unsigned StoreW     = CORE_RAIL_EN ? ScaleW : FactorW;
   // verilog_format: on
 
   // verilog_format: off
@@ -58,6 +59,7 @@ module mvp_power_est
   typedef logic [ProductW-1:0]  product_t;
   typedef logic [ScaleW-1:0]    scale_t;
   typedef logic [FactorW-1:0]   factor_t;
+  typedef logic [StoreW-1:0]    store_t;
   typedef logic [NormW-1:0]     norm_t;
   typedef logic [ShiftW-1:0]    shift_t;
   typedef logic [CoreIdxW-1:0]  core_idx_t;
@@ -76,8 +78,17 @@ module mvp_power_est
     SlotRail   = 3'd1,
     SlotScale  = 3'd2,
     SlotFactor = 3'd3,
-    SlotPower  = 3'd4
+    SlotPower  = 3'd4,
+    SlotSquare = 3'd5,
+    SlotQs     = 3'd6
   } slot_e;
+
+  // Per-core factor passes with per-core rails
+  typedef enum logic [1:0] {
+    PassSquare = 2'd0,
+    PassScale  = 2'd1,
+    PassRatio  = 2'd2
+  } pass_e;
 
   typedef enum logic [1:0] {
     SeqIdle   = 2'd0,
@@ -224,11 +235,12 @@ module mvp_power_est
   logic      seq_last;
   logic      multiply_valid_q;
   tag_t      multiply_tag_q;
+  logic      factors_ready;
 
   assign beats_ahead = beat_valid_q || (multiply_valid_q && (multiply_tag_q.slot == SlotBeat));
   assign factor_start = scale_write;
   assign power_start = (drain_done_i || tail_pending_q) && !beats_ahead
-                    && (seq_q == SeqIdle) && !factor_start;
+                    && (seq_q == SeqIdle) && !factor_start && factors_ready;
   assign seq_last = (seq_core_q == LastCore);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -259,10 +271,69 @@ module mvp_power_est
   end
 
   // ==========================================================================
+  // Per-core factor passes
+  // ==========================================================================
+  // With per-core rails each core's factor takes three dependent slots, one
+  // pass over the cores each, in any cycle that no beat takes. A pass reads
+  // and rewrites the core's factor register, which holds the core code from
+  // cycle 0, then V squared over 16, then QS and finally the factor.
+  logic      pass_run_q;
+  pass_e     pass_q;
+  core_idx_t pass_core_q;
+  logic      pass_hazard;
+  logic      issue_pass;
+  logic      factors_done_q;
+  logic      product_pass;
+  logic      multiply_pass;
+
+  assign multiply_pass = multiply_tag_q.slot inside {SlotSquare, SlotQs, SlotFactor};
+  assign product_pass = product_tag_q.slot inside {SlotSquare, SlotQs, SlotFactor};
+
+  // Only below three cores can a slot's own previous pass still be in flight
+  assign pass_hazard = (multiply_valid_q && multiply_pass && (multiply_tag_q.core == pass_core_q))
+                    || (product_valid_q && product_pass && (product_tag_q.core == pass_core_q));
+  assign issue_pass = CORE_RAIL_EN && pass_run_q && !beat_valid_q && !pass_hazard;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pass_run_q  <= 1'b0;
+      pass_q      <= PassSquare;
+      pass_core_q <= '0;
+    end else if (interval_start_i) begin
+      pass_run_q  <= CORE_RAIL_EN;
+      pass_q      <= PassSquare;
+      pass_core_q <= '0;
+    end else if (issue_pass) begin
+      pass_core_q <= pass_core_q + core_idx_t'(1);
+      if (pass_core_q == LastCore) begin
+        pass_core_q <= '0;
+        if (pass_q == PassRatio) begin
+          pass_run_q <= 1'b0;
+        end else begin
+          pass_q <= pass_e'(pass_q + 2'd1);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      factors_done_q <= 1'b0;
+    end else if (interval_start_i) begin
+      factors_done_q <= 1'b0;
+    end else if (product_valid_q && (product_tag_q.slot == SlotFactor)
+                 && (product_tag_q.core == LastCore)) begin
+      factors_done_q <= 1'b1;
+    end
+  end
+
+  assign factors_ready = !CORE_RAIL_EN || factors_done_q;
+
+  // ==========================================================================
   // Normalization
   // ==========================================================================
   act_sum_t  [NUM_CORES-1:0] act_sum;
-  factor_t   [NUM_CORES-1:0] factor;
+  store_t    [NUM_CORES-1:0] factor;
   logic                      norm_valid_q;
   norm_reg_t                 norm_q;
   logic                      norm_en;
@@ -297,7 +368,7 @@ module mvp_power_est
   always_ff @(posedge norm_clk) begin
     norm_q <= '{
         sum: norm_t'(norm_input >> norm_amount),
-        factor: factor[seq_core_q],
+        factor: factor_t'(factor[seq_core_q]),
         shift: norm_amount,
         core: seq_core_q
     };
@@ -308,25 +379,28 @@ module mvp_power_est
   // ==========================================================================
   // Slot order in an interval: V squared in cycle 0, QS when V squared leaves
   // the multiplier, one factor per core after QS, then beats from cycle 21
-  // and one power slot per core after the drain.
+  // and one power slot per core after the drain. With per-core rails the
+  // three factor passes replace the first three and yield to beats.
   logic             issue_beat;
   logic             issue_rail;
   logic             issue_scale;
   logic             issue_factor;
   logic             issue_power;
   logic             issue;
-  logic       [4:0] issue_onehot;
+  logic       [5:0] issue_onehot;
   operand_a_t       operand_a;
   operand_b_t       operand_b;
   tag_t             issue_tag;
 
-  assign issue_beat   = beat_valid_q;
-  assign issue_rail   = interval_start_i;
-  assign issue_scale  = product_valid_q && (product_tag_q.slot == SlotRail);
+  assign issue_beat = beat_valid_q;
+  assign issue_rail = !CORE_RAIL_EN && interval_start_i;
+  assign issue_scale = product_valid_q && (product_tag_q.slot == SlotRail);
   assign issue_factor = (seq_q == SeqFactor);
-  assign issue_power  = norm_valid_q;
-  assign issue_onehot = {issue_beat, issue_rail, issue_scale, issue_factor, issue_power};
-  assign issue        = |issue_onehot;
+  assign issue_power = norm_valid_q;
+  assign issue_onehot = {
+    issue_beat, issue_rail, issue_scale, issue_factor, issue_pass, issue_power
+  };
+  assign issue = |issue_onehot;
 
   always_comb begin
     operand_a = '0;
@@ -351,6 +425,25 @@ module mvp_power_est
       operand_b      = operand_b_t'(ratio_q[seq_core_q]);
       issue_tag.slot = SlotFactor;
       issue_tag.core = seq_core_q;
+    end else if (issue_pass) begin
+      issue_tag.core = pass_core_q;
+      unique case (pass_q)
+        PassSquare: begin
+          operand_a      = operand_a_t'(factor[pass_core_q][VcodeW-1:0]);
+          operand_b      = operand_b_t'(factor[pass_core_q][VcodeW-1:0]);
+          issue_tag.slot = SlotSquare;
+        end
+        PassScale: begin
+          operand_a      = scale_q;
+          operand_b      = factor[pass_core_q][OperandBW-1:0];
+          issue_tag.slot = SlotQs;
+        end
+        default: begin
+          operand_a      = operand_a_t'(factor[pass_core_q]);
+          operand_b      = operand_b_t'(ratio_q[pass_core_q]);
+          issue_tag.slot = SlotFactor;
+        end
+      endcase
     end else if (issue_power) begin
       operand_a       = norm_q.sum;
       operand_b       = norm_q.factor;
@@ -416,16 +509,20 @@ module mvp_power_est
   // ==========================================================================
   // Core factors
   // ==========================================================================
-  logic    factor_write;
-  factor_t factor_d;
+  logic   factor_write;
+  store_t factor_d;
 
-  assign factor_write = product_valid_q && (product_tag_q.slot == SlotFactor);
+  assign factor_write = product_valid_q && product_pass;
 
   always_comb begin
-    if (|product_q[ProductW-1:RatioFracW+FactorW]) begin
-      factor_d = FactorMax;
+    if (product_tag_q.slot == SlotSquare) begin
+      factor_d = store_t'(product_q[RailFracW+:OperandBW]);
+    end else if (product_tag_q.slot == SlotQs) begin
+      factor_d = store_t'(scale_d);
+    end else if (|product_q[ProductW-1:RatioFracW+FactorW]) begin
+      factor_d = store_t'(FactorMax);
     end else begin
-      factor_d = product_q[RatioFracW+:FactorW];
+      factor_d = store_t'(product_q[RatioFracW+:FactorW]);
     end
   end
 
@@ -498,7 +595,7 @@ module mvp_power_est
 
   for (genvar core = 0; core < NUM_CORES; core++) begin : g_core
     act_sum_t act_sum_q;
-    factor_t  factor_q;
+    store_t   factor_q;
     power_t   dyn_power_q;
     logic     sum_en;
     logic     sum_clk;
@@ -507,9 +604,10 @@ module mvp_power_est
     logic     power_en;
     logic     power_clk;
 
-    assign sum_en    = sum_write_q && (sum_core_q == core_idx_t'(core));
-    assign factor_en = factor_write && (product_tag_q.core == core_idx_t'(core));
-    assign power_en  = power_write && (product_tag_q.core == core_idx_t'(core));
+    assign sum_en = sum_write_q && (sum_core_q == core_idx_t'(core));
+    assign factor_en = (factor_write && (product_tag_q.core == core_idx_t'(core)))
+                    || (CORE_RAIL_EN && interval_start_i);
+    assign power_en = power_write && (product_tag_q.core == core_idx_t'(core));
 
     mvp_clock_gate u_sum_gate (
         .clk_i    (clk_i),
@@ -541,7 +639,7 @@ module mvp_power_est
     end
 
     always_ff @(posedge factor_clk) begin
-      factor_q <= factor_d;
+      factor_q <= (CORE_RAIL_EN && interval_start_i) ? store_t'(core_vcode_i[core]) : factor_d;
     end
 
     always_ff @(posedge power_clk or negedge rst_ni) begin
@@ -628,6 +726,8 @@ module mvp_power_est
   // ==========================================================================
   `MVP_ASSERT(a_one_slot, $onehot0(issue_onehot), clk_i, rst_ni)
   `MVP_ASSERT(a_power_after_beats, norm_en |-> !beats_ahead && !accumulate, clk_i, rst_ni)
+  `MVP_ASSERT(a_power_after_factors, norm_en |-> factors_ready && !pass_run_q, clk_i, rst_ni)
+  `MVP_ASSERT(a_pass_only_with_rails, pass_run_q |-> CORE_RAIL_EN, clk_i, rst_ni)
 
 `ifndef SYNTHESIS
   // Beat stream
@@ -717,7 +817,7 @@ module mvp_power_est
   logic busy;
 
   assign busy = beat_valid_q || multiply_valid_q || product_valid_q || norm_valid_q || out_valid_q
-             || tail_pending_q || (seq_q != SeqIdle);
+             || tail_pending_q || (seq_q != SeqIdle) || pass_run_q;
 
   `MVP_ASSERT(a_idle_after_done, done_seen_q |-> !busy, clk_i, rst_ni)
 `endif

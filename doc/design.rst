@@ -114,44 +114,97 @@ four-way compares forms the maximum.
 
 The power estimator has one 16x12 multiplier built as two 16x6 halves in the
 first stage and their sum in the second, followed by an exact 33-bit
-accumulate. The rail factor and the per-core factors take the multiplier in
-cycles 0 to 20, the 384 weighted counts follow as they are drained, and after
-the drain each core's activity sum is normalized to its top 16 bits and
-scaled in one slot per core. The last dynamic power is out 22 cycles after
-the drain ends, by cycle 542 at the latest.
+accumulate. Without per-core rails the rail factor and the per-core factors
+take the multiplier in cycles 0 to 20, the 384 weighted counts follow as they
+are drained, and after the drain each core's activity sum is normalized to
+its top 16 bits and scaled in one slot per core. The last dynamic power is
+out 22 cycles after the drain ends, by cycle 542 at the latest.
+
+With per-core rails each core's factor needs three dependent slots (V
+squared, QS and F), which run as three passes over the cores. A pass reads
+and rewrites the core's factor register, widened to 16 bits, which holds the
+core code from cycle 0, then V squared over 16, then QS and finally F, so no
+other storage is needed. The passes take every cycle from cycle 1 in which no
+beat enters the multiplier. Below three cores a slot also waits while its
+core's previous pass is still in the multiplier. Beats take at most 24N
+slots, so the factors are final by cycle 27N + 3 (435 at 16 cores) in any
+interval, and by cycle 3N + 3 (51) when the first beats come at cycle 64, as
+in the worst-case schedule. The power slots wait for the last factor, which
+can delay them only when the drain ends early, so the last dynamic power is
+still out by cycle 542.
 
 Leakage and current share one 21x17 signed multiplier in three stages: the
 two half products, a carry-save reduction of the halves and the addend, and
-the carry add. It forms both exponent terms and the L0 product of every core
-early in the interval, with 2 to the fraction of the exponent from the
-evaluator, and all leakages are written by cycle 49. The first temperature
-term issues two cycles after the rail term, because it adds the rail term's
-sum in the carry-save stage. When the estimator is done the unit adds the
-package power and multiplies it by 1/V, requested from the evaluator at the
-start of the interval. The product is scaled by 200 in two stages. The first
-reduces the three shifted copies to a carry-save pair and adds only its low
-16 bits, which the shift by 16 drops except for their carry, and the second
-adds the upper bits. The shift by e and saturation take a third stage, so
-the package results are final nine cycles after the estimator's last result,
-or two cycles after it without the current. With ``CURRENT_LIMIT_EN = 0``
-the current's evaluator request, the 1/V register, its scaling stages and the
-package current are left out by generate.
+the carry add. Without per-core rails it forms one rail term and then one
+temperature term per core, which adds the rail term's sum in the carry-save
+stage, so the first temperature term issues two cycles after the rail term.
+2 to the fraction of each exponent comes from the evaluator, and the L0
+product of every core follows, so all leakages are written by cycle 49. When
+the estimator is done the unit adds the package power and multiplies it by
+1/V, requested from the evaluator in cycle 1. The product is scaled by 200 in
+two stages. The first reduces the three shifted copies to a carry-save pair
+and adds only its low 16 bits, which the shift by 16 drops except for their
+carry, and the second adds the upper bits. The shift by e and saturation take
+a third stage, so the package results are final nine cycles after the
+estimator's last result, or two cycles after it without the current. With
+``CURRENT_LIMIT_EN = 0`` the current's evaluator request, the 1/V register,
+its scaling stages and the package current are left out by generate.
+
+With per-core rails every core has three terms, issued two cycles apart: the
+rail term at its own code, the temperature term that adds it, and the
+temperature-factor term without it. Each term makes one evaluator request
+from its carry-add stage. The rail term asks for 1/x of the core code and
+the other two for 2 to the fraction of their exponents. The 2^f results
+return in order and take the next multiplier slot at top priority, to be
+scaled by L0 into the core's leakage or temperature-factor register, and each
+1/x result is kept in a 17-bit register per core. A result slot can push a
+term back by one cycle, so the last temperature factor is written by cycle
+8N + 14 (142 at 16 cores). The rail voltage W takes one
+slot in cycle 1 as ``(v x 671,089) >> 12``, which equals 4096 v / 25 rounded
+down for every code.
+
+A core's current slot issues when its dynamic power has arrived and its
+early work is done. The estimator delivers the dynamic powers in core order,
+so one counter names the next core, and the core next in line takes its
+power straight from the estimator's output register. A core whose power
+arrives before its slot, which happens only when the drain ends before the
+leakage work, parks the power in its own current register until then. The
+slot adds the core's leakage, saturates, and multiplies by its 1/x, with
+P x 2^16 as the addend when 1/x is exactly one. The product passes through the
+same scaling stages by 200 as the package current of the shared rail, with
+the core's own shift. The currents are summed exactly in a 24-bit register
+as they come out, and one last slot multiplies the saturated sum by W. When
+the last dynamic power comes in cycle 542, the last core current is written
+by cycle 550 and the package current and power are final by cycle 555, three
+cycles before the window monitor reads them. The longest new path is the
+current slot's operand, a 16-way select, a 21-bit add and the saturation
+ahead of the operand register. These registers add about 1,200 flop bits at
+16 cores, every group of eight bits or more behind a clock gate, and the
+option leaves the shared-rail package sums and the single 1/V register out.
+
+The evaluator accepts one request per cycle, and the leakage unit's requests
+win. With per-core rails the leakage unit makes three per core and interval
+(48 at 16 cores, 8.3% of the interval's cycles), never two in a row, in
+cycles 6 to 8N + 8. Without them it makes N + 1 (17 at 16 cores, 3.0%). The
+allocator is served in every cycle the leakage unit leaves free.
 
 The unit is written as three modules. ``mvp_leak_current`` holds the cycle-0
-samples, the shared multiplier and the leakage scaling with the per-core
-leakage registers. ``mvp_leak_eval`` holds the evaluator request register, the
-queue of up to four requests that await a response and the register that
-keeps each result of 2 to the fraction for its leakage slot.
-``mvp_leak_package`` holds the package sums and power, the 1/V request and
-register, the two stages that scale the current by 200, the package current
-and the completion registers.
+samples, the shared multiplier with its issue order, the leakage scaling and
+the per-core leakage and temperature-factor registers. ``mvp_leak_eval``
+holds the evaluator request register, the queue of up to four requests that
+await a response and the register that keeps each result of 2 to the
+fraction for its slot. ``mvp_leak_package`` holds the scaling stages by 200,
+the shared-rail package sums, power and current, and, with per-core rails,
+the 1/x and current registers per core, the package current sum and the
+package power.
 
 The window monitor updates both averages in cycles 558 to 560 and the energy
 counter in cycles 559 and 560, as a low add with its carry followed by the
 high add, and writes both halves of the energy in cycle 560. The held set is
 one clock-gated copy of the per-core and package results, loaded in each
-control-period boundary cycle. Its rail code comes from the leakage unit,
-which samples the acknowledged code in cycle 0.
+control-period boundary cycle, with each core's current and temperature
+factor and the sequencer's rail floor beside them. Its rail code comes from
+the leakage unit, which samples the acknowledged code in cycle 0.
 
 Control Path
 ============

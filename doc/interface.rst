@@ -970,7 +970,7 @@ zero:
 
 #. ``X' = (COEF_T x DT) >> 4``, ``N' = X' >> 16`` and ``M' = X' - N' x 65536``,
 #. ``E' = 2^(M' / 65536)`` from the evaluator,
-#. ``THETA = sat20((L0 x E' x 2^N') >> 16)``.
+#. ``THETA = sat20((L0 x E' x 2^N') >> 16)`` in the power format.
 
 With ``CORE_RAIL_EN`` the results are final by the cycles below. Each
 then holds until the unit rewrites it in the next interval, after cycle 0,

@@ -73,16 +73,19 @@ module mvp_regfile
   // ==========================================================================
   // Types and constants
   // ==========================================================================
-  localparam int unsigned NeedW = VcodeW + 1;
+  // Sums of up to three codes, which never wrap
+  localparam int unsigned NeedW = VcodeW + 2;
   typedef logic [NeedW-1:0] need_t;
 
-  // Table check of the shadow alone: non-decreasing table and headroom of
-  // the minimum ratio
+  // Table check of the shadow alone: non-decreasing table, the minimum ratio
+  // under VMAX, and VMAX within reach of the resynchronization
   function automatic logic vf_table_ok(vf_group_t group);
     logic  ok;
     need_t need;
-    ok   = vf_rising(group.codes);
-    need = need_t'(group.codes[group.ratio_min]) + need_t'(group.guard);
+    need_t core_cap;
+    ok = vf_rising(group.codes);
+    need = need_t'(group.codes[group.ratio_min]) + need_t'(group.guard) + need_t'(group.headroom);
+    core_cap = need_t'(ResyncCoreVcode) + need_t'(group.headroom);
     if (need > need_t'(group.vmax)) begin
       ok = 1'b0;
     end
@@ -91,10 +94,16 @@ module mvp_regfile
     if (group.vmax > VmaxReset) begin
       ok = 1'b0;
     end
+    // With per-core rails its second step sets every core code to the reset
+    // VMAX less the reset HEADROOM while the ratios are still unknown, so no
+    // group may allow a higher core code. HEADROOM is zero without them.
+    if (CORE_RAIL_EN && (group.headroom > group.vmax || need_t'(group.vmax) > core_cap)) begin
+      ok = 1'b0;
+    end
     return ok;
   endfunction
 
-  localparam logic VfResetOk = vf_table_ok(vf_reset_group());
+  localparam logic VfResetOk = vf_table_ok(vf_reset_group(CORE_RAIL_EN));
 
   // Access types that the lock blocks
   function automatic logic locked_type(access_e access);
@@ -136,6 +145,10 @@ module mvp_regfile
             result.access  = AccRo;
             result.removed = !(RESIDENCY_EN && CURRENT_LIMIT_EN);
           end
+          CoreVregStatus, CoreCurrent: begin
+            result.access  = AccRo;
+            result.removed = !CORE_RAIL_EN;
+          end
           default: result.access = AccNone;
         endcase
       end
@@ -167,6 +180,14 @@ module mvp_regfile
         RegCtrl, RegPeriod, RegIrqEn, RegDvfsTimeout, RegThrottleCfg, RegTelemCfg, RegThermalCfg,
         RegLeakL0, RegLeakCoef, RegLeakRef, RegWindowCfg:
         result.access = AccRw;
+        RegVregTimeout: begin
+          result.access  = AccRw;
+          result.removed = !CORE_RAIL_EN;
+        end
+        RegVregFault: begin
+          result.access  = AccW1c;
+          result.removed = !CORE_RAIL_EN;
+        end
         RegCommit: result.access = AccW1s;
         RegStatus: result.access = AccW1c;
         RegCounterClear: result.access = AccWo;
@@ -174,9 +195,10 @@ module mvp_regfile
         RegEnergyHi, RegBudget, RegGrantedSum, RegMinFeasible, RegCapStatus, RegMaxTemp,
         RegIntervalStatus:
         result.access = AccRo;
+        // Package power is formed from the per-core currents
         RegPkgCurrent: begin
           result.access  = AccRo;
-          result.removed = !CURRENT_LIMIT_EN;
+          result.removed = !(CURRENT_LIMIT_EN || CORE_RAIL_EN);
         end
         default: result.access = AccNone;
       endcase
@@ -329,7 +351,8 @@ module mvp_regfile
   // ==========================================================================
   mvp_regfile_config #(
       .CURRENT_LIMIT_EN(CURRENT_LIMIT_EN),
-      .RESIDENCY_EN    (RESIDENCY_EN)
+      .RESIDENCY_EN    (RESIDENCY_EN),
+      .CORE_RAIL_EN    (CORE_RAIL_EN)
   ) u_config (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
@@ -355,18 +378,36 @@ module mvp_regfile
 
   assign dvfs_written_o = dvfs_written_q;
 
+  // Leakage strobe, high in the first cycle that shows an accepted write to
+  // LEAK_COEF or LEAK_REF
+  if (CORE_RAIL_EN) begin : g_leak_written
+    logic leak_written_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        leak_written_q <= 1'b0;
+      end else begin
+        leak_written_q <= wr_ok && ((addr_q == RegLeakCoef) || (addr_q == RegLeakRef));
+      end
+    end
+
+    assign leak_written_o = leak_written_q;
+  end else begin : g_no_leak_written
+    assign leak_written_o = 1'b0;
+  end
+
   // ==========================================================================
   // Commit and adoption
   // ==========================================================================
-  assign commit_we      = wr_ok && addr_q == RegCommit;
-  assign commit_set     = commit_we ? group_set_t'(apb_pwdata_i) & ~pending_q : '0;
-  assign vf_ok          = vf_table_ok_q && vf_pair_ok;
-  assign vf_refuse      = commit_set[GroupVf] && !vf_ok;
+  assign commit_we     = wr_ok && addr_q == RegCommit;
+  assign commit_set    = commit_we ? group_set_t'(apb_pwdata_i) & ~pending_q : '0;
+  assign vf_ok         = vf_table_ok_q && vf_pair_ok;
+  assign vf_refuse     = commit_set[GroupVf] && !vf_ok;
 
   // A commit in a boundary cycle sets pending only at the end of that cycle,
   // so adoption waits for the next boundary
-  assign adopt_weights  = boundary_i && pending_q[GroupWeights];
-  assign adopt_limits   = boundary_i && pending_q[GroupLimits];
+  assign adopt_weights = boundary_i && pending_q[GroupWeights];
+  assign adopt_limits  = boundary_i && pending_q[GroupLimits];
 
   always_comb begin
     pending_d          = pending_q | commit_set;
@@ -402,14 +443,16 @@ module mvp_regfile
     end
   end
 
-  // Ratio 0 must also fit both tables under the lower VMAX, or an adoption
-  // has no safe ratio to hold the cores at. The tables are non-decreasing, so
+  // Ratio 0 with its HEADROOM must also fit both groups under the lower
+  // VMAX, or an adoption has no safe ratio to hold the cores at. The tables are non-decreasing, so
   // if ratio 0 does not fit, no ratio does.
-  assign need_active = need_t'(vf_active.codes[0]) + need_t'(vf_active.guard);
-  assign need_shadow = need_t'(vf_shadow.codes[0]) + need_t'(vf_shadow.guard);
-  assign pair_need   = (need_active > need_shadow) ? need_active : need_shadow;
-  assign pair_vmax   = (vf_active.vmax < vf_shadow.vmax) ? vf_active.vmax : vf_shadow.vmax;
-  assign vf_pair_ok  = pair_need <= need_t'(pair_vmax);
+  assign need_active = need_t'(vf_active.codes[0]) + need_t'(vf_active.guard) +
+                       need_t'(vf_active.headroom);
+  assign need_shadow = need_t'(vf_shadow.codes[0]) + need_t'(vf_shadow.guard) +
+                       need_t'(vf_shadow.headroom);
+  assign pair_need = (need_active > need_shadow) ? need_active : need_shadow;
+  assign pair_vmax = (vf_active.vmax < vf_shadow.vmax) ? vf_active.vmax : vf_shadow.vmax;
+  assign vf_pair_ok = pair_need <= need_t'(pair_vmax);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -423,7 +466,8 @@ module mvp_regfile
   // Shadow groups
   // ==========================================================================
   mvp_regfile_groups #(
-      .CURRENT_LIMIT_EN(CURRENT_LIMIT_EN)
+      .CURRENT_LIMIT_EN(CURRENT_LIMIT_EN),
+      .CORE_RAIL_EN    (CORE_RAIL_EN)
   ) u_groups (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
@@ -452,7 +496,8 @@ module mvp_regfile
 
     mvp_regfile_core #(
         .CURRENT_LIMIT_EN(CURRENT_LIMIT_EN),
-        .RESIDENCY_EN    (RESIDENCY_EN)
+        .RESIDENCY_EN    (RESIDENCY_EN),
+        .CORE_RAIL_EN    (CORE_RAIL_EN)
     ) u_core (
         .clk_i             (clk_i),
         .rst_ni            (rst_ni),
@@ -470,7 +515,8 @@ module mvp_regfile
         .core_thermal_i    (core_thermal_i[core]),
         .snap_status_i     (snap_status_i[core]),
         .core_result_i     (core_result_i[core]),
-        .alloc_ratio_i     (alloc_ratio_i[core])
+        .alloc_ratio_i     (alloc_ratio_i[core]),
+        .core_vreg_i       (core_vreg_i[core])
     );
   end
 
@@ -480,7 +526,8 @@ module mvp_regfile
   mvp_regfile_status #(
       .NUM_CORES       (NUM_CORES),
       .CURRENT_LIMIT_EN(CURRENT_LIMIT_EN),
-      .RESIDENCY_EN    (RESIDENCY_EN)
+      .RESIDENCY_EN    (RESIDENCY_EN),
+      .CORE_RAIL_EN    (CORE_RAIL_EN)
   ) u_status (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
@@ -500,6 +547,8 @@ module mvp_regfile
       .status_set_i    (status_set_i),
       .vf_refuse_i     (vf_refuse),
       .status_o        (status_o),
+      .vreg_fault_set_i(vreg_fault_set_i),
+      .vreg_fault_o    (vreg_fault_o),
       .irq_o           (irq_o)
   );
 
@@ -539,6 +588,9 @@ module mvp_regfile
       clk_i, rst_ni)
   `MVP_ASSERT(a_lock_error, access_q && write_q && cfg_q.lock && !dec_q.removed && locked_type(
                             dec_q.access) |-> wr_err_q, clk_i, rst_ni)
+
+  // Accepted writes are at least two cycles apart, so the strobe is one cycle
+  `MVP_ASSERT(a_leak_pulse, leak_written_o |=> !leak_written_o, clk_i, rst_ni)
 
   // The table check result is current at every commit write
   `MVP_ASSERT(a_vf_check_current, commit_we |-> !vf_recheck_q, clk_i, rst_ni)
@@ -582,11 +634,5 @@ module mvp_regfile
   `MVP_COVER(c_access_from_reset, apb_psel_i && apb_penable_i && !access_q && !pready_q, clk_i,
              rst_ni)
 `endif
-
-  // ==========================================================================
-  // Core regulator registers, not yet built
-  // ==========================================================================
-  assign vreg_fault_o   = '0;
-  assign leak_written_o = 1'b0;
 
 endmodule

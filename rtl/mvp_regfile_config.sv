@@ -6,7 +6,8 @@ module mvp_regfile_config
   import mvp_pkg::*;
 #(
     parameter bit CURRENT_LIMIT_EN = 1'b1,
-    parameter bit RESIDENCY_EN     = 1'b1
+    parameter bit RESIDENCY_EN     = 1'b1,
+    parameter bit CORE_RAIL_EN     = 1'b1
 ) (
     input logic clk_i,
     /* verilator lint_off SYNCASYNCNET */
@@ -34,7 +35,7 @@ module mvp_regfile_config
       period_m1: 8'h07,
       reg_timeout: 16'h2000,
       clk_timeout: 16'h0400,
-      core_timeout: 16'h0000,
+      core_timeout: CORE_RAIL_EN ? 16'h2000 : 16'h0000,
       dwell: 8'h10,
       current_level: CURRENT_LIMIT_EN ? 3'd4 : 3'd0,
       clear_droop_counts: 1'b0,
@@ -53,6 +54,7 @@ module mvp_regfile_config
   logic         [ 7:0] period_m1_q;
   logic         [15:0] reg_timeout_q;
   logic         [15:0] clk_timeout_q;
+  logic         [15:0] core_timeout;
   logic                throttle_load;
   logic                throttle_clk;
   logic         [ 7:0] dwell_q;
@@ -107,6 +109,22 @@ module mvp_regfile_config
       .d_i   (wdata_i),
       .q_o   ({clk_timeout_q, reg_timeout_q})
   );
+
+  // VREG_TIMEOUT belongs to per-core rails
+  if (CORE_RAIL_EN) begin : g_core_timeout
+    mvp_gated_reg #(
+        .WIDTH      ($bits(core_timeout)),
+        .RESET_VALUE(CfgReset.core_timeout)
+    ) u_core_timeout (
+        .clk_i (clk_i),
+        .rst_ni(rst_ni),
+        .en_i  (wr_en_i && addr_i == RegVregTimeout),
+        .d_i   (wdata_i[15:0]),
+        .q_o   (core_timeout)
+    );
+  end else begin : g_no_core_timeout
+    assign core_timeout = '0;
+  end
 
   // THROTTLE_CFG gates DWELL and CURRENT_LEVEL together, and CURRENT_LEVEL
   // is built only with the current limit
@@ -254,7 +272,7 @@ module mvp_regfile_config
           period_m1: period_m1_q,
           reg_timeout: reg_timeout_q,
           clk_timeout: clk_timeout_q,
-          core_timeout: '0,
+          core_timeout: core_timeout,
           dwell: dwell_q,
           current_level: current_level,
           clear_droop_counts: clear_droop_q,

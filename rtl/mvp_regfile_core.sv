@@ -6,7 +6,8 @@ module mvp_regfile_core
   import mvp_pkg::*;
 #(
     parameter bit CURRENT_LIMIT_EN = 1'b1,
-    parameter bit RESIDENCY_EN     = 1'b1
+    parameter bit RESIDENCY_EN     = 1'b1,
+    parameter bit CORE_RAIL_EN     = 1'b1
 ) (
     input logic clk_i,
     /* verilator lint_off SYNCASYNCNET */
@@ -32,7 +33,8 @@ module mvp_regfile_core
     input core_thermal_t    core_thermal_i,
     input snap_status_t     snap_status_i,
     input core_result_t     core_result_i,
-    input ratio_t           alloc_ratio_i
+    input ratio_t           alloc_ratio_i,
+    input core_vreg_t       core_vreg_i
 );
 
   `include "mvp_assert.svh"
@@ -226,14 +228,29 @@ module mvp_regfile_core
       CoreDynPower:    rdata_o = 32'(core_result_i.dyn_power);
       CoreLeakPower:   rdata_o = 32'(core_result_i.leak_power);
       CoreAllocStatus: rdata_o = 32'(alloc_ratio_i);
+      CoreVregStatus: begin
+        if (CORE_RAIL_EN) begin
+          rdata_o[7:0]   = core_vreg_i.ack;
+          rdata_o[15:8]  = core_vreg_i.req;
+          rdata_o[23:16] = core_vreg_i.target;
+          rdata_o[24]    = core_vreg_i.pending;
+          rdata_o[25]    = core_vreg_i.timed_out;
+        end
+      end
+      CoreCurrent:     rdata_o = CORE_RAIL_EN ? 32'(core_result_i.current) : '0;
       default:         rdata_o = '0;
     endcase
   end
 
   // Reserved write bits and results with no register here
-  logic [RatioW+7:0] unused_inputs;
+  logic [PowerW+RatioW+7:0] unused_inputs;
   assign unused_inputs = {
-    core_result_i.stale, core_result_i.ratio, wdata_i[29:27], wdata_i[15:14], wdata_i[7:6]
+    core_result_i.temp_factor,
+    core_result_i.stale,
+    core_result_i.ratio,
+    wdata_i[29:27],
+    wdata_i[15:14],
+    wdata_i[7:6]
   };
 
   // ==========================================================================

@@ -6,7 +6,8 @@ module mvp_regfile_groups
   import mvp_pkg::*;
   import mvp_regfile_pkg::*;
 #(
-    parameter bit CURRENT_LIMIT_EN = 1'b1
+    parameter bit CURRENT_LIMIT_EN = 1'b1,
+    parameter bit CORE_RAIL_EN     = 1'b1
 ) (
     input logic clk_i,
     /* verilator lint_off SYNCASYNCNET */
@@ -55,7 +56,15 @@ module mvp_regfile_groups
 
   // verilog_format: off
   localparam weight_t WeightReset = weight_t'(1);
-  localparam vf_group_t VfReset   = vf_reset_group();
+  localparam vf_group_t VfReset   = vf_reset_group(CORE_RAIL_EN);
+  // verilog_format: on
+
+  // HEADROOM is the top field of the group and of VF_CFG, and it has no
+  // register without per-core rails
+  // verilog_format: off
+  localparam int unsigned VfCfgFullW = 3 * VcodeW + RatioW;
+  localparam int unsigned VfCfgW     = VfCfgFullW - (CORE_RAIL_EN ? 0 : VcodeW);
+  localparam int unsigned VfGroupW   = $bits(vf_group_t) - (CORE_RAIL_EN ? 0 : VcodeW);
   // verilog_format: on
 
   // Limit group word of a word index
@@ -109,26 +118,29 @@ module mvp_regfile_groups
   // ==========================================================================
   // Signals
   // ==========================================================================
-  logic         [VfWords-1:0][31:0] vf_shadow_words;
-  vcode_t                           vf_guard_q;
-  vcode_t                           vf_vmax_q;
-  ratio_t                           vf_ratio_min_q;
-  vf_group_t                        vf_shadow;
-  vf_group_t                        vf_active_q;
-  weights_t                         weight_shadow;
-  weights_t                         weight_active_q;
-  limit_words_t                     limit_shadow_words;
-  limit_group_t                     limit_shadow;
-  limit_group_t                     limit_active_q;
+  logic         [ VfWords-1:0][31:0] vf_shadow_words;
+  logic         [  VfCfgW-1:0]       vf_cfg_q;
+  vcode_t                            vf_headroom;
+  vcode_t                            vf_guard;
+  vcode_t                            vf_vmax;
+  ratio_t                            vf_ratio_min;
+  vf_group_t                         vf_shadow;
+  logic         [VfGroupW-1:0]       vf_active_bits;
+  vf_group_t                         vf_active_q;
+  weights_t                          weight_shadow;
+  weights_t                          weight_active_q;
+  limit_words_t                      limit_shadow_words;
+  limit_group_t                      limit_shadow;
+  limit_group_t                      limit_active_q;
 
-  word_idx_t                        word_idx;
-  weight_idx_t                      weight_idx;
-  logic                             in_limit_shadow;
-  logic                             in_limit_active;
-  logic                             in_vf_shadow;
-  logic                             in_vf_active;
-  logic                             in_weight_shadow;
-  logic                             in_weight_active;
+  word_idx_t                         word_idx;
+  weight_idx_t                       weight_idx;
+  logic                              in_limit_shadow;
+  logic                              in_limit_active;
+  logic                              in_vf_shadow;
+  logic                              in_vf_active;
+  logic                              in_weight_shadow;
+  logic                              in_weight_active;
 
   // ==========================================================================
   // V/F group
@@ -146,35 +158,40 @@ module mvp_regfile_groups
     );
   end
 
+  // Truncation to VfCfgW drops HEADROOM without per-core rails
   mvp_gated_reg #(
-      .WIDTH      (2 * VcodeW + RatioW),
-      .RESET_VALUE({VfReset.guard, VfReset.vmax, VfReset.ratio_min})
+      .WIDTH      (VfCfgW),
+      .RESET_VALUE(VfCfgW'({VfReset.headroom, VfReset.guard, VfReset.vmax, VfReset.ratio_min}))
   ) u_vf_cfg (
       .clk_i (clk_i),
       .rst_ni(rst_ni),
       .en_i  (wr_en_i && addr_i == RegVfCfgShadow),
-      .d_i   ({wdata_i[7:0], wdata_i[15:8], wdata_i[21:16]}),
-      .q_o   ({vf_guard_q, vf_vmax_q, vf_ratio_min_q})
+      .d_i   (VfCfgW'({wdata_i[31:24], wdata_i[7:0], wdata_i[15:8], wdata_i[21:16]})),
+      .q_o   (vf_cfg_q)
   );
 
+  assign {vf_headroom, vf_guard, vf_vmax, vf_ratio_min} = VfCfgFullW'(vf_cfg_q);
+
   assign vf_shadow = '{
-          headroom: '0,
+          headroom: vf_headroom,
           codes: vf_table_t'(vf_shadow_words),
-          guard: vf_guard_q,
-          vmax: vf_vmax_q,
-          ratio_min: vf_ratio_min_q
+          guard: vf_guard,
+          vmax: vf_vmax,
+          ratio_min: vf_ratio_min
       };
 
   mvp_gated_reg #(
-      .WIDTH      ($bits(vf_group_t)),
-      .RESET_VALUE(VfReset)
+      .WIDTH      (VfGroupW),
+      .RESET_VALUE(VfGroupW'(VfReset))
   ) u_vf_active (
       .clk_i (clk_i),
       .rst_ni(rst_ni),
       .en_i  (vf_adopt_i),
-      .d_i   (vf_shadow),
-      .q_o   (vf_active_q)
+      .d_i   (VfGroupW'(vf_shadow)),
+      .q_o   (vf_active_bits)
   );
+
+  assign vf_active_q = vf_group_t'(vf_active_bits);
 
   assign vf_shadow_o = vf_shadow;
   assign vf_active_o = vf_active_q;
@@ -287,10 +304,12 @@ module mvp_regfile_groups
       rdata_o[7:0]   = vf_shadow.guard;
       rdata_o[15:8]  = vf_shadow.vmax;
       rdata_o[21:16] = vf_shadow.ratio_min;
+      rdata_o[31:24] = vf_shadow.headroom;
     end else if (addr_i == RegVfCfgActive) begin
       rdata_o[7:0]   = vf_active_q.guard;
       rdata_o[15:8]  = vf_active_q.vmax;
       rdata_o[21:16] = vf_active_q.ratio_min;
+      rdata_o[31:24] = vf_active_q.headroom;
     end
   end
 

@@ -8,7 +8,8 @@ module mvp_regfile_status
 #(
     parameter int unsigned NUM_CORES        = 16,
     parameter bit          CURRENT_LIMIT_EN = 1'b1,
-    parameter bit          RESIDENCY_EN     = 1'b1
+    parameter bit          RESIDENCY_EN     = 1'b1,
+    parameter bit          CORE_RAIL_EN     = 1'b1
 ) (
     input logic clk_i,
     /* verilator lint_off SYNCASYNCNET */
@@ -39,10 +40,12 @@ module mvp_regfile_status
     input pkg_result_t pkg_result_i,
 
     // Status and interrupt
-    input  status_t status_set_i,
-    input  logic    vf_refuse_i,
-    output status_t status_o,
-    output logic    irq_o
+    input  status_t                 status_set_i,
+    input  logic                    vf_refuse_i,
+    output status_t                 status_o,
+    input  logic    [NUM_CORES-1:0] vreg_fault_set_i,
+    output logic    [NUM_CORES-1:0] vreg_fault_o,
+    output logic                    irq_o
 );
 
   `include "mvp_assert.svh"
@@ -51,21 +54,26 @@ module mvp_regfile_status
   // Constants
   // ==========================================================================
   // STATUS and IRQ_EN bits present in this build
-  localparam status_t StatusMask = CURRENT_LIMIT_EN ? '1 : ~(status_t'(1) << StCurrent);
+  // verilog_format: off
+  localparam status_t CurrentBit = CURRENT_LIMIT_EN ? '0 : status_t'(1) << StCurrent;
+  localparam status_t CoreBit    = CORE_RAIL_EN ? '0 : status_t'(1) << StCoreFault;
+  localparam status_t StatusMask = ~(CurrentBit | CoreBit);
+  // verilog_format: on
 
   // ==========================================================================
   // Signals
   // ==========================================================================
-  status_t                status_q;
-  status_t                status_d;
-  logic                   status_en;
-  status_t                irq_en_q;
-  logic                   irq_q;
-  logic    [        31:0] energy_hi_q;
+  status_t                 status_q;
+  status_t                 status_d;
+  logic                    status_en;
+  status_t                 irq_en_q;
+  logic                    irq_q;
+  logic    [         31:0] energy_hi_q;
+  logic    [NUM_CORES-1:0] vreg_fault;
 
-  logic    [CoreIdxW-1:0] core_sel;
-  logic    [        31:0] core_word;
-  logic    [        31:0] rdata_raw;
+  logic    [ CoreIdxW-1:0] core_sel;
+  logic    [         31:0] core_word;
+  logic    [         31:0] rdata_raw;
 
   // ==========================================================================
   // Status and interrupt
@@ -112,6 +120,46 @@ module mvp_regfile_status
   assign irq_o    = irq_q;
 
   // ==========================================================================
+  // Core regulator faults
+  // ==========================================================================
+  // One bit per core, and a hardware set wins over a clear
+  if (CORE_RAIL_EN) begin : g_vreg_fault
+    logic                 fault_clear;
+    logic [NUM_CORES-1:0] fault_d;
+    logic [NUM_CORES-1:0] fault_q;
+
+    assign fault_clear = wr_en_i && addr_i == RegVregFault;
+
+    always_comb begin
+      fault_d = fault_q;
+      if (fault_clear) begin
+        fault_d = fault_q & ~wdata_i[NUM_CORES-1:0];
+      end
+      fault_d = fault_d | vreg_fault_set_i;
+    end
+
+    mvp_gated_reg #(
+        .WIDTH      (NUM_CORES),
+        .RESET_VALUE('0)
+    ) u_vreg_fault (
+        .clk_i (clk_i),
+        .rst_ni(rst_ni),
+        .en_i  (fault_clear || (|vreg_fault_set_i)),
+        .d_i   (fault_d),
+        .q_o   (fault_q)
+    );
+
+    assign vreg_fault = fault_q;
+
+    `MVP_ASSERT(a_vreg_set_wins, |vreg_fault_set_i |=> (~fault_q & $past(vreg_fault_set_i)) == '0,
+                clk_i, rst_ni)
+  end else begin : g_no_vreg_fault
+    assign vreg_fault = '0;
+  end
+
+  assign vreg_fault_o = vreg_fault;
+
+  // ==========================================================================
   // Energy capture
   // ==========================================================================
   // Energy high half, captured by a read of the low half
@@ -150,6 +198,7 @@ module mvp_regfile_status
         RegId: begin
           rdata_raw[31:16] = IdMagic;
           rdata_raw[15:12] = IdVersion;
+          rdata_raw[10]    = CORE_RAIL_EN;
           rdata_raw[9]     = RESIDENCY_EN;
           rdata_raw[8]     = CURRENT_LIMIT_EN;
           rdata_raw[4:0]   = 5'(NUM_CORES);
@@ -198,6 +247,8 @@ module mvp_regfile_status
           rdata_raw[12:8]  = cfg_i.window.long_shift;
           rdata_raw[31:16] = cfg_i.window.power_scale;
         end
+        RegVregTimeout:    rdata_raw[15:0] = cfg_i.core_timeout;
+        RegVregFault:      rdata_raw = 32'(vreg_fault);
         RegPkgPower:       rdata_raw = 32'(pkg_result_i.pkg_power);
         RegPkgCurrent:     rdata_raw = 32'(pkg_result_i.pkg_current);
         RegShortAvg:       rdata_raw = 32'(pkg_result_i.short_avg);
@@ -256,6 +307,10 @@ module mvp_regfile_status
              wr_en_i && (addr_i == RegStatus) && ((status_set_i & status_t'(wdata_i)) != '0),
              clk_i, rst_ni)
   `MVP_COVER(c_irq_raised, $rose(irq_o), clk_i, rst_ni)
+  `MVP_COVER(
+      c_vreg_set_and_clear,
+      wr_en_i && (addr_i == RegVregFault) && ((vreg_fault_set_i & wdata_i[NUM_CORES-1:0]) != '0),
+      clk_i, rst_ni)
 
   // An energy read as the energy moves
   `MVP_COVER(c_energy_read_race, cover_energy_read && (pkg_result_i.energy != $past

@@ -45,9 +45,11 @@
 #define MVP_LEAK_COEF         0x038u /* RW  */
 #define MVP_LEAK_REF          0x03Cu /* RW  */
 #define MVP_WINDOW_CFG        0x040u /* RW  */
+#define MVP_VREG_TIMEOUT      0x044u /* RW, CORE_RAIL_EN only */
+#define MVP_VREG_FAULT        0x048u /* W1C, CORE_RAIL_EN only, writable under LOCK */
 
 #define MVP_PKG_POWER         0x080u /* RO  */
-#define MVP_PKG_CURRENT       0x084u /* RO, CURRENT_LIMIT_EN only */
+#define MVP_PKG_CURRENT       0x084u /* RO, CURRENT_LIMIT_EN or CORE_RAIL_EN */
 #define MVP_SHORT_AVG         0x088u /* RO  */
 #define MVP_LONG_AVG          0x08Cu /* RO  */
 #define MVP_ENERGY_LO         0x090u /* RO, captures the high half */
@@ -115,6 +117,8 @@
 #define MVP_DYN_POWER         0x48u /* RO  */
 #define MVP_LEAK_POWER        0x4Cu /* RO  */
 #define MVP_ALLOC_STATUS      0x50u /* RO  */
+#define MVP_VREG_STATUS       0x54u /* RO, CORE_RAIL_EN only */
+#define MVP_CURRENT           0x58u /* RO, CORE_RAIL_EN only */
 
 /* --------------------------------------------------------------------------
  * Global fields
@@ -126,6 +130,8 @@
 #define MVP_ID_VERSION_MASK              0x0000F000u
 #define MVP_ID_VERSION_SHIFT             12
 #define MVP_ID_VERSION_VALUE             0x1u
+#define MVP_ID_CORE_RAIL_EN_MASK         0x00000400u
+#define MVP_ID_CORE_RAIL_EN_SHIFT        10
 #define MVP_ID_RESIDENCY_EN_MASK         0x00000200u
 #define MVP_ID_RESIDENCY_EN_SHIFT        9
 #define MVP_ID_CURRENT_LIMIT_EN_MASK     0x00000100u
@@ -170,7 +176,9 @@
 #define MVP_ST_FLOOR_CONFLICT            (1u << 8)
 #define MVP_ST_CURRENT                   (1u << 9) /* CURRENT_LIMIT_EN only */
 #define MVP_ST_CAP                       (1u << 10)
-#define MVP_ST_ALL_MASK                  0x000007FFu
+#define MVP_ST_CORE_FAULT                (1u << 11) /* CORE_RAIL_EN only */
+#define MVP_ST_ALL_MASK                  0x000007FFu /* without CORE_RAIL_EN */
+#define MVP_ST_ALL_MASK_CORE_RAIL        0x00000FFFu /* with CORE_RAIL_EN */
 #define MVP_STATUS_RESET                 0x00000000u
 #define MVP_IRQ_EN_RESET                 0x00000000u
 
@@ -205,7 +213,8 @@
 #define MVP_RAIL_STATUS_BOOT_DONE_SHIFT  25
 #define MVP_RAIL_STATUS_ADOPTING_MASK    0x04000000u
 #define MVP_RAIL_STATUS_ADOPTING_SHIFT   26
-#define MVP_RAIL_STATUS_RESET            0x00787878u
+#define MVP_RAIL_STATUS_RESET            0x00787878u /* without CORE_RAIL_EN */
+#define MVP_RAIL_STATUS_RESET_CORE_RAIL  0x00808080u /* with CORE_RAIL_EN */
 
 /* THROTTLE_CFG; CURRENT_LEVEL reads zero and ignores writes without
  * CURRENT_LIMIT_EN, and the register then resets to 0x00000010 */
@@ -259,6 +268,16 @@
 #define MVP_WINDOW_CFG_POWER_SCALE_SHIFT 16
 #define MVP_WINDOW_CFG_RESET             0x01000E08u
 
+/* VREG_TIMEOUT, cycles, zero disables */
+#define MVP_VREG_TIMEOUT_TIMEOUT_MASK    0x0000FFFFu
+#define MVP_VREG_TIMEOUT_TIMEOUT_SHIFT   0
+#define MVP_VREG_TIMEOUT_RESET           0x00002000u
+
+/* VREG_FAULT, bit c for core c below ID.NUM_CORES; a set bit holds core c
+ * at its core code until software clears it */
+#define MVP_VREG_FAULT_CORE(c)           (1u << (uint32_t)(c))
+#define MVP_VREG_FAULT_RESET             0x00000000u
+
 /* Power and current results, 20 bits with 8 fraction bits: PKG_POWER,
  * PKG_CURRENT, SHORT_AVG, LONG_AVG, BUDGET, GRANTED_SUM, MIN_FEASIBLE,
  * DYN_POWER and LEAK_POWER. All reset to zero. */
@@ -299,14 +318,18 @@
    (MVP_VF_CODE_RESET(4u * (uint32_t)(i) + 2u) << 16) |                  \
    (MVP_VF_CODE_RESET(4u * (uint32_t)(i) + 3u) << 24))
 
-/* VF_CFG_SHADOW and VF_CFG_ACTIVE */
+/* VF_CFG_SHADOW and VF_CFG_ACTIVE; HEADROOM reads zero and ignores writes
+ * without CORE_RAIL_EN */
 #define MVP_VF_CFG_GUARD_MASK            0x000000FFu
 #define MVP_VF_CFG_GUARD_SHIFT           0
 #define MVP_VF_CFG_VMAX_MASK             0x0000FF00u
 #define MVP_VF_CFG_VMAX_SHIFT            8
 #define MVP_VF_CFG_RATIO_MIN_MASK        0x003F0000u
 #define MVP_VF_CFG_RATIO_MIN_SHIFT       16
-#define MVP_VF_CFG_RESET                 0x0008F004u
+#define MVP_VF_CFG_HEADROOM_MASK         0xFF000000u
+#define MVP_VF_CFG_HEADROOM_SHIFT        24
+#define MVP_VF_CFG_RESET                 0x0008F004u /* without CORE_RAIL_EN */
+#define MVP_VF_CFG_RESET_CORE_RAIL       0x0808F004u /* with CORE_RAIL_EN */
 
 /* WEIGHT_SHADOW and WEIGHT_ACTIVE */
 #define MVP_WEIGHT_WEIGHT_MASK           0x00000FFFu
@@ -442,5 +465,23 @@
 #define MVP_ALLOC_STATUS_RATIO_MASK      0x0000003Fu
 #define MVP_ALLOC_STATUS_RATIO_SHIFT     0
 #define MVP_ALLOC_STATUS_RESET           0x00000000u
+
+/* VREG_STATUS, the core regulator's handshake, codes in 5 mV steps */
+#define MVP_VREG_STATUS_ACK_CODE_MASK      0x000000FFu
+#define MVP_VREG_STATUS_ACK_CODE_SHIFT     0
+#define MVP_VREG_STATUS_REQ_CODE_MASK      0x0000FF00u
+#define MVP_VREG_STATUS_REQ_CODE_SHIFT     8
+#define MVP_VREG_STATUS_TARGET_CODE_MASK   0x00FF0000u
+#define MVP_VREG_STATUS_TARGET_CODE_SHIFT  16
+#define MVP_VREG_STATUS_PENDING_MASK       0x01000000u
+#define MVP_VREG_STATUS_PENDING_SHIFT      24
+#define MVP_VREG_STATUS_TIMED_OUT_MASK     0x02000000u
+#define MVP_VREG_STATUS_TIMED_OUT_SHIFT    25
+#define MVP_VREG_STATUS_RESET              0x00787878u
+
+/* CURRENT, the core's current of the last interval in the current format */
+#define MVP_CURRENT_CURRENT_MASK         0x000FFFFFu
+#define MVP_CURRENT_CURRENT_SHIFT        0
+#define MVP_CURRENT_RESET                0x00000000u
 
 #endif /* MVP_PCU_REGS_H */

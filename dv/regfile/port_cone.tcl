@@ -39,8 +39,13 @@ foreach port [selected {o:*}] {
     note "port-cone: $name reached from [join $inputs { }]"
     set failed 1
   } elseif {[llength $drivers] == 0} {
-    note "port-cone: $name has no register in its cone"
-    set failed 1
+    # Outputs of a feature left out of the build are tied to constants
+    if {[llength [selected [list o:$name %ci*]]] == 1} {
+      note "port-cone: $name ok, tied off"
+    } else {
+      note "port-cone: $name has no register in its cone"
+      set failed 1
+    }
   } else {
     note "port-cone: $name ok, [llength $drivers] registers"
   }

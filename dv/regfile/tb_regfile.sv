@@ -9,6 +9,10 @@ module tb_regfile;
   parameter int unsigned NUM_CORES = 16;
   parameter bit CURRENT_LIMIT_EN = 1'b1;
   parameter bit RESIDENCY_EN = 1'b1;
+  parameter bit CORE_RAIL_EN = 1'b1;
+
+  // Reset HEADROOM of the V/F group, zero without per-core rails
+  localparam logic [7:0] Headroom = CORE_RAIL_EN ? 8'd8 : 8'd0;
 
   // ==========================================================================
   // Clock, reset and DUT
@@ -52,12 +56,17 @@ module tb_regfile;
   core_result_t [NUM_CORES-1:0] core_result;
   ratio_t [NUM_CORES-1:0] alloc_ratio;
   pkg_result_t pkg_result;
+  core_vreg_t [NUM_CORES-1:0] core_vreg;
+  logic [NUM_CORES-1:0] vreg_fault_set;
+  logic [NUM_CORES-1:0] vreg_fault;
+  logic leak_written;
   logic irq;
 
   mvp_regfile #(
       .NUM_CORES       (NUM_CORES),
       .CURRENT_LIMIT_EN(CURRENT_LIMIT_EN),
-      .RESIDENCY_EN    (RESIDENCY_EN)
+      .RESIDENCY_EN    (RESIDENCY_EN),
+      .CORE_RAIL_EN    (CORE_RAIL_EN)
   ) dut (
       .clk_i             (clk),
       .rst_ni            (rst_n),
@@ -96,13 +105,17 @@ module tb_regfile;
       .core_result_i     (core_result),
       .alloc_ratio_i     (alloc_ratio),
       .pkg_result_i      (pkg_result),
+      .core_vreg_i       (core_vreg),
+      .vreg_fault_set_i  (vreg_fault_set),
+      .vreg_fault_o      (vreg_fault),
+      .leak_written_o    (leak_written),
       .irq_o             (irq)
   );
 
   initial clk = 1'b0;
   always #5 clk = ~clk;
 
-  regfile_model #(NUM_CORES, CURRENT_LIMIT_EN, RESIDENCY_EN) m;
+  regfile_model #(NUM_CORES, CURRENT_LIMIT_EN, RESIDENCY_EN, CORE_RAIL_EN) m;
 
   // ==========================================================================
   // Input patterns, kept as register words and driven into the port fields
@@ -111,6 +124,7 @@ module tb_regfile;
   logic [31:0] glob_ro[Words];
   logic [63:0] energy_in;
   logic [31:0] junk_in;
+  logic [31:0] junk_factor_in;
   logic [1:0] flags_set_in[Cores];
 
   always_comb begin
@@ -142,11 +156,18 @@ module tb_regfile;
       core_result[c].act_sum = {core_ro[c][OActSumHi/4][0], core_ro[c][OActSumLo/4]};
       core_result[c].dyn_power = core_ro[c][ODynPower/4][19:0];
       core_result[c].leak_power = core_ro[c][OLeakPower/4][19:0];
+      core_result[c].current = core_ro[c][OCurrent/4][19:0];
+      core_result[c].temp_factor = junk_factor_in[19:0] ^ 20'(c);
       core_result[c].stale = junk_in[c];
       core_result[c].ratio = junk_in[c+6+:6];
       alloc_ratio[c] = core_ro[c][OAllocStatus/4][5:0];
       sensor_flags_set[c].all_ones = flags_set_in[c][0];
       sensor_flags_set[c].all_zeros = flags_set_in[c][1];
+      core_vreg[c].ack = core_ro[c][OVregStatus/4][7:0];
+      core_vreg[c].req = core_ro[c][OVregStatus/4][15:8];
+      core_vreg[c].target = core_ro[c][OVregStatus/4][23:16];
+      core_vreg[c].pending = core_ro[c][OVregStatus/4][24];
+      core_vreg[c].timed_out = core_ro[c][OVregStatus/4][25];
     end
     rail_dvfs.ack = glob_ro[ARailStatus/4][7:0];
     rail_dvfs.req = glob_ro[ARailStatus/4][15:8];
@@ -178,6 +199,7 @@ module tb_regfile;
     for (int w = 0; w < int'(Words); w++) glob_ro[w] = $urandom();
     energy_in = {$urandom(), $urandom()};
     junk_in = $urandom();
+    junk_factor_in = $urandom();
     period_index = 8'($urandom());
     interval_count = 16'($urandom());
   endtask
@@ -208,7 +230,7 @@ module tb_regfile;
 
   task automatic check_outputs(string where);
     m.check_outputs(where, cfg, core_cfg, vf_shadow, vf_active, vf_pending, weights, limits,
-                    status);
+                    status, vreg_fault);
   endtask
 
   // ==========================================================================
@@ -239,6 +261,11 @@ module tb_regfile;
   logic prev_dvfs_write;
   int unsigned dvfs_strobes;
   int unsigned dvfs_refusals;
+  logic prev_leak_write;
+  int unsigned leak_strobes;
+  int unsigned leak_refusals;
+  logic [NUM_CORES-1:0] prev_vreg_fault;
+  bit prev_vreg_event;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -301,7 +328,26 @@ module tb_regfile;
         if (dvfs_access && apb_pslverr) dvfs_refusals++;
       end
 
+      // Leakage strobe in the cycle after an accepted LEAK_COEF or LEAK_REF
+      // write, with per-core rails only
+      begin
+        logic exp_written;
+        logic leak_access;
+        exp_written = CORE_RAIL_EN && mon_valid && prev_leak_write;
+        chk(leak_written == exp_written, $sformatf(
+            "cycle %0d: leak_written_o %b, expected %b", cyc, leak_written, exp_written));
+        leak_access = (apb_paddr == addr_t'(ALeakCoef) || apb_paddr == addr_t'(ALeakRef)) &&
+            apb_psel && apb_penable && apb_pwrite && apb_pready;
+        prev_leak_write <= leak_access && !apb_pslverr;
+        if (leak_access && !apb_pslverr) leak_strobes++;
+        if (leak_access && apb_pslverr) leak_refusals++;
+      end
+
       if (mon_valid) begin
+        if (vreg_fault != prev_vreg_fault) begin
+          chk(prev_write || prev_vreg_event, $sformatf(
+              "cycle %0d: vreg_fault_o changed without a cause", cyc));
+        end
         if (cfg_masked != prev_cfg || core_cfg != prev_core_cfg) begin
           chk(prev_write, $sformatf("cycle %0d: configuration changed without a write", cyc));
         end
@@ -321,6 +367,8 @@ module tb_regfile;
       prev_core_cfg <= core_cfg;
       prev_groups <= {vf_shadow, vf_active, weights, limits};
       prev_status <= status;
+      prev_vreg_fault <= vreg_fault;
+      prev_vreg_event <= (|vreg_fault_set);
       prev_prdata <= apb_prdata;
       prev_write <= apb_psel && apb_penable && apb_pwrite && apb_pready && !apb_pslverr;
       prev_event <= boundary || vf_adopt;
@@ -523,6 +571,13 @@ module tb_regfile;
     status_set = '0;
   endtask
 
+  task automatic vreg_fault_at(int n, logic [NUM_CORES-1:0] bits);
+    repeat (n) @(negedge clk);
+    vreg_fault_set = bits;
+    @(negedge clk);
+    vreg_fault_set = '0;
+  endtask
+
   task automatic pulse_boundary();
     boundary_at(1);
     m.boundary();
@@ -659,6 +714,25 @@ module tb_regfile;
     wr(AStatus, '1);
     rd(AStatus);
     wr(AIrqEn, '0);
+
+    // Per-core rails: core regulator state, currents, timeout and faults
+    for (int c = 0; c < int'(NUM_CORES); c++) begin
+      core_ro[c][OVregStatus/4] = 32'h03FF_FFFF;
+      core_ro[c][OCurrent/4] = 32'h000F_FFFF;
+      wr(core_addr(c, OVregStatus), $urandom());
+      wr(core_addr(c, OCurrent), $urandom());
+      rd(core_addr(c, OVregStatus));
+      rd(core_addr(c, OCurrent));
+    end
+    wr(AVregTimeout, 32'h0000_1234);
+    rd(AVregTimeout);
+    vreg_fault_at(1, '1);
+    m.vreg_fault_set('1);
+    idle(1);
+    rd(AVregFault);
+    wr(AVregFault, '1);
+    rd(AVregFault);
+    wr(AVregTimeout, 32'h0000_2000);
     check_outputs("removed registers");
   endtask
 
@@ -666,7 +740,7 @@ module tb_regfile;
     for (int pass = 0; pass < 2; pass++) begin
       randomize_inputs();
       for (int c = 0; c < int'(Cores); c++) begin
-        for (int unsigned offset = 'h10; offset <= OAllocStatus; offset += 4) begin
+        for (int unsigned offset = 'h10; offset <= OCurrent; offset += 4) begin
           if (offset != OSensorFlags) rd(core_addr(c, offset));
         end
       end
@@ -799,6 +873,19 @@ module tb_regfile;
     idle(2);
     chk(!irq, "irq falls when the bit is disabled");
     wr(AStatus, '1);
+
+    // CORE_FAULT raises the interrupt only with per-core rails
+    wr(AIrqEn, 32'h800);
+    rd(AIrqEn);
+    status_at(1, status_t'(1 << 11));
+    m.status_set(32'h800);
+    idle(2);
+    chk(irq == CORE_RAIL_EN, "irq from STATUS.CORE_FAULT");
+    rd(AStatus);
+    wr(AStatus, 32'h800);
+    idle(2);
+    chk(!irq, "irq falls after the CORE_FAULT clear");
+    wr(AIrqEn, 32'h0);
     check_outputs("irq");
   endtask
 
@@ -841,13 +928,19 @@ module tb_regfile;
   endtask
 
   // Non-decreasing random table with headroom at RATIO_MIN
+  // HEADROOM of 8 to 16 keeps VMAX - HEADROOM at or below 232, and the codes
+  // of every RATIO_MIN fit under VMAX. Without per-core rails the field is
+  // random and must be ignored.
   task automatic write_good_vf();
     logic [7:0] code[64];
-    code[0] = 8'($urandom_range(60, 90));
+    logic [7:0] headroom;
+    code[0] = 8'($urandom_range(60, 86));
     for (int r = 1; r < 64; r++) code[r] = code[r-1] + 8'($urandom_range(0, 2));
     for (int i = 0; i < 16; i++)
       wr(AVfShadow + 4 * i, {code[4*i+3], code[4*i+2], code[4*i+1], code[4*i]});
-    wr(AVfCfgShadow, {10'($urandom()), 6'($urandom_range(0, 63)), 8'd240, 8'($urandom_range(0, 8))});
+    headroom = CORE_RAIL_EN ? 8'($urandom_range(8, 16)) : 8'($urandom());
+    wr(AVfCfgShadow, {
+       headroom, 2'($urandom()), 6'($urandom_range(0, 63)), 8'd240, 8'($urandom_range(0, 8))});
   endtask
 
   task automatic test_commit_timing();
@@ -1014,42 +1107,44 @@ module tb_regfile;
     try_vf_commit(0, "CODE + GUARD above VMAX");
     wr(AVfCfgShadow, {10'b0, 6'd21, 8'd110, 8'd10});
     try_vf_commit(0, "RATIO_MIN moved up");
-    wr(AVfCfgShadow, {10'b0, 6'd63, 8'd240, 8'd11});
-    try_vf_commit(1, "CODE[63] 229 + 11 = VMAX 240");
+    // With per-core rails VMAX 240 needs HEADROOM 8, so GUARD makes up the rest
+    wr(AVfCfgShadow, {Headroom, 2'b0, 6'd63, 8'd240, 8'(11 - Headroom)});
+    try_vf_commit(1, "CODE[63] 229 + GUARD + HEADROOM = VMAX 240");
     wr(AVfCfgShadow, {10'b0, 6'd20, 8'd241, 8'd10});
     try_vf_commit(0, "VMAX above the reset VMAX");
     wr(AVfCfgShadow, {10'b0, 6'd63, 8'd240, 8'd27});
     try_vf_commit(0, "CODE[63] 229 + 27 wraps past eight bits");
-    // The active table needs 40 + 11 at ratio 0
+    // The active group needs 40 + 11 at ratio 0
     wr(AVfCfgShadow, {10'b0, 6'd0, 8'd40, 8'd0});
     try_vf_commit(0, "RATIO_MIN 0 fits, active ratio 0 does not");
     wr(AVfCfgShadow, {10'b0, 6'd0, 8'd51, 8'd0});
     try_vf_commit(1, "RATIO_MIN 0, no guard");
   endtask
 
-  // Ratio 0 of the active and the shadow table against the lower VMAX
+  // Ratio 0 of the active and the shadow group against the lower VMAX. The
+  // reset group adds its HEADROOM of 8 with per-core rails.
   task automatic test_vf_pair();
     apply_reset();
 
-    // Active is the reset table, which needs 100 + 4 at ratio 0
+    // Active is the reset group, which needs 100 + 4 + HEADROOM at ratio 0
     for (int i = 0; i < 16; i++) begin
       wr(AVfShadow + 4 * i, {8'(4 * i + 43), 8'(4 * i + 42), 8'(4 * i + 41), 8'(4 * i + 40)});
     end
-    wr(AVfCfgShadow, {10'b0, 6'd0, 8'd103, 8'd0});
-    try_vf_commit(0, "active ratio 0 need 104 above the new VMAX 103");
-    wr(AVfCfgShadow, {10'b0, 6'd5, 8'd103, 8'd0});
+    wr(AVfCfgShadow, {10'b0, 6'd0, 8'(103 + Headroom), 8'd0});
+    try_vf_commit(0, "active ratio 0 need above the new VMAX");
+    wr(AVfCfgShadow, {10'b0, 6'd5, 8'(103 + Headroom), 8'd0});
     try_vf_commit(0, "RATIO_MIN does not lift the pair check");
-    wr(AVfCfgShadow, {10'b0, 6'd0, 8'd104, 8'd0});
-    try_vf_commit(1, "active ratio 0 need 104 at the new VMAX 104");
+    wr(AVfCfgShadow, {10'b0, 6'd0, 8'(104 + Headroom), 8'd0});
+    try_vf_commit(1, "active ratio 0 need at the new VMAX");
 
-    // Active now needs 40 at ratio 0 and caps the rail at 104
+    // Active now needs 40 at ratio 0 and caps the rail at 104 + HEADROOM
     for (int i = 0; i < 16; i++) begin
       wr(AVfShadow + 4 * i, {8'(4 * i + 103), 8'(4 * i + 102), 8'(4 * i + 101), 8'(4 * i + 100)});
     end
-    wr(AVfCfgShadow, {10'b0, 6'd0, 8'd200, 8'd5});
-    try_vf_commit(0, "new ratio 0 need 105 above the active VMAX 104");
-    wr(AVfCfgShadow, {10'b0, 6'd0, 8'd200, 8'd4});
-    try_vf_commit(1, "new ratio 0 need 104 at the active VMAX 104");
+    wr(AVfCfgShadow, {10'b0, 6'd0, 8'd200, 8'(5 + Headroom)});
+    try_vf_commit(0, "new ratio 0 need above the active VMAX");
+    wr(AVfCfgShadow, {10'b0, 6'd0, 8'd200, 8'(4 + Headroom)});
+    try_vf_commit(1, "new ratio 0 need at the active VMAX");
 
     // Once adopted, the same table passes against itself
     wr(ACommit, 32'h1);
@@ -1059,6 +1154,130 @@ module tb_regfile;
     pulse_adopt();
     read_all();
     check_outputs("pair check");
+  endtask
+
+  // HEADROOM in the table check, the pair check and the adoption. Without
+  // per-core rails the field is ignored and the checks are those of the
+  // shared rail.
+  task automatic test_headroom_check();
+    apply_reset();
+
+    // A core code of 238 at ratio 63 would be cut to 232 by the second step
+    // of the resynchronization
+    set_vf_code(63, 8'd234);
+    wr(AVfCfgShadow, {8'd2, 2'b0, 6'd8, 8'd240, 8'd4});
+    try_vf_commit(!CORE_RAIL_EN, "HEADROOM 2 at VMAX 240 with CODE[63] 234");
+    wr(AVfCfgShadow, {8'd7, 2'b0, 6'd8, 8'd240, 8'd4});
+    try_vf_commit(!CORE_RAIL_EN, "VMAX 240 less HEADROOM 7 is 233");
+    wr(AVfCfgShadow, {8'd8, 2'b0, 6'd8, 8'd240, 8'd4});
+    try_vf_commit(1, "VMAX 240 less HEADROOM 8 is 232");
+    rd(AVfCfgActive);
+
+    // CODE[RATIO_MIN] + GUARD + HEADROOM against VMAX, CODE[8] = 116
+    wr(AVfCfgShadow, {8'd80, 2'b0, 6'd8, 8'd200, 8'd4});
+    try_vf_commit(1, "116 + 4 + 80 = VMAX 200");
+    wr(AVfCfgShadow, {8'd81, 2'b0, 6'd8, 8'd200, 8'd4});
+    try_vf_commit(!CORE_RAIL_EN, "116 + 4 + 81 above VMAX 200");
+    wr(AVfCfgShadow, {8'd81, 2'b0, 6'd0, 8'd200, 8'd4});
+    try_vf_commit(1, "RATIO_MIN 0: 100 + 4 + 81 below VMAX 200");
+    wr(AVfCfgShadow, {8'd250, 2'b0, 6'd8, 8'd240, 8'd4});
+    try_vf_commit(!CORE_RAIL_EN, "HEADROOM 250 above VMAX, sums past eight bits");
+    wr(AVfCfgShadow, {8'd241, 2'b0, 6'd0, 8'd240, 8'd0});
+    try_vf_commit(!CORE_RAIL_EN, "HEADROOM 241 above VMAX 240");
+
+    // Ratio 0 with HEADROOM: the active group needs 100 + 4 + 81 with
+    // per-core rails
+    for (int i = 0; i < 16; i++) begin
+      wr(AVfShadow + 4 * i, {8'(4 * i + 43), 8'(4 * i + 42), 8'(4 * i + 41), 8'(4 * i + 40)});
+    end
+    wr(AVfCfgShadow, {8'd8, 2'b0, 6'd0, 8'd184, 8'd0});
+    try_vf_commit(!CORE_RAIL_EN, "active ratio 0 need 185 above the new VMAX 184");
+    wr(AVfCfgShadow, {8'd8, 2'b0, 6'd0, 8'd185, 8'd0});
+    try_vf_commit(1, "active ratio 0 need 185 at the new VMAX 185");
+
+    // The shadow's own HEADROOM against the active VMAX of 185
+    for (int i = 0; i < 16; i++) begin
+      wr(AVfShadow + 4 * i, {8'(4 * i + 103), 8'(4 * i + 102), 8'(4 * i + 101), 8'(4 * i + 100)});
+    end
+    wr(AVfCfgShadow, {8'd86, 2'b0, 6'd0, 8'd220, 8'd0});
+    try_vf_commit(!CORE_RAIL_EN, "new ratio 0 need 186 above the active VMAX 185");
+    wr(AVfCfgShadow, {8'd85, 2'b0, 6'd0, 8'd220, 8'd0});
+    try_vf_commit(1, "new ratio 0 need 185 at the active VMAX 185");
+    read_all();
+    check_outputs("HEADROOM checks");
+    apply_reset();
+  endtask
+
+  // Hardware sets and W1C clears of VREG_FAULT
+  task automatic test_vreg_fault();
+    logic [NUM_CORES-1:0] one;
+    logic [NUM_CORES-1:0] two;
+    one = NUM_CORES'(1);
+    two = NUM_CORES'(2);
+
+    // One core at a time, then partial clears; reserved bits are ignored
+    for (int c = 0; c < int'(NUM_CORES); c++) begin
+      vreg_fault_at(1, NUM_CORES'(1) << c);
+      m.vreg_fault_set(32'(1) << c);
+      idle(1);
+      rd(AVregFault);
+    end
+    check_outputs("every core regulator fault set");
+    wr(AVregFault, 32'hFFFF_0000);
+    rd(AVregFault);
+    wr(AVregFault, 32'h0000_5555);
+    rd(AVregFault);
+    wr(AVregFault, 32'h0);
+    rd(AVregFault);
+    wr(AVregFault, '1);
+    rd(AVregFault);
+    check_outputs("core regulator faults cleared");
+
+    // Set and clear of one bit in one cycle: the bit stays set
+    vreg_fault_at(1, one);
+    m.vreg_fault_set(32'h1);
+    idle(1);
+    fork
+      wr(AVregFault, 32'h1);
+      vreg_fault_at(2, one);
+    join
+    m.vreg_fault_set(32'h1);
+    rd(AVregFault);
+    check_outputs("core regulator fault set against clear");
+
+    // Clear of one bit as another core's bit is set
+    fork
+      wr(AVregFault, 32'h1);
+      vreg_fault_at(2, two);
+    join
+    m.vreg_fault_set(32'h2);
+    rd(AVregFault);
+    check_outputs("clear of core 0 as core 1 is set");
+
+    // Clear, then set again a cycle later: clear for exactly one cycle
+    vreg_fault_at(1, one);
+    m.vreg_fault_set(32'h1);
+    idle(1);
+    fork
+      wr(AVregFault, 32'h1);
+      vreg_fault_at(3, one);
+      begin
+        repeat (2) @(negedge clk);
+        #1;
+        chk(vreg_fault[0] == CORE_RAIL_EN, "VREG_FAULT bit set in the access cycle");
+        @(negedge clk);
+        #1;
+        chk(!vreg_fault[0], "VREG_FAULT bit clear in the cycle after the access");
+        @(negedge clk);
+        #1;
+        chk(vreg_fault[0] == CORE_RAIL_EN, "VREG_FAULT bit set again a cycle later");
+      end
+    join
+    m.vreg_fault_set(32'h1);
+    rd(AVregFault);
+    wr(AVregFault, '1);
+    rd(AVregFault);
+    check_outputs("core regulator faults");
   endtask
 
   // Adoptions, locks and commits that land between a setup and its access
@@ -1211,6 +1430,10 @@ module tb_regfile;
     m.status[2] = 1'b1;
     wr(AStatus, 32'h4);
     wr(core_addr(NUM_CORES - 1, OSensorFlags), 32'h3);
+    vreg_fault_at(1, '1);
+    m.vreg_fault_set('1);
+    wr(AVregFault, 32'h1);
+    rd(AVregFault);
     clear_droop_cycles.delete();
     wr(AClear, 32'h1);
     idle(2);
@@ -1356,6 +1579,8 @@ module tb_regfile;
     droop_refusals = 0;
     dvfs_strobes = 0;
     dvfs_refusals = 0;
+    leak_strobes = 0;
+    leak_refusals = 0;
     m = new();
     held_read = 0;
     // Reset falls after time zero, so the asynchronous reset sees an edge
@@ -1372,11 +1597,12 @@ module tb_regfile;
     boundary = 1'b0;
     vf_adopt = 1'b0;
     status_set = '0;
+    vreg_fault_set = '0;
     foreach (flags_set_in[c]) flags_set_in[c] = 2'b00;
     randomize_inputs();
     m.reset();
-    $display("tb_regfile: NUM_CORES=%0d CURRENT_LIMIT_EN=%0d RESIDENCY_EN=%0d", NUM_CORES,
-             CURRENT_LIMIT_EN, RESIDENCY_EN);
+    $display("tb_regfile: NUM_CORES=%0d CURRENT_LIMIT_EN=%0d RESIDENCY_EN=%0d CORE_RAIL_EN=%0d",
+             NUM_CORES, CURRENT_LIMIT_EN, RESIDENCY_EN, CORE_RAIL_EN);
     repeat (3) @(negedge clk);
     #1;
     chk(!apb_pready && !irq, "outputs low in reset");
@@ -1394,6 +1620,8 @@ module tb_regfile;
     test_commit_timing();
     test_vf_check();
     test_vf_pair();
+    test_headroom_check();
+    test_vreg_fault();
     test_apb_hazards();
     test_gate_sampling();
     test_reset_mid_access();
@@ -1407,6 +1635,9 @@ module tb_regfile;
     chk(dvfs_strobes > 0 && dvfs_refusals > 0, $sformatf(
         "sequencer strobe seen for %0d accepted and %0d refused writes", dvfs_strobes,
         dvfs_refusals));
+    chk(leak_strobes > 0 && leak_refusals > 0, $sformatf(
+        "leakage strobe seen for %0d accepted and %0d refused writes", leak_strobes,
+        leak_refusals));
     errors += m.errors;
     checks += m.checks;
     $display("tb_regfile: %0d checks, %0d errors, %0d cycles", checks, errors, cyc);

@@ -28,6 +28,8 @@ package tb_regfile_model_pkg;
   localparam int unsigned ALeakCoef = 'h038;
   localparam int unsigned ALeakRef = 'h03C;
   localparam int unsigned AWindowCfg = 'h040;
+  localparam int unsigned AVregTimeout = 'h044;
+  localparam int unsigned AVregFault = 'h048;
   localparam int unsigned APkgPower = 'h080;
   localparam int unsigned APkgCurrent = 'h084;
   localparam int unsigned AShortAvg = 'h088;
@@ -71,6 +73,8 @@ package tb_regfile_model_pkg;
   localparam int unsigned ODynPower = 'h48;
   localparam int unsigned OLeakPower = 'h4C;
   localparam int unsigned OAllocStatus = 'h50;
+  localparam int unsigned OVregStatus = 'h54;
+  localparam int unsigned OCurrent = 'h58;
 
   localparam int unsigned GVf = 0;
   localparam int unsigned GWeights = 1;
@@ -102,6 +106,8 @@ package tb_regfile_model_pkg;
       OActSumHi: return 32'h1;
       ODynPower, OLeakPower: return 32'h000F_FFFF;
       OAllocStatus: return 32'h3F;
+      OVregStatus: return 32'h03FF_FFFF;
+      OCurrent: return 32'h000F_FFFF;
       default: return '0;
     endcase
   endfunction
@@ -125,7 +131,8 @@ package tb_regfile_model_pkg;
   class regfile_model #(
       int unsigned NumCores = 16,
       bit CurrentEn = 1'b1,
-      bit ResidencyEn = 1'b1
+      bit ResidencyEn = 1'b1,
+      bit RailEn = 1'b1
   );
     kind_e kind[Words];
     logic [31:0] wmask[Words];
@@ -137,6 +144,7 @@ package tb_regfile_model_pkg;
     logic [31:0] status;
     logic [1:0] flags[Cores];
     logic [31:0] energy_hi;
+    logic [31:0] vreg_fault;
     bit exp_clear_droop;
     bit exp_clear_res;
     int errors;
@@ -156,8 +164,17 @@ package tb_regfile_model_pkg;
       end
     endfunction
 
+    // CORE_FAULT is bit 11 and CURRENT bit 9
     function logic [31:0] status_bits();
-      return CurrentEn ? 32'h7FF : 32'h5FF;
+      logic [31:0] bits;
+      bits = 32'h7FF;
+      if (!CurrentEn) bits[9] = 1'b0;
+      if (RailEn) bits[11] = 1'b1;
+      return bits;
+    endfunction
+
+    function logic [31:0] core_bits();
+      return 32'((64'd1 << NumCores) - 1);
     endfunction
 
     function void def(int unsigned addr, kind_e k, logic [31:0] mask, logic [31:0] rst, bit rem,
@@ -202,8 +219,11 @@ package tb_regfile_model_pkg;
       def(ALeakCoef, KRw, 32'hFFFF_FFFF, 32'h0, 0, -1);
       def(ALeakRef, KRw, 32'h0000_FFFF, 32'h0000_B441, 0, -1);
       def(AWindowCfg, KRw, 32'hFFFF_1F1F, 32'h0100_0E08, 0, -1);
+      def(AVregTimeout, KRw, 32'h0000_FFFF, 32'h0000_2000, !RailEn, -1);
+      def(AVregFault, KW1c, core_bits(), 32'h0, !RailEn, -1);
       def(APkgPower, KRo, '0, '0, 0, -1);
-      def(APkgCurrent, KRo, '0, '0, !CurrentEn, -1);
+      // Package current stays with per-core rails
+      def(APkgCurrent, KRo, '0, '0, !(CurrentEn || RailEn), -1);
       def(AShortAvg, KRo, '0, '0, 0, -1);
       def(ALongAvg, KRo, '0, '0, 0, -1);
       def(AEnergyLo, KRo, '0, '0, 0, -1);
@@ -262,8 +282,11 @@ package tb_regfile_model_pkg;
         def(AVfActive + 4 * i, KRo, '1, word, 0, GVf);
         active_word[(AVfActive+4*i)/4] = 1;
       end
-      def(AVfCfgShadow, KRw, 32'h003F_FFFF, 32'h0008_F004, 0, GVf);
-      def(AVfCfgActive, KRo, 32'h003F_FFFF, 32'h0008_F004, 0, GVf);
+      // HEADROOM in 31:24 is a field of per-core rails
+      def(AVfCfgShadow, KRw, RailEn ? 32'hFF3F_FFFF : 32'h003F_FFFF,
+          RailEn ? 32'h0808_F004 : 32'h0008_F004, 0, GVf);
+      def(AVfCfgActive, KRo, RailEn ? 32'hFF3F_FFFF : 32'h003F_FFFF,
+          RailEn ? 32'h0808_F004 : 32'h0008_F004, 0, GVf);
       active_word[AVfCfgActive/4] = 1;
       for (int e = 0; e < 24; e++) begin
         def(AWeightShadow + 4 * e, KRw, 32'hFFF, 32'h1, 0, GWeights);
@@ -283,6 +306,7 @@ package tb_regfile_model_pkg;
           rem = 0;
           if (offset == OResDroop || offset == OResThermal || offset == OResCap) rem = !ResidencyEn;
           if (offset == OResCurrent) rem = !(ResidencyEn && CurrentEn);
+          if (offset == OVregStatus || offset == OCurrent) rem = !RailEn;
           if (core_ro_mask(offset) != 0) begin
             def(core_addr(c, offset), KRo, core_ro_mask(offset), '0, rem, -1);
           end
@@ -293,6 +317,7 @@ package tb_regfile_model_pkg;
       status = '0;
       foreach (flags[c]) flags[c] = '0;
       energy_hi = '0;
+      vreg_fault = '0;
       exp_clear_droop = 0;
       exp_clear_res = 0;
     endfunction
@@ -303,29 +328,37 @@ package tb_regfile_model_pkg;
       return word[8*(r%4)+:8];
     endfunction
 
+    // HEADROOM reads zero without per-core rails, so the sums below are
+    // those of the shared rail there
     function bit vf_ok();
       int unsigned guard;
       int unsigned vmax;
       int unsigned rmin;
+      int unsigned headroom;
       for (int r = 0; r < 63; r++) begin
         if (vf_code(AVfShadow, r + 1) < vf_code(AVfShadow, r)) return 0;
       end
       guard = 32'(mval[AVfCfgShadow/4][7:0]);
-      vmax  = 32'(mval[AVfCfgShadow/4][15:8]);
-      rmin  = 32'(mval[AVfCfgShadow/4][21:16]);
+      vmax = 32'(mval[AVfCfgShadow/4][15:8]);
+      rmin = 32'(mval[AVfCfgShadow/4][21:16]);
+      headroom = 32'(mval[AVfCfgShadow/4][31:24]);
       if (vmax > 240) return 0;
-      if (32'(vf_code(AVfShadow, rmin)) + guard > vmax) return 0;
+      if (32'(vf_code(AVfShadow, rmin)) + guard + headroom > vmax) return 0;
+      if (RailEn && headroom > vmax) return 0;
+      if (RailEn && int'(vmax) - int'(headroom) > 240 - 8) return 0;
       return vf_pair_ok();
     endfunction
 
-    // Ratio 0 of both tables under the lower of the two VMAX values
+    // Ratio 0 of both groups under the lower of the two VMAX values
     function bit vf_pair_ok();
       int unsigned need_active;
       int unsigned need_shadow;
       int unsigned vmax_active;
       int unsigned vmax_shadow;
-      need_active = 32'(vf_code(AVfActive, 0)) + 32'(mval[AVfCfgActive/4][7:0]);
-      need_shadow = 32'(vf_code(AVfShadow, 0)) + 32'(mval[AVfCfgShadow/4][7:0]);
+      need_active = 32'(vf_code(AVfActive, 0)) + 32'(mval[AVfCfgActive/4][7:0]) +
+          32'(mval[AVfCfgActive/4][31:24]);
+      need_shadow = 32'(vf_code(AVfShadow, 0)) + 32'(mval[AVfCfgShadow/4][7:0]) +
+          32'(mval[AVfCfgShadow/4][31:24]);
       vmax_active = 32'(mval[AVfCfgActive/4][15:8]);
       vmax_shadow = 32'(mval[AVfCfgShadow/4][15:8]);
       if (need_active > vmax_active || need_active > vmax_shadow) return 0;
@@ -352,13 +385,17 @@ package tb_regfile_model_pkg;
       case (kind[w])
         KRw:  data = mval[w];
         KW1s: data = {29'b0, pending[GLimits], pending[GWeights], pending[GVf]};
-        KW1c: data = (addr == AStatus) ? status : {30'b0, flags[core]};
+        KW1c: begin
+          if (addr == AStatus) data = status;
+          else if (addr == AVregFault) data = vreg_fault;
+          else data = {30'b0, flags[core]};
+        end
         KWo:  data = '0;
         default: begin
           if (active_word[w]) begin
             data = mval[w];
           end else if (addr == AId) begin
-            data = {16'h4D56, 4'h1, 2'b0, ResidencyEn, CurrentEn, 3'b0, 5'(NumCores)};
+            data = {16'h4D56, 4'h1, 1'b0, RailEn, ResidencyEn, CurrentEn, 3'b0, 5'(NumCores)};
           end else if (addr == ATime || addr == AEnergyLo) begin
             data = source;
           end else if (addr == AEnergyHi) begin
@@ -409,6 +446,7 @@ package tb_regfile_model_pkg;
         end
         KW1c: begin
           if (addr == AStatus) status = status & ~data;
+          else if (addr == AVregFault) vreg_fault = vreg_fault & ~data;
           else flags[core] = flags[core] & ~data[1:0];
         end
         KWo: begin
@@ -422,6 +460,10 @@ package tb_regfile_model_pkg;
 
     function void status_set(logic [31:0] bits);
       status = status | (bits & status_bits());
+    endfunction
+
+    function void vreg_fault_set(logic [31:0] bits);
+      if (RailEn) vreg_fault = vreg_fault | (bits & core_bits());
     endfunction
 
     function void copy(int unsigned from, int unsigned to, int unsigned count);
@@ -447,7 +489,8 @@ package tb_regfile_model_pkg;
     // Struct outputs against the model, field by field from the datasheet
     function void check_outputs(string where, pcu_cfg_t cfg, core_cfg_t [NumCores-1:0] core_cfg,
                                 vf_group_t vf_shadow, vf_group_t vf_active, logic vf_pending,
-                                weights_t weights, limit_group_t limits, status_t status_out);
+                                weights_t weights, limit_group_t limits, status_t status_out,
+                                logic [NumCores-1:0] vreg_fault_out);
       logic [31:0] w;
       bit ok;
       ok = 1;
@@ -456,6 +499,7 @@ package tb_regfile_model_pkg;
       ok &= cfg.period_m1 == mval[APeriod/4][7:0];
       w = mval[ADvfsTimeout/4];
       ok &= cfg.reg_timeout == w[15:0] && cfg.clk_timeout == w[31:16];
+      ok &= cfg.core_timeout == mval[AVregTimeout/4][15:0];
       ok &= cfg.dwell == mval[AThrottleCfg/4][7:0];
       ok &= cfg.current_level == mval[AThrottleCfg/4][10:8];
       w = mval[ATelemCfg/4];
@@ -495,10 +539,10 @@ package tb_regfile_model_pkg;
       end
       w = mval[AVfCfgShadow/4];
       ok &= vf_shadow.guard == w[7:0] && vf_shadow.vmax == w[15:8] &&
-          vf_shadow.ratio_min == w[21:16];
+          vf_shadow.ratio_min == w[21:16] && vf_shadow.headroom == w[31:24];
       w = mval[AVfCfgActive/4];
       ok &= vf_active.guard == w[7:0] && vf_active.vmax == w[15:8] &&
-          vf_active.ratio_min == w[21:16];
+          vf_active.ratio_min == w[21:16] && vf_active.headroom == w[31:24];
       ok &= vf_pending == pending[GVf];
       chk(ok, $sformatf("%s: V/F group outputs", where));
 
@@ -523,6 +567,8 @@ package tb_regfile_model_pkg;
 
       chk(32'(status_out) == status, $sformatf(
           "%s: status_o %h, expected %h", where, status_out, status));
+      chk(32'(vreg_fault_out) == vreg_fault, $sformatf(
+          "%s: vreg_fault_o %h, expected %h", where, vreg_fault_out, vreg_fault));
     endfunction
   endclass
 

@@ -15,7 +15,7 @@ registers is specified here, fully enough to build a reference model from.
 Parameters
 ==========
 
-The top level ``mvp_pcu`` has three parameters.
+The top level ``mvp_pcu`` has four parameters.
 
 ==================== ======= ===================================================
 Parameter            Default Meaning
@@ -24,6 +24,8 @@ Parameter            Default Meaning
 ``CURRENT_LIMIT_EN`` 1       Package current, peak-current compare and current
                              throttle present
 ``RESIDENCY_EN``     1       Limit-residency counters present
+``CORE_RAIL_EN``     1       Per-core rails: one integrated regulator per core
+                             behind the shared rail
 ==================== ======= ===================================================
 
 Ports
@@ -65,9 +67,19 @@ Port               Dir   Width     Description
 ``rail_vcode_o``   out   8         Rail voltage code to the regulator
 ``rail_req_o``     out   1         Rail request
 ``rail_ack_i``     in    1         Rail acknowledge
+``core_vcode_o``   out   8 x N     Core regulator code, 5 mV steps
+``core_vreq_o``    out   1 x N     Core regulator request
+``core_vack_i``    in    1 x N     Core regulator acknowledge
 ``irq_o``          out   1         Interrupt, active high, level
 ``shutdown_req_o`` out   1         Shutdown request, held until reset
 ================== ===== ========= ===========================================
+
+The core regulator ports exist in every build. Each core's ``core_vreq_o``,
+``core_vcode_o`` and ``core_vack_i`` form a four-phase handshake with the
+rules of the rail's (see *Handshakes*). Without ``CORE_RAIL_EN`` the two
+outputs are held at zero and ``core_vack_i`` is ignored. With it,
+``core_vreq_o`` is low and ``core_vcode_o`` holds the boot core code (120)
+while ``rst_ni`` is low.
 
 The number formats at the ports and in the registers are these.
 
@@ -93,12 +105,12 @@ across at least one rising edge of ``clk_i``. While it is asserted,
 ``apb_pready_o``, ``snap_ready_o``, ``snap_req_o``, ``ratio_req_o``,
 ``rail_req_o``, ``irq_o`` and ``shutdown_req_o`` are low, ``stretch_o`` and
 ``throttle_o`` are zero, ``ratio_o`` holds the boot ratio (8) and
-``rail_vcode_o`` holds the boot code (120). No port accepts a transfer while
-the block is in reset. The first APB access after reset completes normally,
-including one whose setup cycle is the first cycle after ``rst_ni`` rises. An
-access held through reset completes one cycle later than an access with its
-own setup, because its first cycle after reset stands in for the setup
-cycle.
+``rail_vcode_o`` holds the boot code (120, or 128 with ``CORE_RAIL_EN``). No
+port accepts a transfer while the block is in reset. The first APB access
+after reset completes normally, including one whose setup cycle is the first
+cycle after ``rst_ni`` rises. An access held through reset completes one
+cycle later than an access with its own setup, because its first cycle after
+reset stands in for the setup cycle.
 
 Reset does not reach the regulator, the clock generators or the cores. The
 sequencer therefore resynchronizes with them after reset (see *Resynchronization after reset*),
@@ -164,20 +176,28 @@ The build options remove these registers and fields.
 ==================== ==========================================================
 Option at zero       Removed registers and fields
 ==================== ==========================================================
-``CURRENT_LIMIT_EN`` PKG_CURRENT, PEAK_CURRENT and CURRENT_HYST of the limit
-                     group (shadow and active), STATUS.CURRENT,
-                     IRQ_EN.CURRENT, CAP_STATUS.CURRENT_THROTTLE,
-                     THROTTLE_CFG.CURRENT_LEVEL, RES_CURRENT
+``CURRENT_LIMIT_EN`` PEAK_CURRENT and CURRENT_HYST of the limit group (shadow
+                     and active), STATUS.CURRENT, IRQ_EN.CURRENT,
+                     CAP_STATUS.CURRENT_THROTTLE, THROTTLE_CFG.CURRENT_LEVEL,
+                     RES_CURRENT, and PKG_CURRENT when ``CORE_RAIL_EN`` is
+                     also zero
 ``RESIDENCY_EN``     RES_DROOP, RES_CURRENT, RES_THERMAL, RES_CAP
+``CORE_RAIL_EN``     VREG_TIMEOUT, VREG_FAULT, HEADROOM of VF_CFG (shadow and
+                     active), STATUS.CORE_FAULT, IRQ_EN.CORE_FAULT,
+                     VREG_STATUS, CURRENT
 ==================== ==========================================================
+
+PKG_CURRENT stays with per-core rails, because the package power is then
+formed from the per-core currents.
 
 Lock
 ----
 
 Writing one to ``CTRL.LOCK`` sets the lock, which holds until reset. While it
 is set, every write to ``CTRL``, ``COMMIT`` and every register of access type
-RW (including the shadow registers) returns PSLVERR. Writes to W1C registers
-and to ``COUNTER_CLEAR`` are still accepted.
+RW (including the shadow registers and VREG_TIMEOUT) returns PSLVERR. Writes
+to the W1C registers (STATUS, SENSOR_FLAGS and VREG_FAULT) and to
+``COUNTER_CLEAR`` are still accepted.
 
 Interrupt
 ---------
@@ -197,6 +217,11 @@ Case                                       Outcome
 ========================================== ===================================
 Hardware set and W1C of one status bit     The bit is set
 in one cycle
+Hardware set and W1C of one VREG_FAULT     The bit is set
+bit in one cycle
+W1C of a VREG_FAULT bit in the cycle of a  The bit reads clear from the next
+late core regulator acknowledge and a new  cycle, unless the sequencer sets it
+target                                     again in the same cycle
 Commit write in the cycle of a boundary    The group is adopted at the next
                                            boundary
 Counter increment and counter read         Read returns the value before the
@@ -241,6 +266,8 @@ Offset Name              Type Description
 0x038  LEAK_COEF         RW   Leakage exponent coefficients
 0x03C  LEAK_REF          RW   Leakage reference temperature and voltage
 0x040  WINDOW_CFG        RW   Window time constants and power scale
+0x044  VREG_TIMEOUT      RW   Core regulator timeout
+0x048  VREG_FAULT        W1C  Core regulator faults, one bit per core
 0x080  PKG_POWER         RO   Package power of the last interval
 0x084  PKG_CURRENT       RO   Package current of the last interval
 0x088  SHORT_AVG         RO   Short-window average power
@@ -256,9 +283,11 @@ Offset Name              Type Description
 0x100  LIMIT_SHADOW[12]  RW   Limit group, shadow
 0x140  LIMIT_ACTIVE[12]  RO   Limit group, active
 0x200  VF_SHADOW[16]     RW   V/F table, shadow, four codes per word
-0x240  VF_CFG_SHADOW     RW   Guard band, voltage cap, minimum ratio, shadow
+0x240  VF_CFG_SHADOW     RW   Guard band, voltage cap, minimum ratio,
+                              headroom, shadow
 0x280  VF_ACTIVE[16]     RO   V/F table, active
-0x2C0  VF_CFG_ACTIVE     RO   Guard band, voltage cap, minimum ratio, active
+0x2C0  VF_CFG_ACTIVE     RO   Guard band, voltage cap, minimum ratio,
+                              headroom, active
 0x300  WEIGHT_SHADOW[24] RW   Event weights, shadow
 0x380  WEIGHT_ACTIVE[24] RO   Event weights, active
 0x800  CORE[c]           --   Per-core block at 0x800 + 0x80 x c
@@ -293,9 +322,11 @@ Offset Name             Type Description
 0x48   DYN_POWER        RO   Dynamic power of the last interval
 0x4C   LEAK_POWER       RO   Leakage power of the last interval
 0x50   ALLOC_STATUS     RO   Allocated ratio of the last control period
+0x54   VREG_STATUS      RO   Core regulator handshake state
+0x58   CURRENT          RO   Current of the last interval
 ====== ================ ==== ===========================================
 
-Offsets 0x0C and 0x54 to 0x7C of each block are unmapped.
+Offsets 0x0C and 0x5C to 0x7C of each block are unmapped.
 
 Field definitions
 -----------------
@@ -308,6 +339,7 @@ Register            Bits    Field                   Reset Meaning
 =================== ======= ======================= ===== ====================
 ID                  31:16   MAGIC                   4D56  Constant
 ID                  15:12   VERSION                 1     Release, 1 for 1.0
+ID                  10      CORE_RAIL_EN            par   Build option
 ID                  9       RESIDENCY_EN            par   Build option
 ID                  8       CURRENT_LIMIT_EN        par   Build option
 ID                  4:0     NUM_CORES               par   Core count
@@ -330,6 +362,8 @@ STATUS, IRQ_EN      7       STALE                   0     Snapshot stale
 STATUS, IRQ_EN      8       FLOOR_CONFLICT          0     Floors yielded
 STATUS, IRQ_EN      9       CURRENT                 0     Peak-current throttle
 STATUS, IRQ_EN      10      CAP                     0     Cap throttle rose
+STATUS, IRQ_EN      11      CORE_FAULT              0     Core regulator
+                                                          timeout
 COUNTER_CLEAR       0       DROOP_COUNTS            0     Clear DROOP_COUNT1/2
 COUNTER_CLEAR       1       RESIDENCY               0     Clear RES_*
 TIME                7:0     PERIOD_INDEX            0     Interval in period
@@ -337,9 +371,9 @@ TIME                31:16   INTERVAL_COUNT          0     Intervals since
                                                           reset, wrapping
 DVFS_TIMEOUT        15:0    REG_TIMEOUT             2000  Cycles, 0 disables
 DVFS_TIMEOUT        31:16   CLK_TIMEOUT             0400  Cycles, 0 disables
-RAIL_STATUS         7:0     ACK_CODE                78    Acknowledged code
-RAIL_STATUS         15:8    REQ_CODE                78    Code on the port
-RAIL_STATUS         23:16   TARGET_CODE             78    Rail target
+RAIL_STATUS         7:0     ACK_CODE                par   Acknowledged code
+RAIL_STATUS         15:8    REQ_CODE                par   Code on the port
+RAIL_STATUS         23:16   TARGET_CODE             par   Rail target
 RAIL_STATUS         24      PENDING                 0     Request outstanding
 RAIL_STATUS         25      BOOT_DONE               0     Resynchronized
 RAIL_STATUS         26      ADOPTING                0     Table adoption
@@ -364,6 +398,9 @@ LEAK_REF            15:8    V0                      B4    Voltage code
 WINDOW_CFG          4:0     SHORT_SHIFT             08    2^n intervals
 WINDOW_CFG          12:8    LONG_SHIFT              0E    2^n intervals
 WINDOW_CFG          31:16   POWER_SCALE             0100  Estimator scale
+VREG_TIMEOUT        15:0    TIMEOUT                 2000  Cycles, 0 disables
+VREG_FAULT          c       FAULT[c]                0     Core c timed out,
+                                                          c below NUM_CORES
 PKG_POWER           19:0    POWER                   00000 Power format
 PKG_CURRENT         19:0    CURRENT                 00000 Current format
 SHORT_AVG, LONG_AVG 19:0    AVERAGE                 00000 Power format
@@ -383,8 +420,21 @@ VF_SHADOW/ACTIVE[i] 8k+7:8k CODE[4i+k]              par   Code of ratio 4i+k,
 VF_CFG_*            7:0     GUARD                   04    Guard band, codes
 VF_CFG_*            15:8    VMAX                    F0    Maximum rail code
 VF_CFG_*            21:16   RATIO_MIN               08    Minimum ratio
+VF_CFG_*            31:24   HEADROOM                par   Core regulator
+                                                          dropout, codes
 WEIGHT_*[e]         11:0    WEIGHT                  001   Weight of event e
 =================== ======= ======================= ===== ====================
+
+The three codes of RAIL_STATUS reset to 78 (the boot code 120), or to 80 with
+``CORE_RAIL_EN`` (the boot rail code 128). HEADROOM resets to 08 with
+``CORE_RAIL_EN``.
+
+VREG_FAULT bit c is set when a core regulator request of core c times out,
+and it reads set from the cycle after VREG_STATUS.TIMED_OUT of that core,
+as does STATUS.CORE_FAULT. STATUS.CORE_FAULT is the summary and the interrupt
+source. The VREG_FAULT bit is what holds the core (see *DVFS Sequencing*), and
+writing one to it releases the core. Clearing STATUS.CORE_FAULT releases
+nothing.
 
 The limit group words, at offsets 0x00 to 0x2C of LIMIT_SHADOW and
 LIMIT_ACTIVE, are these.
@@ -450,14 +500,24 @@ ACT_SUM_LO/HI     32:0   ACT_SUM        0     Activity sum
 DYN_POWER         19:0   POWER          0     Dynamic power
 LEAK_POWER        19:0   POWER          0     Leakage power
 ALLOC_STATUS      5:0    RATIO          0     Allocated ratio
+VREG_STATUS       7:0    ACK_CODE       78    Acknowledged core code
+VREG_STATUS       15:8   REQ_CODE       78    Code on ``core_vcode_o``
+VREG_STATUS       23:16  TARGET_CODE    78    Core code target
+VREG_STATUS       24     PENDING        0     Request outstanding
+VREG_STATUS       25     TIMED_OUT      0     Outstanding past its timeout
+CURRENT           19:0   CURRENT        0     Current of the last interval
 ================= ====== ============== ===== ================================
+
+VREG_STATUS shows the core regulator handshake of its core as DVFS_STATUS
+shows the clock handshake. TARGET_CODE is ``CODE[target] + GUARD`` of the
+core's clamped target and is defined from BOOT_DONE on.
 
 Shadow Groups
 =============
 
-The V/F group (VF_SHADOW and VF_CFG_SHADOW), the weights and the limit group
-are shadowed. Software writes a group's shadow registers and then writes one
-to its COMMIT bit. The bit then reads one (pending). The group is copied to
+The V/F group (VF_SHADOW and VF_CFG_SHADOW, HEADROOM included), the weights
+and the limit group are shadowed. Software writes a group's shadow registers
+and then writes one to its COMMIT bit. The bit then reads one (pending). The group is copied to
 its active registers at the first control-period boundary after the cycle of
 the commit write. In the boundary cycle itself the active registers and the
 COMMIT bit still read the old state, and both change for reads whose first
@@ -471,14 +531,25 @@ PSLVERR and leave them unchanged. A shadow group therefore cannot change
 between its check and its adoption.
 
 A VF commit is checked when it is written. The table must be non-decreasing
-(entry r+1 at or above entry r for every r), ``CODE[RATIO_MIN] + GUARD``
-must not exceed ``VMAX``, and VMAX must not exceed the reset VMAX (240),
-which is the highest code the block ever requests. Ratio 0 must also fit both
-the active and the shadow group under the lower VMAX:
-``max(ACTIVE.CODE[0] + ACTIVE.GUARD, SHADOW.CODE[0] + SHADOW.GUARD)`` must not
-exceed ``min(ACTIVE.VMAX, SHADOW.VMAX)``. Sums do not wrap. A failing table is
-refused: COMMIT.VF stays zero,
-STATUS.VF_TABLE_ERR is set, and the write completes without PSLVERR.
+(entry r+1 at or above entry r for every r),
+``CODE[RATIO_MIN] + GUARD + HEADROOM`` must not exceed ``VMAX``, and VMAX
+must not exceed the reset VMAX (240), which is the highest rail code the
+block ever requests. Ratio 0 must also fit both the active and the shadow
+group under the lower VMAX:
+``max(ACTIVE.CODE[0] + ACTIVE.GUARD + ACTIVE.HEADROOM,
+SHADOW.CODE[0] + SHADOW.GUARD + SHADOW.HEADROOM)`` must not exceed
+``min(ACTIVE.VMAX, SHADOW.VMAX)``. Sums do not wrap.
+
+With ``CORE_RAIL_EN`` two more checks apply. HEADROOM must not exceed VMAX,
+and ``VMAX - HEADROOM`` must not exceed 232, the reset VMAX less the reset
+HEADROOM. After a reset the resynchronization sets every core code to 232
+while the ratios are still those set before the reset, so a group that allows
+a higher core code is refused. For example, a group with VMAX 240 and
+HEADROOM 2 is refused whatever its table. HEADROOM reads zero without
+``CORE_RAIL_EN``, and the checks are then those of release 1.0.
+
+A failing group is refused: COMMIT.VF stays zero, STATUS.VF_TABLE_ERR is set,
+and the write completes without PSLVERR.
 
 Droop Path
 ==========

@@ -195,7 +195,7 @@ module mvp_regfile
         RegEnergyHi, RegBudget, RegGrantedSum, RegMinFeasible, RegCapStatus, RegMaxTemp,
         RegIntervalStatus:
         result.access = AccRo;
-        // Package power is formed from the per-core currents
+        // Kept with per-core rails, which form package power from it
         RegPkgCurrent: begin
           result.access  = AccRo;
           result.removed = !(CURRENT_LIMIT_EN || CORE_RAIL_EN);
@@ -444,8 +444,8 @@ module mvp_regfile
   end
 
   // Ratio 0 with its HEADROOM must also fit both groups under the lower
-  // VMAX, or an adoption has no safe ratio to hold the cores at. The tables are non-decreasing, so
-  // if ratio 0 does not fit, no ratio does.
+  // VMAX, or an adoption has no safe ratio to hold the cores at. The tables
+  // are non-decreasing, so if ratio 0 does not fit, no ratio does.
   assign need_active = need_t'(vf_active.codes[0]) + need_t'(vf_active.guard) +
                        need_t'(vf_active.headroom);
   assign need_shadow = need_t'(vf_shadow.codes[0]) + need_t'(vf_shadow.guard) +

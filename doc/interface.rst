@@ -15,7 +15,7 @@ registers is specified here, fully enough to build a reference model from.
 Parameters
 ==========
 
-The top level ``mvp_pcu`` has three parameters.
+The top level ``mvp_pcu`` has four parameters.
 
 ==================== ======= ===================================================
 Parameter            Default Meaning
@@ -24,6 +24,8 @@ Parameter            Default Meaning
 ``CURRENT_LIMIT_EN`` 1       Package current, peak-current compare and current
                              throttle present
 ``RESIDENCY_EN``     1       Limit-residency counters present
+``CORE_RAIL_EN``     1       Per-core rails: one integrated regulator per core
+                             behind the shared rail
 ==================== ======= ===================================================
 
 Ports
@@ -65,9 +67,19 @@ Port               Dir   Width     Description
 ``rail_vcode_o``   out   8         Rail voltage code to the regulator
 ``rail_req_o``     out   1         Rail request
 ``rail_ack_i``     in    1         Rail acknowledge
+``core_vcode_o``   out   8 x N     Core regulator code, 5 mV steps
+``core_vreq_o``    out   1 x N     Core regulator request
+``core_vack_i``    in    1 x N     Core regulator acknowledge
 ``irq_o``          out   1         Interrupt, active high, level
 ``shutdown_req_o`` out   1         Shutdown request, held until reset
 ================== ===== ========= ===========================================
+
+The core regulator ports exist in every build. Each core's ``core_vreq_o``,
+``core_vcode_o`` and ``core_vack_i`` form a four-phase handshake with the
+rules of the rail's (see *Handshakes*). Without ``CORE_RAIL_EN`` the two
+outputs are held at zero and ``core_vack_i`` is ignored. With it,
+``core_vreq_o`` is low and ``core_vcode_o`` holds the boot core code (120)
+while ``rst_ni`` is low.
 
 The number formats at the ports and in the registers are these.
 
@@ -93,12 +105,12 @@ across at least one rising edge of ``clk_i``. While it is asserted,
 ``apb_pready_o``, ``snap_ready_o``, ``snap_req_o``, ``ratio_req_o``,
 ``rail_req_o``, ``irq_o`` and ``shutdown_req_o`` are low, ``stretch_o`` and
 ``throttle_o`` are zero, ``ratio_o`` holds the boot ratio (8) and
-``rail_vcode_o`` holds the boot code (120). No port accepts a transfer while
-the block is in reset. The first APB access after reset completes normally,
-including one whose setup cycle is the first cycle after ``rst_ni`` rises. An
-access held through reset completes one cycle later than an access with its
-own setup, because its first cycle after reset stands in for the setup
-cycle.
+``rail_vcode_o`` holds the boot code (120, or 128 with ``CORE_RAIL_EN``). No
+port accepts a transfer while the block is in reset. The first APB access
+after reset completes normally, including one whose setup cycle is the first
+cycle after ``rst_ni`` rises. An access held through reset completes one
+cycle later than an access with its own setup, because its first cycle after
+reset stands in for the setup cycle.
 
 Reset does not reach the regulator, the clock generators or the cores. The
 sequencer therefore resynchronizes with them after reset (see *Resynchronization after reset*),
@@ -164,20 +176,28 @@ The build options remove these registers and fields.
 ==================== ==========================================================
 Option at zero       Removed registers and fields
 ==================== ==========================================================
-``CURRENT_LIMIT_EN`` PKG_CURRENT, PEAK_CURRENT and CURRENT_HYST of the limit
-                     group (shadow and active), STATUS.CURRENT,
-                     IRQ_EN.CURRENT, CAP_STATUS.CURRENT_THROTTLE,
-                     THROTTLE_CFG.CURRENT_LEVEL, RES_CURRENT
+``CURRENT_LIMIT_EN`` PEAK_CURRENT and CURRENT_HYST of the limit group (shadow
+                     and active), STATUS.CURRENT, IRQ_EN.CURRENT,
+                     CAP_STATUS.CURRENT_THROTTLE, THROTTLE_CFG.CURRENT_LEVEL,
+                     RES_CURRENT, and PKG_CURRENT when ``CORE_RAIL_EN`` is
+                     also zero
 ``RESIDENCY_EN``     RES_DROOP, RES_CURRENT, RES_THERMAL, RES_CAP
+``CORE_RAIL_EN``     VREG_TIMEOUT, VREG_FAULT, HEADROOM of VF_CFG (shadow and
+                     active), STATUS.CORE_FAULT, IRQ_EN.CORE_FAULT,
+                     VREG_STATUS, CURRENT
 ==================== ==========================================================
+
+PKG_CURRENT stays with per-core rails, because the package power is then
+formed from the per-core currents.
 
 Lock
 ----
 
 Writing one to ``CTRL.LOCK`` sets the lock, which holds until reset. While it
 is set, every write to ``CTRL``, ``COMMIT`` and every register of access type
-RW (including the shadow registers) returns PSLVERR. Writes to W1C registers
-and to ``COUNTER_CLEAR`` are still accepted.
+RW (including the shadow registers and VREG_TIMEOUT) returns PSLVERR. Writes
+to the W1C registers (STATUS, SENSOR_FLAGS and VREG_FAULT) and to
+``COUNTER_CLEAR`` are still accepted.
 
 Interrupt
 ---------
@@ -197,6 +217,11 @@ Case                                       Outcome
 ========================================== ===================================
 Hardware set and W1C of one status bit     The bit is set
 in one cycle
+Hardware set and W1C of one VREG_FAULT     The bit is set
+bit in one cycle
+W1C of a VREG_FAULT bit in the cycle of a  The bit reads clear from the next
+late core regulator acknowledge and a new  cycle, unless the sequencer sets it
+target                                     again in the same cycle
 Commit write in the cycle of a boundary    The group is adopted at the next
                                            boundary
 Counter increment and counter read         Read returns the value before the
@@ -241,6 +266,8 @@ Offset Name              Type Description
 0x038  LEAK_COEF         RW   Leakage exponent coefficients
 0x03C  LEAK_REF          RW   Leakage reference temperature and voltage
 0x040  WINDOW_CFG        RW   Window time constants and power scale
+0x044  VREG_TIMEOUT      RW   Core regulator timeout
+0x048  VREG_FAULT        W1C  Core regulator faults, one bit per core
 0x080  PKG_POWER         RO   Package power of the last interval
 0x084  PKG_CURRENT       RO   Package current of the last interval
 0x088  SHORT_AVG         RO   Short-window average power
@@ -256,9 +283,11 @@ Offset Name              Type Description
 0x100  LIMIT_SHADOW[12]  RW   Limit group, shadow
 0x140  LIMIT_ACTIVE[12]  RO   Limit group, active
 0x200  VF_SHADOW[16]     RW   V/F table, shadow, four codes per word
-0x240  VF_CFG_SHADOW     RW   Guard band, voltage cap, minimum ratio, shadow
+0x240  VF_CFG_SHADOW     RW   Guard band, voltage cap, minimum ratio,
+                              headroom, shadow
 0x280  VF_ACTIVE[16]     RO   V/F table, active
-0x2C0  VF_CFG_ACTIVE     RO   Guard band, voltage cap, minimum ratio, active
+0x2C0  VF_CFG_ACTIVE     RO   Guard band, voltage cap, minimum ratio,
+                              headroom, active
 0x300  WEIGHT_SHADOW[24] RW   Event weights, shadow
 0x380  WEIGHT_ACTIVE[24] RO   Event weights, active
 0x800  CORE[c]           --   Per-core block at 0x800 + 0x80 x c
@@ -293,9 +322,11 @@ Offset Name             Type Description
 0x48   DYN_POWER        RO   Dynamic power of the last interval
 0x4C   LEAK_POWER       RO   Leakage power of the last interval
 0x50   ALLOC_STATUS     RO   Allocated ratio of the last control period
+0x54   VREG_STATUS      RO   Core regulator handshake state
+0x58   CURRENT          RO   Current of the last interval
 ====== ================ ==== ===========================================
 
-Offsets 0x0C and 0x54 to 0x7C of each block are unmapped.
+Offsets 0x0C and 0x5C to 0x7C of each block are unmapped.
 
 Field definitions
 -----------------
@@ -308,6 +339,7 @@ Register            Bits    Field                   Reset Meaning
 =================== ======= ======================= ===== ====================
 ID                  31:16   MAGIC                   4D56  Constant
 ID                  15:12   VERSION                 1     Release, 1 for 1.0
+ID                  10      CORE_RAIL_EN            par   Build option
 ID                  9       RESIDENCY_EN            par   Build option
 ID                  8       CURRENT_LIMIT_EN        par   Build option
 ID                  4:0     NUM_CORES               par   Core count
@@ -330,6 +362,8 @@ STATUS, IRQ_EN      7       STALE                   0     Snapshot stale
 STATUS, IRQ_EN      8       FLOOR_CONFLICT          0     Floors yielded
 STATUS, IRQ_EN      9       CURRENT                 0     Peak-current throttle
 STATUS, IRQ_EN      10      CAP                     0     Cap throttle rose
+STATUS, IRQ_EN      11      CORE_FAULT              0     Core regulator
+                                                          timeout
 COUNTER_CLEAR       0       DROOP_COUNTS            0     Clear DROOP_COUNT1/2
 COUNTER_CLEAR       1       RESIDENCY               0     Clear RES_*
 TIME                7:0     PERIOD_INDEX            0     Interval in period
@@ -337,9 +371,9 @@ TIME                31:16   INTERVAL_COUNT          0     Intervals since
                                                           reset, wrapping
 DVFS_TIMEOUT        15:0    REG_TIMEOUT             2000  Cycles, 0 disables
 DVFS_TIMEOUT        31:16   CLK_TIMEOUT             0400  Cycles, 0 disables
-RAIL_STATUS         7:0     ACK_CODE                78    Acknowledged code
-RAIL_STATUS         15:8    REQ_CODE                78    Code on the port
-RAIL_STATUS         23:16   TARGET_CODE             78    Rail target
+RAIL_STATUS         7:0     ACK_CODE                par   Acknowledged code
+RAIL_STATUS         15:8    REQ_CODE                par   Code on the port
+RAIL_STATUS         23:16   TARGET_CODE             par   Rail target
 RAIL_STATUS         24      PENDING                 0     Request outstanding
 RAIL_STATUS         25      BOOT_DONE               0     Resynchronized
 RAIL_STATUS         26      ADOPTING                0     Table adoption
@@ -364,6 +398,9 @@ LEAK_REF            15:8    V0                      B4    Voltage code
 WINDOW_CFG          4:0     SHORT_SHIFT             08    2^n intervals
 WINDOW_CFG          12:8    LONG_SHIFT              0E    2^n intervals
 WINDOW_CFG          31:16   POWER_SCALE             0100  Estimator scale
+VREG_TIMEOUT        15:0    TIMEOUT                 2000  Cycles, 0 disables
+VREG_FAULT          c       FAULT[c]                0     Core c timed out,
+                                                          c below NUM_CORES
 PKG_POWER           19:0    POWER                   00000 Power format
 PKG_CURRENT         19:0    CURRENT                 00000 Current format
 SHORT_AVG, LONG_AVG 19:0    AVERAGE                 00000 Power format
@@ -383,8 +420,21 @@ VF_SHADOW/ACTIVE[i] 8k+7:8k CODE[4i+k]              par   Code of ratio 4i+k,
 VF_CFG_*            7:0     GUARD                   04    Guard band, codes
 VF_CFG_*            15:8    VMAX                    F0    Maximum rail code
 VF_CFG_*            21:16   RATIO_MIN               08    Minimum ratio
+VF_CFG_*            31:24   HEADROOM                par   Core regulator
+                                                          dropout, codes
 WEIGHT_*[e]         11:0    WEIGHT                  001   Weight of event e
 =================== ======= ======================= ===== ====================
+
+The three codes of RAIL_STATUS reset to 78 (the boot code 120), or to 80 with
+``CORE_RAIL_EN`` (the boot rail code 128). HEADROOM resets to 08 with
+``CORE_RAIL_EN``.
+
+VREG_FAULT bit c is set when a core regulator request of core c times out,
+and it reads set from the cycle after VREG_STATUS.TIMED_OUT of that core,
+as does STATUS.CORE_FAULT. STATUS.CORE_FAULT is the summary and the interrupt
+source. The VREG_FAULT bit is what holds the core (see *DVFS Sequencing*), and
+writing one to it releases the core. Clearing STATUS.CORE_FAULT releases
+nothing.
 
 The limit group words, at offsets 0x00 to 0x2C of LIMIT_SHADOW and
 LIMIT_ACTIVE, are these.
@@ -450,14 +500,24 @@ ACT_SUM_LO/HI     32:0   ACT_SUM        0     Activity sum
 DYN_POWER         19:0   POWER          0     Dynamic power
 LEAK_POWER        19:0   POWER          0     Leakage power
 ALLOC_STATUS      5:0    RATIO          0     Allocated ratio
+VREG_STATUS       7:0    ACK_CODE       78    Acknowledged core code
+VREG_STATUS       15:8   REQ_CODE       78    Code on ``core_vcode_o``
+VREG_STATUS       23:16  TARGET_CODE    78    Core code target
+VREG_STATUS       24     PENDING        0     Request outstanding
+VREG_STATUS       25     TIMED_OUT      0     Outstanding past its timeout
+CURRENT           19:0   CURRENT        0     Current of the last interval
 ================= ====== ============== ===== ================================
+
+VREG_STATUS shows the core regulator handshake of its core as DVFS_STATUS
+shows the clock handshake. TARGET_CODE is ``CODE[target] + GUARD`` of the
+core's clamped target and is defined from BOOT_DONE on.
 
 Shadow Groups
 =============
 
-The V/F group (VF_SHADOW and VF_CFG_SHADOW), the weights and the limit group
-are shadowed. Software writes a group's shadow registers and then writes one
-to its COMMIT bit. The bit then reads one (pending). The group is copied to
+The V/F group (VF_SHADOW and VF_CFG_SHADOW, HEADROOM included), the weights
+and the limit group are shadowed. Software writes a group's shadow registers
+and then writes one to its COMMIT bit. The bit then reads one (pending). The group is copied to
 its active registers at the first control-period boundary after the cycle of
 the commit write. In the boundary cycle itself the active registers and the
 COMMIT bit still read the old state, and both change for reads whose first
@@ -471,14 +531,25 @@ PSLVERR and leave them unchanged. A shadow group therefore cannot change
 between its check and its adoption.
 
 A VF commit is checked when it is written. The table must be non-decreasing
-(entry r+1 at or above entry r for every r), ``CODE[RATIO_MIN] + GUARD``
-must not exceed ``VMAX``, and VMAX must not exceed the reset VMAX (240),
-which is the highest code the block ever requests. Ratio 0 must also fit both
-the active and the shadow group under the lower VMAX:
-``max(ACTIVE.CODE[0] + ACTIVE.GUARD, SHADOW.CODE[0] + SHADOW.GUARD)`` must not
-exceed ``min(ACTIVE.VMAX, SHADOW.VMAX)``. Sums do not wrap. A failing table is
-refused: COMMIT.VF stays zero,
-STATUS.VF_TABLE_ERR is set, and the write completes without PSLVERR.
+(entry r+1 at or above entry r for every r),
+``CODE[RATIO_MIN] + GUARD + HEADROOM`` must not exceed ``VMAX``, and VMAX
+must not exceed the reset VMAX (240), which is the highest rail code the
+block ever requests. Ratio 0 must also fit both the active and the shadow
+group under the lower VMAX:
+``max(ACTIVE.CODE[0] + ACTIVE.GUARD + ACTIVE.HEADROOM,
+SHADOW.CODE[0] + SHADOW.GUARD + SHADOW.HEADROOM)`` must not exceed
+``min(ACTIVE.VMAX, SHADOW.VMAX)``. Sums do not wrap.
+
+With ``CORE_RAIL_EN`` two more checks apply. HEADROOM must not exceed VMAX,
+and ``VMAX - HEADROOM`` must not exceed 232, the reset VMAX less the reset
+HEADROOM. After a reset the resynchronization sets every core code to 232
+while the ratios are still those set before the reset, so a group that allows
+a higher core code is refused. For example, a group with VMAX 240 and
+HEADROOM 2 is refused whatever its table. HEADROOM reads zero without
+``CORE_RAIL_EN``, and the checks are then those of release 1.0.
+
+A failing group is refused: COMMIT.VF stays zero, STATUS.VF_TABLE_ERR is set,
+and the write completes without PSLVERR.
 
 Droop Path
 ==========
@@ -761,13 +832,14 @@ Interval Path
 The interval path runs once per interval. It collects an activity snapshot
 from every core, estimates each core's dynamic power and leakage, forms the
 package power and current, and updates the window averages, the energy
-counter and the peak-current throttle. Its fixed points are listed below, in
-cycles of the interval.
+counter and the peak-current throttle. With ``CORE_RAIL_EN`` it also forms
+each core's current and temperature factor. Its fixed points are listed
+below, in cycles of the interval.
 
 ======= ==================================================================
 Cycle   Event
 ======= ==================================================================
-0       Rail code, ratios and filtered temperatures are sampled
+0       Rail code, core codes, ratios and filtered temperatures are sampled
 1       ``snap_req_o`` is high on every core
 20      The drain starts
 520     Drain deadline: every snapshot not complete is stale
@@ -777,16 +849,19 @@ Cycle   Event
 Every interval result uses the acknowledged rail code ``v``
 (RAIL_STATUS.ACK_CODE), each core's acknowledged ratio ``r``
 (DVFS_STATUS.ACK_RATIO), each core's filtered temperature ``T``
-(TEMP_STATUS.TEMP) as they are in cycle 0. An acknowledge first seen high in
-cycle 574 of the interval before or earlier therefore counts for the
-interval, and one first seen high in cycle 0 or later counts from the next
-interval, with no exception around the resynchronization. LEAK_L0, LEAK_COEF, LEAK_REF and
-WINDOW_CFG are also used as they are in cycle 0, and so are the snapshot
-fields of TELEM_CFG (FIRST_BEAT_TIMEOUT and STALL_LIMIT), which then hold for
-the whole interval. A write to TELEM_CFG in cycle 0 or later therefore changes
-the snapshot rules from the next interval on. In the formulas below ``>>`` is a shift that rounds toward minus
-infinity, products and sums are exact, and ``sat20(x)`` is the smaller of x and
-2^20 - 1.
+(TEMP_STATUS.TEMP) and, with ``CORE_RAIL_EN``, each core's acknowledged core
+code ``v_k`` (VREG_STATUS.ACK_CODE) as they are in cycle 0. An acknowledge
+first seen high in cycle 574 of the interval before or earlier therefore
+counts for the interval, and one first seen high in cycle 0 or later counts
+from the next interval, with no exception around the resynchronization.
+LEAK_L0, LEAK_COEF, LEAK_REF and WINDOW_CFG are also used as they are in
+cycle 0, and so are the snapshot fields of TELEM_CFG (FIRST_BEAT_TIMEOUT and
+STALL_LIMIT), which then hold for the whole interval. A write to TELEM_CFG in
+cycle 0 or later therefore changes the snapshot rules from the next interval
+on. In the formulas below ``>>`` is a shift that rounds toward minus
+infinity, products and sums are exact, ``sat20(x)`` is the smaller of x and
+2^20 - 1, and a core's code ``v_k`` stands for the rail code ``v`` in every
+build without ``CORE_RAIL_EN``.
 
 Snapshots
 ---------
@@ -878,14 +953,17 @@ weights. A count of 0xFFFF is an ordinary value. A stale core keeps its last
 complete activity sum, which is zero after reset. The dynamic power of every
 core is formed from its activity sum each interval:
 
-#. ``Q = v x v`` and ``QS = min(65535, (POWER_SCALE x (Q >> 4)) >> 8)``, where
-   POWER_SCALE (WINDOW_CFG) has 8 fraction bits,
+#. ``Q = v_k x v_k`` and ``QS = min(65535, (POWER_SCALE x (Q >> 4)) >> 8)``,
+   where POWER_SCALE (WINDOW_CFG) has 8 fraction bits,
 #. ``F = min(4095, (QS x r) >> 6)`` per core,
 #. ``k = max(0, L - 16)``, where L is the bit length of S (zero for S = 0),
    and ``S16 = S >> k``,
 #. ``P_DYN = sat20(((S16 x F) << k) >> 16)`` in the power format.
 
-The dynamic power of every core is final by cycle 542.
+Without ``CORE_RAIL_EN``, Q and QS are formed once from the rail code and
+shared by every core. With it they are formed per core from the core's own
+code, so cores at the same code get the same QS as a shared rail at that
+code. The dynamic power of every core is final by cycle 542.
 
 Thermal input
 -------------
@@ -919,11 +997,11 @@ the same cycle.
 Leakage and package current
 ---------------------------
 
-Each core's leakage is ``L0 x 2^(a(T - T0) + b(v - V0))``. The exponent is
+Each core's leakage is ``L0 x 2^(a(T - T0) + b(v_k - V0))``. The exponent is
 formed in fixed point and the evaluator supplies 2 to the power of its
 fraction:
 
-#. ``DT = T - T0 x 16`` and ``DV = v - V0``, both signed,
+#. ``DT = T - T0 x 16`` and ``DV = v_k - V0``, both signed,
 #. ``X = (COEF_T x DT + (COEF_V x DV) x 16) >> 4``, signed with 16 fraction
    bits,
 #. ``N = X >> 16`` and ``M = X - N x 65536``,
@@ -931,15 +1009,58 @@ fraction:
 #. ``P_LEAK = sat20((L0 x E x 2^N) >> 16)``.
 
 A large exponent therefore saturates the leakage at 2^20 - 1, and a very
-negative one gives zero. The package power is
-``P_PKG = sat20(sum of P_DYN + sum of P_LEAK)`` over the cores. The package
-power and current are final by cycle 558.
+negative one gives zero.
 
-The package current is ``P_PKG / V``. With ``v = 0`` it is 2^20 - 1. Otherwise,
-with ``e`` the position of the highest one bit of v and
-``m = (v x 65536 >> e) - 65536``, the evaluator gives ``R = 1 / (1 + m / 65536)``
-(17 bits, 1.16 format) and ``I = sat20((P_PKG x R x 200) >> (16 + e))``. The
-current exists only with ``CURRENT_LIMIT_EN``.
+A power P is turned into a current at a code c in one way throughout. For
+``c = 0`` the current is 2^20 - 1. Otherwise, with ``e`` the position of the
+highest one bit of c and ``m = ((c x 65536) >> e) - 65536``, the evaluator
+gives ``R = 1 / (1 + m / 65536)`` (17 bits, 1.16 format), and the current is
+``sat20((P x R x 200) >> (16 + e))``.
+
+Without ``CORE_RAIL_EN`` the package power is
+``P_PKG = sat20(sum of P_DYN + sum of P_LEAK)`` over the cores, and the
+package current I is P_PKG turned into a current at the rail code v. The
+current exists only with ``CURRENT_LIMIT_EN``. The package power and current
+are final by cycle 558.
+
+With ``CORE_RAIL_EN`` every core draws its own current from the rail, and
+the package power is taken at the rail, so it includes the dissipation of
+the core regulators. These results are formed in every build with the
+option, whatever ``CURRENT_LIMIT_EN`` is:
+
+#. ``P_CORE = sat20(P_DYN + P_LEAK)`` per core,
+#. ``I_k`` = P_CORE turned into a current at the core's code v_k, per core,
+#. ``I = sat20(sum of I_k)`` over the cores, the package current,
+#. ``W = (4096 x v) / 25`` rounded down, the rail voltage in volts with 15
+   fraction bits (at most 41,779),
+#. ``P_PKG = sat20((I x W) >> 15)``, the package power.
+
+Each core's temperature factor is the leakage at ``V0``,
+``THETA = L0 x 2^(a(T - T0))``, formed as P_LEAK with ``COEF_V`` taken as
+zero:
+
+#. ``X' = (COEF_T x DT) >> 4``, ``N' = X' >> 16`` and ``M' = X' - N' x 65536``,
+#. ``E' = 2^(M' / 65536)`` from the evaluator,
+#. ``THETA = sat20((L0 x E' x 2^N') >> 16)`` in the power format.
+
+With ``CORE_RAIL_EN`` the results are final by the cycles below. Each
+then holds until the unit rewrites it in the next interval, after cycle 0,
+so the held set copies the results of the interval that has ended.
+
+==================== ======================= ====================================
+Result               Final by cycle          Read through
+==================== ======================= ====================================
+P_LEAK, THETA        8 x NUM_CORES + 14      LEAK_POWER, held set
+I_k                  550                     CURRENT, held set
+I, P_PKG             555                     PKG_CURRENT, PKG_POWER, window
+==================== ======================= ====================================
+
+The leakage unit has priority at the evaluator. With ``CORE_RAIL_EN`` it makes
+three requests per core and interval, one 1/x and two 2^x, never two in
+consecutive cycles and all by cycle ``8 x NUM_CORES + 8``. Without the
+option it makes one request of 2^x per core and, with ``CURRENT_LIMIT_EN``,
+one of 1/x. The allocator's requests are served in the cycles it leaves
+free.
 
 Window monitor
 --------------
@@ -972,13 +1093,16 @@ Held set
 
 In every control-period boundary cycle the interval results of the interval
 that has just ended are copied into a held set: each core's activity sum,
-dynamic power, leakage, stale flag and ratio, the package power and current,
-both averages, and the rail code of that interval, together with MAX_TEMP of
-the boundary cycle. The control path reads only the held set. The per-core
-registers ACT_SUM_LO, ACT_SUM_HI, DYN_POWER and LEAK_POWER read the held set,
-so with ``PERIOD_M1 = 0`` they show the results of every interval. The
-boundary in the first cycle after reset copies the reset values of the
-interval results, so these registers read zero until the next boundary.
+dynamic power, leakage, current, temperature factor, stale flag and ratio,
+the package power and current, both averages, and the rail code of that
+interval, together with MAX_TEMP and the sequencer's rail floor of the
+boundary cycle. The control path reads only the held set. Each core's
+current and temperature factor are held as zero without ``CORE_RAIL_EN``.
+The per-core registers ACT_SUM_LO, ACT_SUM_HI, DYN_POWER, LEAK_POWER and
+CURRENT read the held set, so with ``PERIOD_M1 = 0`` they show the results of
+every interval. The boundary in the first cycle after reset copies the reset
+values of the interval results, so these registers read zero until the next
+boundary.
 
 Control Path
 ============

@@ -275,36 +275,36 @@ worst setup slack of -98.2 ps on the allocator's freed-budget update, against
 ``mvp_alloc_seq`` asserts each of the four facts, and ``make formal-alloc``
 proves them at two cores with the leakage unit's spacing as the assumption.
 
-With ``CORE_RAIL_EN`` the allocator keeps its sequence, per-core state,
-share pipeline and final check, and works in current. Three submodules take
-the place of the cost and leakage pipelines. ``mvp_alloc_current`` costs one
-core at one ratio per cycle in six stages with one multiply per stage: the
-operands (the core code of the ratio from the table, H of the ratio and the
-normalized activity sum and temperature factor), then the code times the
-ratio beside the leakage product, then the scaled factor, then the activity
-product, then the dynamic current, then the saturated sum. The cost leaves
-from a register, so the freed-budget update of ``mvp_alloc_cores`` sees no
-new logic in front of its compare, and a fit turn lasts nine cycles instead
-of five. ``mvp_alloc_volt`` turns the budget into the current budget of the
-code under test on two 28x8 multipliers, forms the code times the charge
-against 200 times the budget in two registered steps, which the sequencer
-waits for before each test in watts, and divides by 200 two bits a cycle to
-round MF and the granted sum up to the power format. ``mvp_alloc_htable``
-builds the 64-entry H table on the evaluator. It posts one request a cycle,
-the exponent fraction and then the reciprocal of each entry, forms the next
-entry's operands while the present one posts, keeps the scale of each posted
-entry in a four-deep queue until its results return, and writes the running
-maximum. The table sits behind its own clock gate and loads only during a
-build, which the prep phase waits for. The search runs over ratios, so the
-sequencer holds ratio bounds and looks up the rail code of the ratio under
-test through the table's group port, and it takes at most six trials. The
-leakage unit's requests are no longer spaced with per-core rails, so every
-post waits for a free request register, and ``make formal-alloc`` proves the
-rail structure's own invariants at two cores (no cost issued during a table
-build, no request overwritten before the evaluator takes it, at most four
-entries in the table's queue). The generation bit of the request tag still
-tells a run's responses from those of the run before, which holds while the
-leakage unit leaves the evaluator free once within every control period.
+With ``CORE_RAIL_EN`` the allocator keeps its sequence, per-core state, share
+pipeline and final check, and works in current. Three submodules take the
+place of the cost and leakage pipelines. ``mvp_alloc_current`` costs one core
+at one ratio per cycle in six stages with one multiply per stage: the operands
+(the core code of the ratio from the table, H of the ratio and the normalized
+activity sum and temperature factor), then the code times the ratio beside the
+leakage product, then the scaled factor, then the activity product, then the
+dynamic current, then the saturated sum. The cost leaves from a register, so
+the freed-budget update of ``mvp_alloc_cores`` sees no new logic in front of
+its compare, and a fit turn lasts nine cycles instead of five.
+``mvp_alloc_volt`` turns the budget into the current budget of the code under
+test on two 28x8 multipliers, forms the code times the charge against 200
+times the budget in two registered steps, which the sequencer waits for before
+each test in watts, and divides by 200 two bits a cycle to round MF and the
+granted sum up to the power format. ``mvp_alloc_htable`` builds the 64-entry H
+table on the evaluator. It posts one request a cycle, the exponent fraction
+and then the reciprocal of each entry, forms the next entry's operands while
+the present one posts, keeps the scale of each posted entry in a four-deep
+queue until its results return, and writes the running maximum. The table sits
+behind its own clock gate and loads only during a build, which the prep phase
+waits for. The search runs over ratios, so the sequencer holds ratio bounds
+and looks up the rail code of the ratio under test through the table's group
+port, and it takes at most six trials. With per-core rails every post waits
+for a free request register instead of resting on the spacing of the leakage
+unit's requests, and ``make formal-alloc`` proves the rail structure's own
+invariants at two cores (no cost issued during a table build, no request
+overwritten before the evaluator takes it, at most four entries in the table's
+queue). The generation bit of the request tag still tells a run's responses
+from those of the run before, which holds while the leakage unit leaves the
+evaluator free once within every control period.
 
 The worst run measured by ``make test-alloc`` at 16 cores with per-core rails
 takes 1,366 cycles from the start to the publication of the target set,
@@ -314,11 +314,10 @@ capping controller's 8-cycle answer and the leakage unit posting 48 requests
 back to back in every interval, the longest run took 1,270 cycles. The bench
 checks every run against 1,725 cycles and against the latest cycles of the
 interface datasheet, which add up to 1,482 cycles at 16 cores. Without
-leakage-unit requests the latest publication measured was the budget plus
-999 cycles at 16 cores, 518 at four and 441 at two, and the latest MF with a
-table build the start plus 182.
-The evaluator serves at most 145 allocator requests in a run, 128 of them
-for a table build.
+leakage-unit requests the latest publication measured was the budget plus 999
+cycles at 16 cores, 518 at four and 441 at two, and the latest MF with a table
+build the start plus 182. The evaluator serves at most 145 allocator requests
+in a run, 128 of them for a table build.
 
 The allocator with per-core rails was synthesized on its own at 16 cores by
 the flow's synthesis step with ``MVP_TOP=mvp_budget_alloc`` and timed at the

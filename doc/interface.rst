@@ -1488,10 +1488,10 @@ A run whose budget arrives within 300 cycles of MF therefore publishes within
 or more intervals (PERIOD_M1 of 2 or more).
 
 With ``CORE_RAIL_EN`` a run makes at most 17 requests, and 128 more when it
-builds the H table. The build comes first, and the leakage unit's requests
-are not spaced, so any request can wait behind them. In the table below L is
-the largest number of requests the leakage unit makes in one interval, and
-the last column takes L = 48.
+builds the H table. The build comes first, and any request can wait behind
+the leakage unit's. In the table below L is the largest number of requests
+the leakage unit makes in one interval, and the last column takes L = 48,
+three per core at 16 cores.
 
 ======================================== ========================== ============
 Event                                    Latest cycle               At 16 cores

@@ -535,9 +535,10 @@ A VF commit is checked when it is written. The table must be non-decreasing
 ``CODE[RATIO_MIN] + GUARD + HEADROOM`` must not exceed ``VMAX``, and VMAX
 must not exceed the reset VMAX (240), which is the highest rail code the
 block ever requests. Ratio 0 must also fit both the active and the shadow
-group under the lower VMAX:
-``max(ACTIVE.CODE[0] + ACTIVE.GUARD + ACTIVE.HEADROOM,
-SHADOW.CODE[0] + SHADOW.GUARD + SHADOW.HEADROOM)`` must not exceed
+group under the lower VMAX, with the larger HEADROOM of the two, because an
+adoption applies both groups at once:
+``max(ACTIVE.CODE[0] + ACTIVE.GUARD, SHADOW.CODE[0] + SHADOW.GUARD) +
+max(ACTIVE.HEADROOM, SHADOW.HEADROOM)`` must not exceed
 ``min(ACTIVE.VMAX, SHADOW.VMAX)``. Sums do not wrap.
 
 With ``CORE_RAIL_EN`` two more checks apply. HEADROOM must not exceed VMAX,

@@ -244,6 +244,7 @@ module mvp_regfile
   need_t                            need_active;
   need_t                            need_shadow;
   need_t                            pair_need;
+  vcode_t                           pair_headroom;
   vcode_t                           pair_vmax;
   logic                             vf_pair_ok;
   logic                             vf_ok;
@@ -443,14 +444,17 @@ module mvp_regfile
     end
   end
 
-  // Ratio 0 with its HEADROOM must also fit both groups under the lower
-  // VMAX, or an adoption has no safe ratio to hold the cores at. The tables
-  // are non-decreasing, so if ratio 0 does not fit, no ratio does.
-  assign need_active = need_t'(vf_active.codes[0]) + need_t'(vf_active.guard) +
-                       need_t'(vf_active.headroom);
-  assign need_shadow = need_t'(vf_shadow.codes[0]) + need_t'(vf_shadow.guard) +
-                       need_t'(vf_shadow.headroom);
-  assign pair_need = (need_active > need_shadow) ? need_active : need_shadow;
+  // Ratio 0 must also fit both groups under the lower VMAX, or an adoption
+  // has no safe ratio to hold the cores at. An adoption applies the higher
+  // need and the larger HEADROOM of the two groups at once, so the larger
+  // HEADROOM is added to the higher need. The tables are non-decreasing, so
+  // if ratio 0 does not fit, no ratio does.
+  assign need_active = need_t'(vf_active.codes[0]) + need_t'(vf_active.guard);
+  assign need_shadow = need_t'(vf_shadow.codes[0]) + need_t'(vf_shadow.guard);
+  assign pair_headroom = (vf_active.headroom > vf_shadow.headroom) ? vf_active.headroom :
+      vf_shadow.headroom;
+  assign pair_need = ((need_active > need_shadow) ? need_active : need_shadow) +
+      need_t'(pair_headroom);
   assign pair_vmax = (vf_active.vmax < vf_shadow.vmax) ? vf_active.vmax : vf_shadow.vmax;
   assign vf_pair_ok = pair_need <= need_t'(pair_vmax);
 

@@ -355,10 +355,11 @@ package tb_regfile_model_pkg;
       int unsigned need_shadow;
       int unsigned vmax_active;
       int unsigned vmax_shadow;
-      need_active = 32'(vf_code(AVfActive, 0)) + 32'(mval[AVfCfgActive/4][7:0]) +
-          32'(mval[AVfCfgActive/4][31:24]);
-      need_shadow = 32'(vf_code(AVfShadow, 0)) + 32'(mval[AVfCfgShadow/4][7:0]) +
-          32'(mval[AVfCfgShadow/4][31:24]);
+      int unsigned headroom;
+      headroom = (mval[AVfCfgActive/4][31:24] > mval[AVfCfgShadow/4][31:24]) ?
+          32'(mval[AVfCfgActive/4][31:24]) : 32'(mval[AVfCfgShadow/4][31:24]);
+      need_active = 32'(vf_code(AVfActive, 0)) + 32'(mval[AVfCfgActive/4][7:0]) + headroom;
+      need_shadow = 32'(vf_code(AVfShadow, 0)) + 32'(mval[AVfCfgShadow/4][7:0]) + headroom;
       vmax_active = 32'(mval[AVfCfgActive/4][15:8]);
       vmax_shadow = 32'(mval[AVfCfgShadow/4][15:8]);
       if (need_active > vmax_active || need_active > vmax_shadow) return 0;

@@ -15,7 +15,7 @@ registers is specified here, fully enough to build a reference model from.
 Parameters
 ==========
 
-The top level ``mvp_pcu`` has three parameters.
+The top level ``mvp_pcu`` has four parameters.
 
 ==================== ======= ===================================================
 Parameter            Default Meaning
@@ -24,6 +24,8 @@ Parameter            Default Meaning
 ``CURRENT_LIMIT_EN`` 1       Package current, peak-current compare and current
                              throttle present
 ``RESIDENCY_EN``     1       Limit-residency counters present
+``CORE_RAIL_EN``     1       Per-core rails: one integrated regulator per core
+                             behind the shared rail
 ==================== ======= ===================================================
 
 Ports
@@ -65,9 +67,19 @@ Port               Dir   Width     Description
 ``rail_vcode_o``   out   8         Rail voltage code to the regulator
 ``rail_req_o``     out   1         Rail request
 ``rail_ack_i``     in    1         Rail acknowledge
+``core_vcode_o``   out   8 x N     Core regulator code, 5 mV steps
+``core_vreq_o``    out   1 x N     Core regulator request
+``core_vack_i``    in    1 x N     Core regulator acknowledge
 ``irq_o``          out   1         Interrupt, active high, level
 ``shutdown_req_o`` out   1         Shutdown request, held until reset
 ================== ===== ========= ===========================================
+
+The core regulator ports exist in every build. Each core's ``core_vreq_o``,
+``core_vcode_o`` and ``core_vack_i`` form a four-phase handshake with the
+rules of the rail's (see *Handshakes*). Without ``CORE_RAIL_EN`` the two
+outputs are held at zero and ``core_vack_i`` is ignored. With it,
+``core_vreq_o`` is low and ``core_vcode_o`` holds the boot core code (120)
+while ``rst_ni`` is low.
 
 The number formats at the ports and in the registers are these.
 
@@ -93,12 +105,12 @@ across at least one rising edge of ``clk_i``. While it is asserted,
 ``apb_pready_o``, ``snap_ready_o``, ``snap_req_o``, ``ratio_req_o``,
 ``rail_req_o``, ``irq_o`` and ``shutdown_req_o`` are low, ``stretch_o`` and
 ``throttle_o`` are zero, ``ratio_o`` holds the boot ratio (8) and
-``rail_vcode_o`` holds the boot code (120). No port accepts a transfer while
-the block is in reset. The first APB access after reset completes normally,
-including one whose setup cycle is the first cycle after ``rst_ni`` rises. An
-access held through reset completes one cycle later than an access with its
-own setup, because its first cycle after reset stands in for the setup
-cycle.
+``rail_vcode_o`` holds the boot code (120, or 128 with ``CORE_RAIL_EN``). No
+port accepts a transfer while the block is in reset. The first APB access
+after reset completes normally, including one whose setup cycle is the first
+cycle after ``rst_ni`` rises. An access held through reset completes one
+cycle later than an access with its own setup, because its first cycle after
+reset stands in for the setup cycle.
 
 Reset does not reach the regulator, the clock generators or the cores. The
 sequencer therefore resynchronizes with them after reset (see *Resynchronization after reset*),
@@ -164,20 +176,28 @@ The build options remove these registers and fields.
 ==================== ==========================================================
 Option at zero       Removed registers and fields
 ==================== ==========================================================
-``CURRENT_LIMIT_EN`` PKG_CURRENT, PEAK_CURRENT and CURRENT_HYST of the limit
-                     group (shadow and active), STATUS.CURRENT,
-                     IRQ_EN.CURRENT, CAP_STATUS.CURRENT_THROTTLE,
-                     THROTTLE_CFG.CURRENT_LEVEL, RES_CURRENT
+``CURRENT_LIMIT_EN`` PEAK_CURRENT and CURRENT_HYST of the limit group (shadow
+                     and active), STATUS.CURRENT, IRQ_EN.CURRENT,
+                     CAP_STATUS.CURRENT_THROTTLE, THROTTLE_CFG.CURRENT_LEVEL,
+                     RES_CURRENT, and PKG_CURRENT when ``CORE_RAIL_EN`` is
+                     also zero
 ``RESIDENCY_EN``     RES_DROOP, RES_CURRENT, RES_THERMAL, RES_CAP
+``CORE_RAIL_EN``     VREG_TIMEOUT, VREG_FAULT, HEADROOM of VF_CFG (shadow and
+                     active), STATUS.CORE_FAULT, IRQ_EN.CORE_FAULT,
+                     VREG_STATUS, CURRENT
 ==================== ==========================================================
+
+PKG_CURRENT stays with per-core rails, because the package power is then
+formed from the per-core currents.
 
 Lock
 ----
 
 Writing one to ``CTRL.LOCK`` sets the lock, which holds until reset. While it
 is set, every write to ``CTRL``, ``COMMIT`` and every register of access type
-RW (including the shadow registers) returns PSLVERR. Writes to W1C registers
-and to ``COUNTER_CLEAR`` are still accepted.
+RW (including the shadow registers and VREG_TIMEOUT) returns PSLVERR. Writes
+to the W1C registers (STATUS, SENSOR_FLAGS and VREG_FAULT) and to
+``COUNTER_CLEAR`` are still accepted.
 
 Interrupt
 ---------
@@ -197,6 +217,11 @@ Case                                       Outcome
 ========================================== ===================================
 Hardware set and W1C of one status bit     The bit is set
 in one cycle
+Hardware set and W1C of one VREG_FAULT     The bit is set
+bit in one cycle
+W1C of a VREG_FAULT bit in the cycle of a  The bit reads clear from the next
+late core regulator acknowledge and a new  cycle, unless the sequencer sets it
+target                                     again in the same cycle
 Commit write in the cycle of a boundary    The group is adopted at the next
                                            boundary
 Counter increment and counter read         Read returns the value before the
@@ -241,6 +266,8 @@ Offset Name              Type Description
 0x038  LEAK_COEF         RW   Leakage exponent coefficients
 0x03C  LEAK_REF          RW   Leakage reference temperature and voltage
 0x040  WINDOW_CFG        RW   Window time constants and power scale
+0x044  VREG_TIMEOUT      RW   Core regulator timeout
+0x048  VREG_FAULT        W1C  Core regulator faults, one bit per core
 0x080  PKG_POWER         RO   Package power of the last interval
 0x084  PKG_CURRENT       RO   Package current of the last interval
 0x088  SHORT_AVG         RO   Short-window average power
@@ -256,9 +283,11 @@ Offset Name              Type Description
 0x100  LIMIT_SHADOW[12]  RW   Limit group, shadow
 0x140  LIMIT_ACTIVE[12]  RO   Limit group, active
 0x200  VF_SHADOW[16]     RW   V/F table, shadow, four codes per word
-0x240  VF_CFG_SHADOW     RW   Guard band, voltage cap, minimum ratio, shadow
+0x240  VF_CFG_SHADOW     RW   Guard band, voltage cap, minimum ratio,
+                              headroom, shadow
 0x280  VF_ACTIVE[16]     RO   V/F table, active
-0x2C0  VF_CFG_ACTIVE     RO   Guard band, voltage cap, minimum ratio, active
+0x2C0  VF_CFG_ACTIVE     RO   Guard band, voltage cap, minimum ratio,
+                              headroom, active
 0x300  WEIGHT_SHADOW[24] RW   Event weights, shadow
 0x380  WEIGHT_ACTIVE[24] RO   Event weights, active
 0x800  CORE[c]           --   Per-core block at 0x800 + 0x80 x c
@@ -293,9 +322,11 @@ Offset Name             Type Description
 0x48   DYN_POWER        RO   Dynamic power of the last interval
 0x4C   LEAK_POWER       RO   Leakage power of the last interval
 0x50   ALLOC_STATUS     RO   Allocated ratio of the last control period
+0x54   VREG_STATUS      RO   Core regulator handshake state
+0x58   CURRENT          RO   Current of the last interval
 ====== ================ ==== ===========================================
 
-Offsets 0x0C and 0x54 to 0x7C of each block are unmapped.
+Offsets 0x0C and 0x5C to 0x7C of each block are unmapped.
 
 Field definitions
 -----------------
@@ -308,6 +339,7 @@ Register            Bits    Field                   Reset Meaning
 =================== ======= ======================= ===== ====================
 ID                  31:16   MAGIC                   4D56  Constant
 ID                  15:12   VERSION                 1     Release, 1 for 1.0
+ID                  10      CORE_RAIL_EN            par   Build option
 ID                  9       RESIDENCY_EN            par   Build option
 ID                  8       CURRENT_LIMIT_EN        par   Build option
 ID                  4:0     NUM_CORES               par   Core count
@@ -330,6 +362,8 @@ STATUS, IRQ_EN      7       STALE                   0     Snapshot stale
 STATUS, IRQ_EN      8       FLOOR_CONFLICT          0     Floors yielded
 STATUS, IRQ_EN      9       CURRENT                 0     Peak-current throttle
 STATUS, IRQ_EN      10      CAP                     0     Cap throttle rose
+STATUS, IRQ_EN      11      CORE_FAULT              0     Core regulator
+                                                          timeout
 COUNTER_CLEAR       0       DROOP_COUNTS            0     Clear DROOP_COUNT1/2
 COUNTER_CLEAR       1       RESIDENCY               0     Clear RES_*
 TIME                7:0     PERIOD_INDEX            0     Interval in period
@@ -337,9 +371,9 @@ TIME                31:16   INTERVAL_COUNT          0     Intervals since
                                                           reset, wrapping
 DVFS_TIMEOUT        15:0    REG_TIMEOUT             2000  Cycles, 0 disables
 DVFS_TIMEOUT        31:16   CLK_TIMEOUT             0400  Cycles, 0 disables
-RAIL_STATUS         7:0     ACK_CODE                78    Acknowledged code
-RAIL_STATUS         15:8    REQ_CODE                78    Code on the port
-RAIL_STATUS         23:16   TARGET_CODE             78    Rail target
+RAIL_STATUS         7:0     ACK_CODE                par   Acknowledged code
+RAIL_STATUS         15:8    REQ_CODE                par   Code on the port
+RAIL_STATUS         23:16   TARGET_CODE             par   Rail target
 RAIL_STATUS         24      PENDING                 0     Request outstanding
 RAIL_STATUS         25      BOOT_DONE               0     Resynchronized
 RAIL_STATUS         26      ADOPTING                0     Table adoption
@@ -364,6 +398,9 @@ LEAK_REF            15:8    V0                      B4    Voltage code
 WINDOW_CFG          4:0     SHORT_SHIFT             08    2^n intervals
 WINDOW_CFG          12:8    LONG_SHIFT              0E    2^n intervals
 WINDOW_CFG          31:16   POWER_SCALE             0100  Estimator scale
+VREG_TIMEOUT        15:0    TIMEOUT                 2000  Cycles, 0 disables
+VREG_FAULT          c       FAULT[c]                0     Core c timed out,
+                                                          c below NUM_CORES
 PKG_POWER           19:0    POWER                   00000 Power format
 PKG_CURRENT         19:0    CURRENT                 00000 Current format
 SHORT_AVG, LONG_AVG 19:0    AVERAGE                 00000 Power format
@@ -383,8 +420,21 @@ VF_SHADOW/ACTIVE[i] 8k+7:8k CODE[4i+k]              par   Code of ratio 4i+k,
 VF_CFG_*            7:0     GUARD                   04    Guard band, codes
 VF_CFG_*            15:8    VMAX                    F0    Maximum rail code
 VF_CFG_*            21:16   RATIO_MIN               08    Minimum ratio
+VF_CFG_*            31:24   HEADROOM                par   Core regulator
+                                                          dropout, codes
 WEIGHT_*[e]         11:0    WEIGHT                  001   Weight of event e
 =================== ======= ======================= ===== ====================
+
+The three codes of RAIL_STATUS reset to 78 (the boot code 120), or to 80 with
+``CORE_RAIL_EN`` (the boot rail code 128). HEADROOM resets to 08 with
+``CORE_RAIL_EN``.
+
+VREG_FAULT bit c is set when a core regulator request of core c times out,
+and it reads set from the cycle after VREG_STATUS.TIMED_OUT of that core,
+as does STATUS.CORE_FAULT. STATUS.CORE_FAULT is the summary and the interrupt
+source. The VREG_FAULT bit is what holds the core (see *DVFS Sequencing*), and
+writing one to it releases the core. Clearing STATUS.CORE_FAULT releases
+nothing.
 
 The limit group words, at offsets 0x00 to 0x2C of LIMIT_SHADOW and
 LIMIT_ACTIVE, are these.
@@ -450,14 +500,24 @@ ACT_SUM_LO/HI     32:0   ACT_SUM        0     Activity sum
 DYN_POWER         19:0   POWER          0     Dynamic power
 LEAK_POWER        19:0   POWER          0     Leakage power
 ALLOC_STATUS      5:0    RATIO          0     Allocated ratio
+VREG_STATUS       7:0    ACK_CODE       78    Acknowledged core code
+VREG_STATUS       15:8   REQ_CODE       78    Code on ``core_vcode_o``
+VREG_STATUS       23:16  TARGET_CODE    78    Core code target
+VREG_STATUS       24     PENDING        0     Request outstanding
+VREG_STATUS       25     TIMED_OUT      0     Outstanding past its timeout
+CURRENT           19:0   CURRENT        0     Current of the last interval
 ================= ====== ============== ===== ================================
+
+VREG_STATUS shows the core regulator handshake of its core as DVFS_STATUS
+shows the clock handshake. TARGET_CODE is ``CODE[target] + GUARD`` of the
+core's clamped target and is defined from BOOT_DONE on.
 
 Shadow Groups
 =============
 
-The V/F group (VF_SHADOW and VF_CFG_SHADOW), the weights and the limit group
-are shadowed. Software writes a group's shadow registers and then writes one
-to its COMMIT bit. The bit then reads one (pending). The group is copied to
+The V/F group (VF_SHADOW and VF_CFG_SHADOW, HEADROOM included), the weights
+and the limit group are shadowed. Software writes a group's shadow registers
+and then writes one to its COMMIT bit. The bit then reads one (pending). The group is copied to
 its active registers at the first control-period boundary after the cycle of
 the commit write. In the boundary cycle itself the active registers and the
 COMMIT bit still read the old state, and both change for reads whose first
@@ -471,14 +531,26 @@ PSLVERR and leave them unchanged. A shadow group therefore cannot change
 between its check and its adoption.
 
 A VF commit is checked when it is written. The table must be non-decreasing
-(entry r+1 at or above entry r for every r), ``CODE[RATIO_MIN] + GUARD``
-must not exceed ``VMAX``, and VMAX must not exceed the reset VMAX (240),
-which is the highest code the block ever requests. Ratio 0 must also fit both
-the active and the shadow group under the lower VMAX:
-``max(ACTIVE.CODE[0] + ACTIVE.GUARD, SHADOW.CODE[0] + SHADOW.GUARD)`` must not
-exceed ``min(ACTIVE.VMAX, SHADOW.VMAX)``. Sums do not wrap. A failing table is
-refused: COMMIT.VF stays zero,
-STATUS.VF_TABLE_ERR is set, and the write completes without PSLVERR.
+(entry r+1 at or above entry r for every r),
+``CODE[RATIO_MIN] + GUARD + HEADROOM`` must not exceed ``VMAX``, and VMAX
+must not exceed the reset VMAX (240), which is the highest rail code the
+block ever requests. Ratio 0 must also fit both the active and the shadow
+group under the lower VMAX, with the larger HEADROOM of the two, because an
+adoption applies both groups at once:
+``max(ACTIVE.CODE[0] + ACTIVE.GUARD, SHADOW.CODE[0] + SHADOW.GUARD) +
+max(ACTIVE.HEADROOM, SHADOW.HEADROOM)`` must not exceed
+``min(ACTIVE.VMAX, SHADOW.VMAX)``. Sums do not wrap.
+
+With ``CORE_RAIL_EN`` two more checks apply. HEADROOM must not exceed VMAX,
+and ``VMAX - HEADROOM`` must not exceed 232, the reset VMAX less the reset
+HEADROOM. After a reset the resynchronization sets every core code to 232
+while the ratios are still those set before the reset, so a group that allows
+a higher core code is refused. For example, a group with VMAX 240 and
+HEADROOM 2 is refused whatever its table. HEADROOM reads zero without
+``CORE_RAIL_EN``, and the checks are then those of release 1.0.
+
+A failing group is refused: COMMIT.VF stays zero, STATUS.VF_TABLE_ERR is set,
+and the write completes without PSLVERR.
 
 Droop Path
 ==========
@@ -995,13 +1067,14 @@ Interval Path
 The interval path runs once per interval. It collects an activity snapshot
 from every core, estimates each core's dynamic power and leakage, forms the
 package power and current, and updates the window averages, the energy
-counter and the peak-current throttle. Its fixed points are listed below, in
-cycles of the interval.
+counter and the peak-current throttle. With ``CORE_RAIL_EN`` it also forms
+each core's current and temperature factor. Its fixed points are listed
+below, in cycles of the interval.
 
 ======= ==================================================================
 Cycle   Event
 ======= ==================================================================
-0       Rail code, ratios and filtered temperatures are sampled
+0       Rail code, core codes, ratios and filtered temperatures are sampled
 1       ``snap_req_o`` is high on every core
 20      The drain starts
 520     Drain deadline: every snapshot not complete is stale
@@ -1011,16 +1084,19 @@ Cycle   Event
 Every interval result uses the acknowledged rail code ``v``
 (RAIL_STATUS.ACK_CODE), each core's acknowledged ratio ``r``
 (DVFS_STATUS.ACK_RATIO), each core's filtered temperature ``T``
-(TEMP_STATUS.TEMP) as they are in cycle 0. An acknowledge first seen high in
-cycle 574 of the interval before or earlier therefore counts for the
-interval, and one first seen high in cycle 0 or later counts from the next
-interval, with no exception around the resynchronization. LEAK_L0, LEAK_COEF, LEAK_REF and
-WINDOW_CFG are also used as they are in cycle 0, and so are the snapshot
-fields of TELEM_CFG (FIRST_BEAT_TIMEOUT and STALL_LIMIT), which then hold for
-the whole interval. A write to TELEM_CFG in cycle 0 or later therefore changes
-the snapshot rules from the next interval on. In the formulas below ``>>`` is a shift that rounds toward minus
-infinity, products and sums are exact, and ``sat20(x)`` is the smaller of x and
-2^20 - 1.
+(TEMP_STATUS.TEMP) and, with ``CORE_RAIL_EN``, each core's acknowledged core
+code ``v_k`` (VREG_STATUS.ACK_CODE) as they are in cycle 0. An acknowledge
+first seen high in cycle 574 of the interval before or earlier therefore
+counts for the interval, and one first seen high in cycle 0 or later counts
+from the next interval, with no exception around the resynchronization.
+LEAK_L0, LEAK_COEF, LEAK_REF and WINDOW_CFG are also used as they are in
+cycle 0, and so are the snapshot fields of TELEM_CFG (FIRST_BEAT_TIMEOUT and
+STALL_LIMIT), which then hold for the whole interval. A write to TELEM_CFG in
+cycle 0 or later therefore changes the snapshot rules from the next interval
+on. In the formulas below ``>>`` is a shift that rounds toward minus
+infinity, products and sums are exact, ``sat20(x)`` is the smaller of x and
+2^20 - 1, and a core's code ``v_k`` stands for the rail code ``v`` in every
+build without ``CORE_RAIL_EN``.
 
 Snapshots
 ---------
@@ -1112,14 +1188,17 @@ weights. A count of 0xFFFF is an ordinary value. A stale core keeps its last
 complete activity sum, which is zero after reset. The dynamic power of every
 core is formed from its activity sum each interval:
 
-#. ``Q = v x v`` and ``QS = min(65535, (POWER_SCALE x (Q >> 4)) >> 8)``, where
-   POWER_SCALE (WINDOW_CFG) has 8 fraction bits,
+#. ``Q = v_k x v_k`` and ``QS = min(65535, (POWER_SCALE x (Q >> 4)) >> 8)``,
+   where POWER_SCALE (WINDOW_CFG) has 8 fraction bits,
 #. ``F = min(4095, (QS x r) >> 6)`` per core,
 #. ``k = max(0, L - 16)``, where L is the bit length of S (zero for S = 0),
    and ``S16 = S >> k``,
 #. ``P_DYN = sat20(((S16 x F) << k) >> 16)`` in the power format.
 
-The dynamic power of every core is final by cycle 542.
+Without ``CORE_RAIL_EN``, Q and QS are formed once from the rail code and
+shared by every core. With it they are formed per core from the core's own
+code, so cores at the same code get the same QS as a shared rail at that
+code. The dynamic power of every core is final by cycle 542.
 
 Thermal input
 -------------
@@ -1153,11 +1232,11 @@ the same cycle.
 Leakage and package current
 ---------------------------
 
-Each core's leakage is ``L0 x 2^(a(T - T0) + b(v - V0))``. The exponent is
+Each core's leakage is ``L0 x 2^(a(T - T0) + b(v_k - V0))``. The exponent is
 formed in fixed point and the evaluator supplies 2 to the power of its
 fraction:
 
-#. ``DT = T - T0 x 16`` and ``DV = v - V0``, both signed,
+#. ``DT = T - T0 x 16`` and ``DV = v_k - V0``, both signed,
 #. ``X = (COEF_T x DT + (COEF_V x DV) x 16) >> 4``, signed with 16 fraction
    bits,
 #. ``N = X >> 16`` and ``M = X - N x 65536``,
@@ -1165,15 +1244,58 @@ fraction:
 #. ``P_LEAK = sat20((L0 x E x 2^N) >> 16)``.
 
 A large exponent therefore saturates the leakage at 2^20 - 1, and a very
-negative one gives zero. The package power is
-``P_PKG = sat20(sum of P_DYN + sum of P_LEAK)`` over the cores. The package
-power and current are final by cycle 558.
+negative one gives zero.
 
-The package current is ``P_PKG / V``. With ``v = 0`` it is 2^20 - 1. Otherwise,
-with ``e`` the position of the highest one bit of v and
-``m = (v x 65536 >> e) - 65536``, the evaluator gives ``R = 1 / (1 + m / 65536)``
-(17 bits, 1.16 format) and ``I = sat20((P_PKG x R x 200) >> (16 + e))``. The
-current exists only with ``CURRENT_LIMIT_EN``.
+A power P is turned into a current at a code c in one way throughout. For
+``c = 0`` the current is 2^20 - 1. Otherwise, with ``e`` the position of the
+highest one bit of c and ``m = ((c x 65536) >> e) - 65536``, the evaluator
+gives ``R = 1 / (1 + m / 65536)`` (17 bits, 1.16 format), and the current is
+``sat20((P x R x 200) >> (16 + e))``.
+
+Without ``CORE_RAIL_EN`` the package power is
+``P_PKG = sat20(sum of P_DYN + sum of P_LEAK)`` over the cores, and the
+package current I is P_PKG turned into a current at the rail code v. The
+current exists only with ``CURRENT_LIMIT_EN``. The package power and current
+are final by cycle 558.
+
+With ``CORE_RAIL_EN`` every core draws its own current from the rail, and
+the package power is taken at the rail, so it includes the dissipation of
+the core regulators. These results are formed in every build with the
+option, whatever ``CURRENT_LIMIT_EN`` is:
+
+#. ``P_CORE = sat20(P_DYN + P_LEAK)`` per core,
+#. ``I_k`` = P_CORE turned into a current at the core's code v_k, per core,
+#. ``I = sat20(sum of I_k)`` over the cores, the package current,
+#. ``W = (4096 x v) / 25`` rounded down, the rail voltage in volts with 15
+   fraction bits (at most 41,779),
+#. ``P_PKG = sat20((I x W) >> 15)``, the package power.
+
+Each core's temperature factor is the leakage at ``V0``,
+``THETA = L0 x 2^(a(T - T0))``, formed as P_LEAK with ``COEF_V`` taken as
+zero:
+
+#. ``X' = (COEF_T x DT) >> 4``, ``N' = X' >> 16`` and ``M' = X' - N' x 65536``,
+#. ``E' = 2^(M' / 65536)`` from the evaluator,
+#. ``THETA = sat20((L0 x E' x 2^N') >> 16)`` in the power format.
+
+With ``CORE_RAIL_EN`` the results are final by the cycles below. Each
+then holds until the unit rewrites it in the next interval, after cycle 0,
+so the held set copies the results of the interval that has ended.
+
+==================== ======================= ====================================
+Result               Final by cycle          Read through
+==================== ======================= ====================================
+P_LEAK, THETA        8 x NUM_CORES + 14      LEAK_POWER, held set
+I_k                  550                     CURRENT, held set
+I, P_PKG             555                     PKG_CURRENT, PKG_POWER, window
+==================== ======================= ====================================
+
+The leakage unit has priority at the evaluator. With ``CORE_RAIL_EN`` it makes
+three requests per core and interval, one 1/x and two 2^x, never two in
+consecutive cycles and all by cycle ``8 x NUM_CORES + 8``. Without the
+option it makes one request of 2^x per core and, with ``CURRENT_LIMIT_EN``,
+one of 1/x. The allocator's requests are served in the cycles it leaves
+free.
 
 Window monitor
 --------------
@@ -1206,13 +1328,16 @@ Held set
 
 In every control-period boundary cycle the interval results of the interval
 that has just ended are copied into a held set: each core's activity sum,
-dynamic power, leakage, stale flag and ratio, the package power and current,
-both averages, and the rail code of that interval, together with MAX_TEMP of
-the boundary cycle. The control path reads only the held set. The per-core
-registers ACT_SUM_LO, ACT_SUM_HI, DYN_POWER and LEAK_POWER read the held set,
-so with ``PERIOD_M1 = 0`` they show the results of every interval. The
-boundary in the first cycle after reset copies the reset values of the
-interval results, so these registers read zero until the next boundary.
+dynamic power, leakage, current, temperature factor, stale flag and ratio,
+the package power and current, both averages, and the rail code of that
+interval, together with MAX_TEMP and the sequencer's rail floor of the
+boundary cycle. The control path reads only the held set. Each core's
+current and temperature factor are held as zero without ``CORE_RAIL_EN``.
+The per-core registers ACT_SUM_LO, ACT_SUM_HI, DYN_POWER, LEAK_POWER and
+CURRENT read the held set, so with ``PERIOD_M1 = 0`` they show the results of
+every interval. The boundary in the first cycle after reset copies the reset
+values of the interval results, so these registers read zero until the next
+boundary.
 
 Control Path
 ============
@@ -1234,7 +1359,9 @@ copied, and reads only the held set and the values it samples in that cycle.
 It first computes the minimum feasible budget and hands it to the capping
 controller, which answers with the package budget B. It then searches for the
 rail code of the period, splits B across the cores at that code and publishes
-one target ratio per core. Every quantity below is an integer. Division is
+one target ratio per core. With ``CORE_RAIL_EN`` the allocator works in
+current, as given in *Allocation with per-core rails*. Every quantity below
+is an integer. Division is
 floor division, ``>>`` and ``>>>`` are floor shifts as in *Dynamic power*, and
 sat20(x) = min(x, 2^20 - 1). Sums are exact and are not saturated unless
 sat20 is written.
@@ -1403,6 +1530,176 @@ STATUS.FLOOR_CONFLICT Set, with its interrupt   When the target set of a run
                                                 published
 ===================== ========================= ==============================
 
+Allocation with per-core rails
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+With ``CORE_RAIL_EN`` every core runs at its own core code, and the shared
+rail sits HEADROOM codes above the highest of them. The allocator then works
+in current. Each core is costed at the voltage of its own ratio, the budget is
+turned into a current budget at the rail code c under test, and the search
+picks the rail code. The steps and their order are those of release 1.0 given
+above, with the changes in this section. Without ``CORE_RAIL_EN`` the
+allocator is exactly as given above.
+
+A run samples the values below in its first cycle, in addition to REQ_i,
+FLOOR_i, w_i, CODE[r], GUARD, VMAX, RATIO_MIN and POWER_SCALE. It reads
+neither the held leakage L_i nor the held rail code v_h.
+
+=================================== ==========================================
+Symbol                              Source
+=================================== ==========================================
+S_i                                 Held activity sum of core i
+Theta_i                             Held temperature factor of core i (power
+                                    format, L0 x 2^(a(T_i - T0)))
+c_fl                                Held rail floor
+HEADROOM                            Active V/F group
+b                                   LEAK_COEF.COEF_V, signed, 16 fraction
+                                    bits (H table only)
+V0                                  LEAK_REF.V0 (H table only)
+=================================== ==========================================
+
+Codes and limits
+''''''''''''''''
+
+The table enters through V(r) = CODE[r] + GUARD (9 bits), the core code of
+ratio r, and n(r) = V(r) + HEADROOM (10 bits), the rail code it needs. cnt(x)
+is the number of ratios r in 0 to 63 with n(r) at or below x, R(x) = cnt(x) -
+1 is the highest ratio legal at rail code x, and rho(x) = cnt(x - 1) is the
+lowest ratio with n(r) at or above x. The V/F group is one that the commit
+check accepts, so n(RATIO_MIN) is at most VMAX.
+
+==================== ==========================================================
+Quantity             Definition
+==================== ==========================================================
+RMAX                 R(VMAX)
+c_lo                 max(c_fl, n(RATIO_MIN)), the lowest rail code of the run
+q_i                  min(max(REQ_i, RATIO_MIN), RMAX), the clamped request
+f_i                  min(max(FLOOR_i, RATIO_MIN), q_i), the clamped floor
+==================== ==========================================================
+
+Leakage current table
+'''''''''''''''''''''
+
+H(r) is the leakage current per watt of temperature factor at V(r), with 12
+fraction bits, so that core i leaks Theta_i x H(r) / 2^12 amperes in the
+current format. Each entry r from 0 to 63 is formed from two evaluator calls:
+
+#. x = b x (V(r) - V0), signed with 16 fraction bits,
+#. s = x >>> 16 and f = x mod 2^16,
+#. E = evaluator 2^x at argument f (17 bits, 1.16),
+#. e = floor(log2 V(r)), with e = 0 for V(r) = 0, and m = ((V(r) << 16) >> e)
+   mod 2^16,
+#. Q = evaluator 1/x at argument m (17 bits, 1.16),
+#. h(r) = min(65535, floor(E x Q x 200 x 2^s / 2^(20 + e))), exact for any
+   s of either sign.
+
+The table is then made non-decreasing by a running maximum, H(0) = h(0) and
+H(r) = max(H(r - 1), h(r)), so cost rises with ratio for every b.
+
+The table is kept between runs. A run builds it, from the values it sampled
+in its first cycle, when no build has completed since reset, or when
+``table_changed_i`` was high in some cycle from the start cycle of the last
+run whose build completed (that cycle included) to the cycle before the run's
+own start cycle. A run abandoned during its build leaves the table to be
+built by the next run. At the top level ``table_changed_i`` is high in the
+cycle of the sequencer's adoption pulse of a V/F group and in the cycle of
+the register file's pulse for an accepted write to LEAK_COEF or LEAK_REF.
+
+Cost
+''''
+
+The cost I(r, i) of core i at ratio r is its current in the current format
+(8 fraction bits, amperes). It does not depend on the rail code. With
+POWER_SCALE taken as an integer with 8 fraction bits:
+
+#. k_i = max(0, L(S_i) - 16) and S16_i = S_i >> k_i, where L is the bit
+   length (zero for zero), as for the estimator,
+#. j_i = max(0, L(Theta_i) - 16) and T16_i = Theta_i >> j_i,
+#. Gd(r) = min(65535, (POWER_SCALE x V(r) x r) >> 8),
+#. Id = floor(S16_i x Gd(r) x 25 x 2^k_i / 2^23), the dynamic current,
+#. Il = floor(T16_i x H(r) x 2^j_i / 2^12), the leakage current,
+#. I(r, i) = min(2^20 - 1, Id + Il) for r of 1 or more, and I(0, i) = 0.
+
+Id follows the estimator's dynamic power at core code V(r) divided by the
+core voltage V(r) x 5 mV, with its own rounding. I(r, i) does not decrease as
+r rises. A core at ratio 0
+is costed at zero, as in release 1.0, and the sequencer runs it at RATIO_MIN.
+
+Current budget
+''''''''''''''
+
+At rail code c the package budget B becomes the current budget
+
+   Bc(c) = floor(B x 200 x (Qc - 1) / 2^(16 + e_c)),
+
+where e_c = floor(log2 c) (0 for c = 0), m_c = ((c << 16) >> e_c) mod 2^16
+and Qc is the evaluator 1/x at argument m_c. Qc is faithful, so
+c x Bc(c) <= 200 x B. A sum of currents J fits the budget at code c when
+c x J <= 200 x B, which is the test in watts, exact in integers.
+
+Minimum feasible budget and floors
+''''''''''''''''''''''''''''''''''
+
+The minimum feasible budget is every core at RATIO_MIN at the lowest rail
+code of the run, rounded up to the power format:
+
+   MF = min(2^20 - 1, ceil(c_lo x sum_i I(RATIO_MIN, i) / 200)).
+
+The floors are tested once per run at c_f = max(c_lo, n(max_i f_i)). They
+hold when c_f x sum_i I(f_i, i) <= 200 x B, and base_i = f_i. Otherwise there
+is a floor conflict and base_i = RATIO_MIN.
+
+Allocation at a rail code
+'''''''''''''''''''''''''
+
+An allocation at rail code c with caps u_i follows the six steps of
+*Allocation at a code* with I(r, i) in place of P(c, r, i), and with no
+leakage term, since leakage is part of each cost. The dynamic budget of step 2
+becomes
+
+   A1 = min(2^20 - 1, max(0, Bc(c) - sum_i K_i)),
+
+and the allocation fits when c x sum_i K_i <= 200 x B. The shares, caps,
+freed budget A2 and fit are then as in release 1.0, in current.
+
+Rail code search
+''''''''''''''''
+
+The search runs over ratios, so that every code it tries is one of the
+distinct values n(r). A trial at ratio t is the allocation at rail code
+c = n(t) with the caps u_i = q_i. It answers yes when the allocation fits and
+at least one r_i is at or above rho(n(t)).
+
+#. lo = R(c_lo), hi = RMAX, and lo_0 = lo.
+#. While lo < hi: mid = lo + ((hi - lo + 1) >> 1). If the trial at mid
+   answers yes, lo = mid, otherwise hi = mid - 1.
+#. The rail code of the run is c* = c_lo when lo = lo_0, and n(lo)
+   otherwise.
+
+Ratio lo_0 is never tried, and a search takes at most six trials. The rail
+code c* is then allocated with the caps u_i = min(q_i, R(c*)).
+
+Final check and granted sum
+'''''''''''''''''''''''''''
+
+Let J = sum_i I(r_i, i). When c* x J > 200 x B, the excess in current is
+X = J - Bc(c*), and cores are stepped down from core N-1 towards core 0
+exactly as in *Final check*, with a = I(r_j, j) and I in place of P. Because
+a core at ratio 0 costs nothing, J then ends at or below Bc(c*). The granted
+sum is
+
+   G = min(2^20 - 1, ceil(c* x J / 200)),
+
+with J after the check, and it is never above B.
+
+Results with per-core rails
+'''''''''''''''''''''''''''
+
+MIN_FEASIBLE shows MF and GRANTED_SUM shows G, both in the power format, and
+ALLOC_STATUS.RATIO and STATUS.FLOOR_CONFLICT are as in release 1.0. The rail
+code c* is not a register. The sequencer derives the rail from the published
+targets.
+
 Timing
 ~~~~~~
 
@@ -1423,7 +1720,25 @@ Target set published                     budget + 53N + 420  budget + 1,268
 
 A run whose budget arrives within 300 cycles of MF therefore publishes within
 1,650 cycles at 16 cores, which is in time for every control period of three
-or more intervals (PERIOD_M1 of 2 or more). A run that has not published by
+or more intervals (PERIOD_M1 of 2 or more).
+
+With ``CORE_RAIL_EN`` a run makes at most 17 requests, and 128 more when it
+builds the H table. The build comes first, and any request can wait behind
+the leakage unit's. In the table below L is the largest number of requests
+the leakage unit makes in one interval, and the last column takes L = 48,
+three per core at 16 cores.
+
+======================================== ========================== ============
+Event                                    Latest cycle               At 16 cores
+======================================== ========================== ============
+MF, no table build                       start + 2N + 40 + L        start + 120
+MF, with a table build                   start + 2N + 150 + 2L      start + 278
+Target set published                     budget + 42N + 380 + 3L    budget + 1,196
+======================================== ========================== ============
+
+With the capping controller's answer 8 cycles after MF, a run with a table
+build publishes within 1,482 cycles at 16 cores and L = 48, inside a control
+period of three intervals (1,725 cycles). A run that has not published by
 the next boundary is abandoned there, and a new run starts from the new held
 set. With a shorter period a run can be abandoned every time, and the
 sequencer then keeps the last target set it was given (the boot ratio after

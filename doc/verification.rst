@@ -60,10 +60,13 @@ Target             Unit                   What it checks
                                           resynchronization steps with two handshakes each, the plants
                                           legal under the group of before a reset up to the ratio step,
                                           targets rising again while a core code or rail decrease is
-                                          outstanding, targets and the rail floor, and last an
-                                          accepted group whose ratio 0 does not fit both groups at the
-                                          larger HEADROOM (test_adoption_ratio_zero). 2, 4 and 16
-                                          cores.
+                                          outstanding, targets and the rail floor, and no rail rise
+                                          above the lower VMAX while adopting. Random groups are drawn
+                                          from those the commit check accepts. At the limit of the
+                                          ratio 0 check, with 104 of the reset group and a VMAX of 120,
+                                          HEADROOM 17 and 20 are refused and a group with HEADROOM 16
+                                          is adopted and left again for the reset group
+                                          (test_adoption_ratio_zero). 2, 4 and 16 cores.
 ``test-func-eval`` ``mvp_func_eval``      All 65,536 inputs of 2^x and 1/x against double precision,
                                           fixed latency, order and tags, with both clients colliding.
 ``test-alloc``     ``mvp_budget_alloc``   Every output against the control model with the real
@@ -685,7 +688,8 @@ by their first acknowledge
 V/F register model: shadow frozen    dvfs_seq           *Shadow Groups*. The top-level run reads the
 while a commit is pending, commit    dvfs_rails         register file itself in place of this model.
                                                         The per-core rail run uses the check with
-                                                        HEADROOM.
+                                                        HEADROOM, the larger of the two added to the
+                                                        higher ratio 0 need.
 taken only when the check passes,
 shadow copied at the end of the
 ``vf_adopt_o`` cycle
@@ -718,9 +722,10 @@ the sequencer proof. In ``make formal-extra`` the top-level proof took
 present scripts on a machine loaded with two layout flows, 11 min 16 s and
 11 min 53 s.
 
-The per-core rail proof and the shared-rail sequencer proof, run together
-with two jobs on the shared machine under load, took 7 min 16 s (5 min 22 s
-of process time) and 8 min 12 s (6 min 20 s).
+The per-core rail proof, last run alone beside simulation builds on the
+shared machine, took 7 min 4 s (5 min 22 s of process time). The shared-rail
+sequencer proof, last run together with it in a two-job run under load, took
+8 min 12 s (6 min 20 s).
 
 All runs are at two cores. The sequencer's invariants are written for any
 core count, and the unit and top-level simulations check them at 2 to 16

@@ -299,10 +299,15 @@ module tb_dvfs_rails #(
     return value;
   endfunction
 
+  // Ratio 0 of both groups at the larger HEADROOM under the lower VMAX
+  function automatic logic zero_fits(input vf_group_t first, input vf_group_t second);
+    return max_of(need_of(first, 0), need_of(second, 0)) +
+        max_of(first.headroom, second.headroom) <= min_of(first.vmax, second.vmax);
+  endfunction
+
   // Commit check of the register file with per-core rails
   function automatic logic commit_ok(input vf_group_t shadow, input vf_group_t active);
     /* verilator no_inline_task */
-    int unsigned zero_need;
     for (int r = 0; r + 1 < NumRatios; r++) begin
       if (shadow.codes[r+1] < shadow.codes[r]) return 1'b0;
     end
@@ -310,8 +315,7 @@ module tb_dvfs_rails #(
     if (need_of(shadow, shadow.ratio_min) + shadow.headroom > shadow.vmax) return 1'b0;
     if (shadow.headroom > shadow.vmax) return 1'b0;
     if (shadow.vmax - shadow.headroom > ResyncCoreVcode) return 1'b0;
-    zero_need = max_of(need_of(active, 0) + active.headroom, need_of(shadow, 0) + shadow.headroom);
-    return zero_need <= min_of(active.vmax, shadow.vmax);
+    return zero_fits(shadow, active);
   endfunction
 
   // Legality with one group, or with both while an adoption is under way
@@ -657,6 +661,9 @@ module tb_dvfs_rails #(
       code = rail_vcode;
       if (p_reg_hold) fail("rail request under REG_FAULT");
       if (code > vf_active.vmax) fail($sformatf("rail requested at %0d above VMAX", code));
+      if (p_adopting && code > p_rail_ack && code > min_of(vf_active.vmax, vf_shadow.vmax)) begin
+        fail($sformatf("rail raised to %0d above the lower VMAX while adopting", code));
+      end
       if (code < p_rail_ack) begin
         if (p_adopting) fail("rail lowered while adopting");
         for (int core = 0; core < NUM_CORES; core++) begin
@@ -1245,25 +1252,15 @@ module tb_dvfs_rails #(
     return group;
   endfunction
 
-  // Ratio 0 of two groups fits both at the larger HEADROOM
-  function automatic logic zero_fits(input vf_group_t first, input vf_group_t second);
-    return max_of(need_of(first, 0), need_of(second, 0)) +
-        max_of(first.headroom, second.headroom) <= min_of(first.vmax, second.vmax);
-  endfunction
-
-  // A random group that the commit check accepts. Groups whose ratio 0 does
-  // not fit both groups at the larger HEADROOM, against the active group or
-  // the reset group that tests return to, are left to
-  // test_adoption_ratio_zero, so that random runs go on past them.
+  // A random group that the commit check accepts, and after which the
+  // reset group that every test returns to is accepted too
   function automatic vf_group_t random_accepted_group();
     vf_group_t group;
     group = random_group();
     while (!commit_ok(
         group, vf_active
-    ) || !zero_fits(
-        group, vf_active
-    ) || !zero_fits(
-        group, vf_reset_group(1'b1)
+    ) || !commit_ok(
+        vf_reset_group(1'b1), group
     )) begin
       group = random_group();
     end
@@ -1407,17 +1404,21 @@ module tb_dvfs_rails #(
     vreg_timeout = 16'h2000;
   endtask
 
-  // A clock that never acknowledges blocks its core's code decreases
+  // A clock that never acknowledges blocks its core's code decreases. The
+  // rail still follows another core down, but only as far as the timed-out
+  // core's code plus HEADROOM.
   task automatic test_clock_timeout();
     int unsigned victim;
     int unsigned code_before;
     int unsigned rail_before;
+    int unsigned rail_expected;
     $display("test_clock_timeout");
     victim = 0;
     set_latency(0, 4);
     clk_timeout = 16'd40;
     set_all_targets(35);
-    sw_target[NUM_CORES-1] = 6'd50;
+    sw_target[victim]      = 6'd45;
+    sw_target[NUM_CORES-1] = 6'd55;
     settle("clock fault setup");
 
     clk_hang[victim]  = 1'b1;
@@ -1429,13 +1430,21 @@ module tb_dvfs_rails #(
     sw_target[NUM_CORES-1] = 6'd36;
     cycles(400);
     if (tb_core_ack[victim] < code_before) fail("core code lowered while its clock is TIMED_OUT");
-    // The rail floor counts a timed-out core at its higher code, so the rail
-    // may fall to that code plus HEADROOM and no further
+    rail_expected = max_of(code_before, need_of(vf_active, clamp_of(vf_active, 36))) +
+        vf_active.headroom;
     if (tb_rail_ack < code_before + vf_active.headroom) begin
       fail($sformatf(
            "rail %0d below the timed-out core's code %0d plus HEADROOM", tb_rail_ack, code_before));
     end
     if (tb_rail_ack > rail_before) fail("rail rose on a cut");
+    if (tb_rail_ack != rail_expected) begin
+      fail($sformatf(
+           "rail %0d with a timed-out clock, expected %0d (from %0d)",
+           tb_rail_ack,
+           rail_expected,
+           rail_before
+           ));
+    end
     clk_hang[victim] = 1'b0;
     settle("late clock acknowledge");
     clk_timeout = 16'h0400;
@@ -1569,26 +1578,75 @@ module tb_dvfs_rails #(
     end
   endtask
 
-  // A group that the commit check accepts although ratio 0 of the old table
-  // plus the new, larger HEADROOM is above the new VMAX: the old group needs
-  // 104 + 8 and the new one 100 + 20, both within the new VMAX of 120, but
-  // the adoption's both-group need of 104 + 20 is not
+  // Ratio 0 at the limit of the commit check. The reset group needs 100 + 4
+  // at ratio 0 and the new group 96 + 4, so under a VMAX of 120 the larger
+  // HEADROOM can be at most 120 - 104 = 16.
   task automatic test_adoption_ratio_zero();
-    vf_group_t group;
+    vf_group_t   group;
+    vf_group_t   reset_group;
+    int unsigned vmax_low;
+    int unsigned errors_before;
+    int unsigned adopt_cycles;
+    longint      checked_before;
     $display("test_adoption_ratio_zero");
     set_latency(0, 4);
     set_all_targets(0);
     settle("ratio 0 adoption setup");
+    reset_group = vf_reset_group(1'b1);
+    if (vf_active != reset_group) fail("ratio 0 adoption does not start from the reset group");
+
+    // HEADROOM 20 fitted each group alone, but not both at once
     for (int r = 0; r < NumRatios; r++) group.codes[r] = vcode_t'(96 + r);
     group.guard     = 8'd4;
     group.headroom  = 8'd20;
     group.vmax      = 8'd120;
     group.ratio_min = 6'd0;
+    if (commit_ok(group, vf_active)) fail("commit check accepts ratio 0 at 104 + 20 under 120");
+    group.headroom = 8'd17;
+    if (commit_ok(group, vf_active)) fail("commit check accepts ratio 0 at 104 + 17 under 120");
+    group.headroom = 8'd16;
+    if (!commit_ok(group, vf_active)) fail("commit check refuses ratio 0 at 104 + 16 under 120");
+
+    // Adoption at the limit. The rail starts at 128 for RATIO_MIN 8 and is
+    // never lowered while adopting, so only a rise is held to the lower VMAX.
+    vmax_low       = min_of(group.vmax, vf_active.vmax);
+    errors_before  = errors;
+    checked_before = checked_port;
+    adopt_cycles   = 0;
     commit_group(group);
-    wait_adopted("ratio 0 adoption");
+    while (vf_pending && adopt_cycles <= SettleLimit) begin
+      if (rail_req && rail_vcode > tb_rail_ack && rail_vcode > vmax_low) begin
+        fail($sformatf("ratio 0 adoption: rail raised to %0d above VMAX %0d", rail_vcode, vmax_low
+             ));
+      end
+      @(negedge clk);
+      adopt_cycles++;
+    end
+    if (vf_pending) fail("ratio 0 adoption: group never adopted");
+    if (vf_active != group) fail("ratio 0 adoption: active group is not the committed one");
     settle("ratio 0 adoption");
-    commit_group(vf_reset_group(1'b1));
+    if ((rail_req && rail_vcode > vmax_low) || tb_rail_ack > vmax_low || rail_real > vmax_low) begin
+      fail($sformatf(
+           "ratio 0 adoption: rail request %0d acked %0d real %0d above VMAX %0d",
+           rail_vcode,
+           tb_rail_ack,
+           rail_real,
+           vmax_low
+           ));
+    end
+    if (checked_port - checked_before < longint'(adopt_cycles)) begin
+      fail("ratio 0 adoption: invariant not checked in every cycle of the adoption");
+    end
+    if (errors != errors_before) fail("ratio 0 adoption: invariant or rules broken");
+
+    // Under the new group, then back to the reset group
+    random_targets(0, 63);
+    settle("ratio 0 group, random targets");
+    set_all_targets(0);
+    settle("ratio 0 group at ratio 0");
+    commit_group(reset_group);
     wait_adopted("reset group after the ratio 0 adoption");
+    if (vf_active != reset_group) fail("reset group not adopted after the ratio 0 group");
     settle("reset group after the ratio 0 adoption");
   endtask
 
@@ -1759,11 +1817,8 @@ module tb_dvfs_rails #(
     test_rise_during_lower();
     test_reset_mid_transition();
     test_resync_top();
-    test_random_soak(SoakRounds);
-    report("before test_adoption_ratio_zero");
-
-    // Last, because the sequencer's own assertion stops the run here
     test_adoption_ratio_zero();
+    test_random_soak(SoakRounds);
     report("all tests");
     $display("tb_dvfs_rails: PASS");
     $finish;

@@ -83,9 +83,9 @@ package mvp_fv_pkg;
 
   // Commit check with per-core rails
   function automatic logic rails_commit_ok(vf_group_t shadow, vf_group_t active);
-    logic  ok;
-    need_t zero_need;
-    need_t zero_limit;
+    logic              ok;
+    logic [VcodeW+1:0] zero_need;
+    logic [VcodeW+1:0] zero_limit;
 
     ok = vf_rising(shadow.codes);
     ok &= rail_need(shadow, shadow.ratio_min) <= need_t'(shadow.vmax);
@@ -93,9 +93,12 @@ package mvp_fv_pkg;
     ok &= shadow.headroom <= shadow.vmax;
     ok &= shadow.vmax - shadow.headroom <= ResyncCoreVcode;
 
-    zero_need  = rail_need(active, '0) > rail_need(shadow, '0)
-        ? rail_need(active, '0) : rail_need(shadow, '0);
-    zero_limit = active.vmax < shadow.vmax ? need_t'(active.vmax) : need_t'(shadow.vmax);
+    // An adoption applies the higher need and the larger HEADROOM at once
+    zero_need  = code_need(active, '0) > code_need(shadow, '0)
+        ? (VcodeW+2)'(code_need(active, '0)) : (VcodeW+2)'(code_need(shadow, '0));
+    zero_need += active.headroom > shadow.headroom
+        ? (VcodeW+2)'(active.headroom) : (VcodeW+2)'(shadow.headroom);
+    zero_limit = active.vmax < shadow.vmax ? (VcodeW+2)'(active.vmax) : (VcodeW+2)'(shadow.vmax);
     ok &= zero_need <= zero_limit;
     return ok;
   endfunction

@@ -14,9 +14,11 @@ is a case that failed on the plan as written, with its severity, the fix now
 in the design or the specification, and the test or run that covers it. A
 second and a third reading of the plan found more cases, and reviews of the
 RTL of the first release, of the full design and two of the release
-candidate found more. Test names are make targets, and a
+candidate found more. Per-core rails were reviewed the same way before
+their RTL was written. Test names are make targets, and a
 name after a colon is a test within that target (``dv/top`` tests, marked
-top, run in ``test-top-default`` and ``test-top-minimal``).
+top, run in every build of ``make test``, and the per-core-rail tests in the
+builds with ``CORE_RAIL_EN``, ``test-top-default`` and ``test-top-odd``).
 
 First Review
 ============
@@ -346,4 +348,64 @@ E8   PENDING and TIMED_OUT clearing are not   Minor    Stated in the interface d
 E9   README overstates the mutant counts and  Minor    Counts from the last run, the exception  ``make mutants``, ``make formal``
      the allocator's budget rule, and the              named, the formal row made exact
      formal row's builds
+==== ======================================== ======== ======================================== ============================================
+
+Review of Per-Core Rails
+========================
+
+The plan's section on per-core rails from integrated regulators was read
+against the requirements before its RTL, across ordinary operation, limits
+and mode changes, and the budgets. The findings are these.
+
+==== ======================================== ======== ======================================== ============================================
+No.  Failing case                             Severity Fix                                      Test or run
+==== ======================================== ======== ======================================== ============================================
+P1   Reset values VMAX 240, HEADROOM 8, GUARD Serious  Commit check refuses a group with VMAX   ``test-regfile`` (the P1 group refused);
+     4; a group with HEADROOM 2 and CODE[63]           less HEADROOM above 232, the reset VMAX  top: rail_review_p1 (the refusal, then a
+     = 234 and a core at ratio 63 and code             less the reset HEADROOM                  reset at the largest accepted group with
+     238; after a reset the second                                                              the plants running, both invariant parts
+     resynchronization step sets the core                                                       held every cycle)
+     code to 232 with the clock still at 63
+P2   (a) A cut to ratio 25 during an          Serious  Both groups for every legality test      top: rail_review_p2a, rail_review_p2b;
+     adoption that raises CODE[25] from 172            from the adoption's start to the         ``test-dvfs-seq`` (rails bench adoption
+     to 176 leaves the core code legal only            switch; an adoption takes a timed-out    tests); ``make formal``
+     under the old table. (b) A dead core              core at its worst case and waits for     (formal-dvfs_rails.prove)
+     regulator keeps a handshake outstanding,          the fault clear only if it is still
+     so the group is never adopted; with a             illegal under the new group
+     late acknowledge, a HEADROOM rise from 6
+     to 12 switches with 226 + 12 above 232
+P3   7 trials over 115 codes, two products    Serious  H rebuilt only on a change, search over  ``test-alloc`` (every run checked against
+     per core and a 128-request table build            distinct codes, one per-core cost per    1,725 cycles; worst run 1,366 cycles at 16
+     take about 1,840 cycles, past three               cycle                                    cores, design datasheet)
+     intervals
+P4   A missed clock acknowledge holds core    Medium   The search starts at the sequencer's     ``test-alloc`` (case_rail_floor, floor
+     3's code at 226 and the rail at 232; the          rail floor, and the minimum feasible     232); ``test-dvfs-seq`` (rail floor in
+     search picks 200 and charges 300 A as             budget is computed there                 both structures, and the rail lowered past
+     300 W while the real draw is 348 W                                                         a timed-out clock to its code plus
+                                                                                                HEADROOM); top: rail_timeouts
+P5   ``CURRENT_LIMIT_EN = 0`` removes the     Medium   With per-core rails the option removes   top: power_core_codes_exact in
+     package current, from which per-core              only the peak-current compare, the       ``test-top-odd`` (PKG_CURRENT and
+     rails form package power, so nothing              current throttle and their registers     PKG_POWER bit-exact without the current
+     caps power                                                                                 limit)
+P6   Minimum feasible budget 94.50 W truncated Medium  MF rounded up, floor and minimum tests   ``test-alloc`` (case_round_up,
+     below what the cores at RATIO_MIN draw;           in watts, negative remainder clamped at  case_low_budget)
+     the floor test fails and the split gets           zero
+     a negative remainder
+P7   An adoption that raises HEADROOM from 4  Minor    None. The error lasts one control        None
+     to 12 is costed under the old group for           period and the capping loop acts on
+     one period                                        measured power
+==== ======================================== ======== ======================================== ============================================
+
+The unit testbench of the sequencer found one more case in the plan's commit
+check, which is listed below.
+
+==== ======================================== ======== ======================================== ============================================
+No.  Failing case                             Severity Fix                                      Test or run
+==== ======================================== ======== ======================================== ============================================
+P8   Reset group active; a group with CODE[r] Serious  Ratio 0 is checked with the higher of    ``test-dvfs-seq`` (rails bench
+     = 96 + r, GUARD 4, HEADROOM 20, VMAX 120          the two needs plus the larger of the     test_adoption_ratio_zero);
+     passes a ratio-0 check made per group,            two HEADROOM values against the lower    ``test-regfile``
+     but the adoption applies both groups at           VMAX
+     once and needs 104 + 20 above 120, so it
+     never completes
 ==== ======================================== ======== ======================================== ============================================

@@ -99,11 +99,13 @@ def run_one(row, proof=None):
         lines = handle.readlines()
     number = int(row["line"])
     if number > len(lines) or lines[number - 1].strip() != row["old"]:
-        # Edits above the line move it; a line that still stands once is kept
+        # Edits above the line move it. Where the text stands more than once,
+        # the copy nearest the recorded line is taken, and a tie is no line.
         matches = [index + 1 for index, text in enumerate(lines) if text.strip() == row["old"]]
-        if len(matches) != 1:
+        distances = sorted((abs(match - number), match) for match in matches)
+        if not distances or (len(distances) > 1 and distances[0][0] == distances[1][0]):
             return row, "line-gone", ""
-        number = matches[0]
+        number = distances[0][1]
     indent = lines[number - 1][: len(lines[number - 1]) - len(lines[number - 1].lstrip())]
     lines[number - 1] = indent + row["new"] + "\n"
     with open(path, "w") as handle:

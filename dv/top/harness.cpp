@@ -86,6 +86,7 @@ constexpr int      kTempW       = 8;
 constexpr int      kCountW      = 16;
 constexpr int      kThrottleW   = 3;
 constexpr int      kRatioW      = 6;
+constexpr int      kVcodeW      = 8;
 constexpr int      kFailLimit   = 20;
 constexpr int      kApbTimeout  = 64;
 constexpr unsigned kBootRatio   = 8;
@@ -102,7 +103,8 @@ struct HandshakeMonitor {
   bool     valid     = false;  // previous cycle was out of reset
 };
 
-enum class BootPhase { kRailSafe, kRatios, kRailBoot, kDone };
+// Per-core rails add the core code steps around the ratios
+enum class BootPhase { kRailSafe, kCoreSafe, kRatios, kCoreBoot, kRailBoot, kDone };
 
 // Register fields the telemetry model works under
 TelemetryConfig telemetry_config(const RefModel& m) {
@@ -164,8 +166,12 @@ struct Harness::Impl {
   // Handshake protocol and boot tracking
   HandshakeMonitor              rail_mon;
   std::vector<HandshakeMonitor> ratio_mon;
+  std::vector<HandshakeMonitor> core_mon;
   BootPhase                     boot_phase = BootPhase::kRailSafe;
   std::vector<int>              ratio_boot_count;
+  std::vector<int>              core_boot_count;
+  bool                          vack_noise = false;
+  std::mt19937_64               vack_rng{0x6a09e667ull};
   int                           rail_boot_count = 0;
   bool                          shutdown_seen   = false;
 
@@ -182,6 +188,18 @@ struct Harness::Impl {
   uint64_t                 fv_guard_cycles = 0;
   uint64_t                 fv_violations   = 0;
   bool                     fv_in_violation = false;
+
+  // Headroom part and the port view, with per-core rails
+  unsigned active_headroom = 0;
+  unsigned shadow_headroom = 0;
+  unsigned floor_headroom  = 0;
+  uint64_t hr_cycles       = 0;
+  uint64_t hr_violations   = 0;
+  uint64_t port_violations = 0;
+  bool     port_in_violation = false;
+  unsigned              ack_rail = 0;
+  std::vector<unsigned> ack_core;
+  std::vector<unsigned> ack_ratio;
 };
 
 // ============================================================================
@@ -191,7 +209,8 @@ Harness::Harness(const std::string& test_name, uint64_t seed) : impl_(new Impl) 
   Impl& s  = *impl_;
   s.name   = test_name;
   s.seed   = seed;
-  s.build  = BuildConfig{MVP_NUM_CORES, MVP_CURRENT_LIMIT_EN != 0, MVP_RESIDENCY_EN != 0};
+  s.build  = BuildConfig{MVP_NUM_CORES, MVP_CURRENT_LIMIT_EN != 0, MVP_RESIDENCY_EN != 0,
+                        MVP_CORE_RAIL_EN != 0};
   s.rng.seed(seed * 0x9E3779B97F4A7C15ull + 1);
 
   s.context.reset(new VerilatedContext);
@@ -204,6 +223,7 @@ Harness::Harness(const std::string& test_name, uint64_t seed) : impl_(new Impl) 
   s.dut.reset(new Vmvp_pcu{s.context.get(), "top"});
 
   s.plants.reset(new Plants(s.build.num_cores, seed ^ 0x5bd1e995ull));
+  if (s.build.core_rail_en) s.plants->enable_core_rails(rails::kBootRailVcode, rails::kBootCoreVcode);
   s.model.reset(new RefModel(s.build));
   s.model->reset();
   s.telemetry.reset(new TelemetryModel(s.build.num_cores));
@@ -216,10 +236,18 @@ Harness::Harness(const std::string& test_name, uint64_t seed) : impl_(new Impl) 
   int n = s.build.num_cores;
   s.ratio_mon.assign(n, HandshakeMonitor{});
   s.ratio_boot_count.assign(n, 0);
+  s.core_mon.assign(n, HandshakeMonitor{});
+  s.core_boot_count.assign(n, 0);
+  s.ack_core.assign(n, rails::kBootCoreVcode);
+  s.ack_ratio.assign(n, kBootRatio);
+  s.ack_rail = s.build.core_rail_en ? rails::kBootRailVcode : kBootVcode;
   s.drive.ratio_ack.assign(n, false);
+  s.drive.core_vack.assign(n, false);
   s.drive.droop_code.assign(n, 0);
   for (unsigned r = 0; r < 64; ++r) s.active_codes[r] = s.model->table_code(r);
-  s.active_guard = s.model->guard();
+  s.active_guard    = s.model->guard();
+  s.active_headroom = s.model->headroom();
+  s.floor_headroom  = s.active_headroom;
 
   // Power-on from random state; rst_ni falls after the first evaluation so
   // that the asynchronous reset sees an edge
@@ -257,6 +285,14 @@ ThrottleChecker&   Harness::throttle_checker() { return *impl_->throttle_checker
 const PortCycle&   Harness::last_ports() const { return impl_->ports; }
 bool               Harness::boot_done() const { return impl_->boot_phase == BootPhase::kDone; }
 uint64_t           Harness::fv_core_cycles() const { return impl_->fv_cycles; }
+uint64_t           Harness::headroom_core_cycles() const { return impl_->hr_cycles; }
+uint64_t           Harness::fv_violations() const {
+  return impl_->fv_violations + impl_->hr_violations + impl_->port_violations;
+}
+unsigned Harness::port_ack_rail() const { return impl_->ack_rail; }
+unsigned Harness::port_ack_core(int core) const { return impl_->ack_core[core]; }
+unsigned Harness::port_ack_ratio(int core) const { return impl_->ack_ratio[core]; }
+void     Harness::set_core_vack_noise(bool on) { impl_->vack_noise = on; }
 bool               Harness::in_reset() const { return impl_->rst_low; }
 
 uint64_t Harness::cycles_since_reset() const {
@@ -276,6 +312,11 @@ unsigned Harness::ratio(int core) const {
 bool Harness::ratio_req(int core) const { return get_bits(impl_->dut->ratio_req_o, core, 1); }
 unsigned Harness::rail_vcode() const { return impl_->dut->rail_vcode_o; }
 bool Harness::rail_req() const { return impl_->dut->rail_req_o; }
+unsigned Harness::core_vcode(int core) const {
+  return static_cast<unsigned>(get_bits(impl_->dut->core_vcode_o, core * kVcodeW, kVcodeW));
+}
+bool Harness::core_vreq(int core) const { return get_bits(impl_->dut->core_vreq_o, core, 1); }
+bool Harness::core_vack(int core) const { return impl_->drive.core_vack[core]; }
 bool Harness::irq() const { return impl_->dut->irq_o; }
 bool Harness::shutdown_req() const { return impl_->dut->shutdown_req_o; }
 bool Harness::snap_req(int core) const { return get_bits(impl_->dut->snap_req_o, core, 1); }
@@ -330,6 +371,10 @@ struct FvTotals {
   uint64_t cycles       = 0;
   uint64_t guard_cycles = 0;
   uint64_t violations   = 0;
+  uint64_t hr_cycles     = 0;
+  uint64_t hr_violations = 0;
+  uint64_t port_violations = 0;
+  bool     core_rail     = false;
 };
 
 FvTotals& fv_totals() {
@@ -346,6 +391,16 @@ FvTotals& fv_totals() {
         printf("fv invariant violated in %llu of %llu core-cycles (all tests)\n",
                static_cast<unsigned long long>(totals.violations),
                static_cast<unsigned long long>(totals.cycles));
+      }
+      if (!totals.core_rail) return;
+      if (totals.hr_violations == 0 && totals.port_violations == 0) {
+        printf("headroom invariant held over %llu core-cycles (all tests)\n",
+               static_cast<unsigned long long>(totals.hr_cycles));
+      } else {
+        printf("headroom invariant violated in %llu of %llu core-cycles (all tests), port view in %llu\n",
+               static_cast<unsigned long long>(totals.hr_violations),
+               static_cast<unsigned long long>(totals.hr_cycles),
+               static_cast<unsigned long long>(totals.port_violations));
       }
     });
   }
@@ -365,6 +420,10 @@ int Harness::finish() {
   totals.cycles += s.fv_cycles;
   totals.guard_cycles += s.fv_guard_cycles;
   totals.violations += s.fv_violations;
+  totals.hr_cycles += s.hr_cycles;
+  totals.hr_violations += s.hr_violations;
+  totals.port_violations += s.port_violations;
+  totals.core_rail = totals.core_rail || s.build.core_rail_en;
   if (s.fv_violations == 0) {
     info("fv invariant held over %llu core-cycles, guard band over %llu",
          static_cast<unsigned long long>(s.fv_cycles),
@@ -373,6 +432,13 @@ int Harness::finish() {
     info("fv invariant violated in %llu of %llu core-cycles",
          static_cast<unsigned long long>(s.fv_violations),
          static_cast<unsigned long long>(s.fv_cycles));
+  }
+  if (s.build.core_rail_en) {
+    info("headroom invariant %s over %llu core-cycles, %llu violated, port view %llu violated",
+         s.hr_violations + s.port_violations == 0 ? "held" : "broken",
+         static_cast<unsigned long long>(s.hr_cycles),
+         static_cast<unsigned long long>(s.hr_violations),
+         static_cast<unsigned long long>(s.port_violations));
   }
   TelemetryModel& telemetry = *s.telemetry;
   if (s.telemetry_failures > kTelemetryDetail)
@@ -420,11 +486,18 @@ void Harness::reset_holding_apb(int cycles) {
     s.floor_codes[r]  = std::min(pre, s.active_codes[r]);
   }
   s.active_guard  = s.model->guard();
+  {
+    unsigned pre = s.active_headroom;
+    if (s.vf_window) pre = std::min(pre, s.shadow_headroom);
+    s.active_headroom = s.model->headroom();
+    s.floor_headroom  = std::min(pre, s.active_headroom);
+  }
   s.vf_window     = false;
   s.vf_switched   = false;
   s.resync_window = true;
   s.boot_phase    = BootPhase::kRailSafe;
   std::fill(s.ratio_boot_count.begin(), s.ratio_boot_count.end(), 0);
+  std::fill(s.core_boot_count.begin(), s.core_boot_count.end(), 0);
   s.rail_boot_count = 0;
   s.shutdown_seen   = false;
   step(cycles);
@@ -458,7 +531,18 @@ void Harness::step(int cycles) {
       view.snap_req[c]   = snap_req(c);
       view.snap_ready[c] = snap_ready(c);
     }
+    if (s.build.core_rail_en) {
+      view.core_vreq.resize(n);
+      view.core_vcode.resize(n);
+      for (int c = 0; c < n; ++c) {
+        view.core_vreq[c]  = core_vreq(c);
+        view.core_vcode[c] = core_vcode(c);
+      }
+    }
     s.plants->tick(view, s.drive);
+    if (s.vack_noise && !s.build.core_rail_en) {
+      for (int c = 0; c < n; ++c) s.drive.core_vack[c] = (s.vack_rng() & 1) != 0;
+    }
 
     PortCycle& ports   = s.ports;
     ports.cycle        = cycles_since_reset();
@@ -483,6 +567,7 @@ void Harness::step(int cycles) {
       set_bits(d.snap_valid_i, c, 1, s.drive.snap_valid[c]);
       set_bits(d.snap_count_i, c * kCountW, kCountW, s.drive.snap_count[c]);
       set_bits(d.snap_last_i, c, 1, s.drive.snap_last[c]);
+      set_bits(d.core_vack_i, c, 1, s.drive.core_vack[c]);
     }
 
     // APB master; idle cycles carry random address and data
@@ -524,9 +609,13 @@ void Harness::step(int cycles) {
     unsigned              rail_code_now = d.rail_vcode_o;
     std::vector<bool>     ratio_req_now(n);
     std::vector<unsigned> ratio_now(n);
+    std::vector<bool>     core_req_now(n);
+    std::vector<unsigned> core_code_now(n);
     for (int c = 0; c < n; ++c) {
       ratio_req_now[c] = ratio_req(c);
       ratio_now[c]     = ratio(c);
+      core_req_now[c]  = core_vreq(c);
+      core_code_now[c] = core_vcode(c);
     }
     bool was_in_reset = s.rst_low;
 
@@ -572,7 +661,8 @@ void Harness::step(int cycles) {
             if (!was_pending && m.vf_pending()) {
               // Commit taken: the shadow group is frozen until adoption
               for (unsigned r = 0; r < 64; ++r) s.shadow_codes[r] = m.shadow_code(r);
-              s.shadow_guard = m.shadow_guard();
+              s.shadow_guard    = m.shadow_guard();
+              s.shadow_headroom = m.shadow_headroom();
               s.vf_window    = true;
               s.vf_switched  = false;
             }
@@ -587,8 +677,9 @@ void Harness::step(int cycles) {
           }
           if (s.vf_window && !m.vf_pending()) {
             for (unsigned r = 0; r < 64; ++r) s.active_codes[r] = m.table_code(r);
-            s.active_guard = m.guard();
-            s.vf_window    = false;
+            s.active_guard    = m.guard();
+            s.active_headroom = m.headroom();
+            s.vf_window       = false;
           }
         }
         for (auto& observer : s.observers) observer(*this, done);
@@ -603,14 +694,28 @@ void Harness::step(int cycles) {
     // Always-on checks
     // ------------------------------------------------------------------------
     // Reset values
+    const bool core_rail = s.build.core_rail_en;
+    const unsigned boot_rail = core_rail ? rails::kBootRailVcode : kBootVcode;
     if (s.rst_low) {
       bool bad = d.apb_pready_o || d.rail_req_o || d.irq_o || d.shutdown_req_o ||
-                 d.rail_vcode_o != kBootVcode;
+                 d.rail_vcode_o != boot_rail;
       for (int c = 0; c < n && !bad; ++c) {
         bad = snap_ready(c) || snap_req(c) || ratio_req(c) || stretch(c) || throttle(c) != 0 ||
-              ratio(c) != kBootRatio;
+              ratio(c) != kBootRatio || core_vreq(c) ||
+              core_vcode(c) != (core_rail ? rails::kBootCoreVcode : 0u);
       }
       if (bad) fail("outputs not at their reset values while rst_ni is low");
+    }
+
+    // Core regulator ports held at zero without per-core rails
+    if (!core_rail) {
+      for (int c = 0; c < n; ++c) {
+        if (core_vreq(c) || core_vcode(c) != 0) {
+          fail("core %d: core_vreq_o %d, core_vcode_o %u without per-core rails", c, core_vreq(c),
+               core_vcode(c));
+          break;
+        }
+      }
     }
 
     // Shutdown request holds until reset
@@ -637,125 +742,280 @@ void Harness::step(int cycles) {
     for (int c = 0; c < n; ++c) {
       check_handshake(s.ratio_mon[c], ratio_req_now[c], ratio_now[c], s.drive.ratio_ack[c],
                       ratio_req(c), ratio(c), "ratio of core", c);
+      if (core_rail) {
+        check_handshake(s.core_mon[c], core_req_now[c], core_code_now[c], s.drive.core_vack[c],
+                        core_vreq(c), core_vcode(c), "core regulator of core", c);
+      }
+    }
+
+    // Acknowledged state at the ports, taken in the first cycle with the
+    // request and its acknowledge both high
+    std::vector<bool> ratio_both(n), core_both(n);
+    bool              rail_both = rail_req_now && s.drive.rail_ack;
+    for (int c = 0; c < n; ++c) {
+      ratio_both[c] = ratio_req_now[c] && s.drive.ratio_ack[c];
+      core_both[c]  = core_rail && core_req_now[c] && s.drive.core_vack[c];
+    }
+    std::vector<bool> ratio_rose(n), core_rose(n);
+    for (int c = 0; c < n; ++c) {
+      ratio_rose[c] = ratio_req_now[c] && !s.ratio_mon[c].req_prev;
+      core_rose[c]  = core_req_now[c] && !s.core_mon[c].req_prev;
+    }
+    bool rail_rose = rail_req_now && !s.rail_mon.req_prev;
+
+    // Rules for rises at the ports: no rise while a lower request on the
+    // level below is outstanding, and the new value fits the acknowledged
+    // level below
+    bool port_checks = core_rail && !was_in_reset && s.boot_phase == BootPhase::kDone;
+    if (port_checks) {
+      for (int c = 0; c < n; ++c) {
+        if (core_rose[c] && core_code_now[c] > s.ack_core[c]) {
+          if (rail_req_now && rail_code_now < s.ack_rail)
+            fail("core %d: core code raised to %u while the rail request at %u is below the "
+                 "acknowledged %u", c, core_code_now[c], rail_code_now, s.ack_rail);
+          unsigned room = s.vf_window ? std::min(s.active_headroom, s.shadow_headroom) : s.active_headroom;
+          if (core_code_now[c] + room > s.ack_rail)
+            fail("core %d: core code raised to %u with HEADROOM %u over the acknowledged rail %u", c,
+                 core_code_now[c], room, s.ack_rail);
+        }
+        if (ratio_rose[c] && ratio_now[c] > s.ack_ratio[c]) {
+          if (core_req_now[c] && core_code_now[c] < s.ack_core[c])
+            fail("core %d: ratio raised to %u while the core code request at %u is below the "
+                 "acknowledged %u", c, ratio_now[c], core_code_now[c], s.ack_core[c]);
+          unsigned need = s.active_codes[ratio_now[c] & 63] + s.active_guard;
+          if (s.vf_window) need = std::min(need, s.shadow_codes[ratio_now[c] & 63] + s.shadow_guard);
+          if (need > s.ack_core[c])
+            fail("core %d: ratio raised to %u (code %u) over the acknowledged core code %u", c,
+                 ratio_now[c], need, s.ack_core[c]);
+        }
+      }
     }
 
     // Resynchronization after reset, from the handshakes at the ports: the
-    // rail at the reset VMAX, then the boot ratio on every core, then the
-    // boot code, each step as two handshakes
+    // rail at the reset VMAX, with per-core rails every core code at the
+    // reset VMAX less the reset HEADROOM, then the boot ratio on every core,
+    // with per-core rails the boot core code, then the boot rail code, each
+    // step as two handshakes
     if (!was_in_reset && s.boot_phase != BootPhase::kDone) {
       // Ratios moved before the rail was made safe: reported once, then the
       // ratio step is tracked as it comes so the later checks keep running
-      if (s.boot_phase == BootPhase::kRailSafe) {
+      if (s.boot_phase == BootPhase::kRailSafe || s.boot_phase == BootPhase::kCoreSafe) {
         for (int c = 0; c < n; ++c) {
-          if (ratio_req_now[c] && !s.ratio_mon[c].req_prev && s.boot_phase == BootPhase::kRailSafe) {
-            fail("core %d: ratio requested before the rail was raised to %u in resynchronization", c,
-                 kResyncVcode);
+          if (ratio_rose[c] && s.boot_phase != BootPhase::kRatios) {
+            fail("core %d: ratio requested before the %s was made safe in resynchronization", c,
+                 s.boot_phase == BootPhase::kRailSafe ? "rail" : "core code");
             s.boot_phase      = BootPhase::kRatios;
             s.rail_boot_count = 0;
           }
         }
       }
       bool ratio_step = s.boot_phase == BootPhase::kRatios;
+      bool core_step  = s.boot_phase == BootPhase::kCoreSafe || s.boot_phase == BootPhase::kCoreBoot;
+      bool rail_step  = s.boot_phase == BootPhase::kRailSafe || s.boot_phase == BootPhase::kRailBoot;
       for (int c = 0; c < n; ++c) {
-        bool both = ratio_req_now[c] && s.drive.ratio_ack[c];
-        if (ratio_req_now[c] && !s.ratio_mon[c].req_prev && !ratio_step)
+        if (ratio_rose[c] && !ratio_step)
           fail("core %d: ratio requested outside the boot-ratio step of resynchronization", c);
-        if (both && !s.ratio_mon[c].both_prev && ratio_step) {
+        if (ratio_both[c] && !s.ratio_mon[c].both_prev && ratio_step) {
           if (s.ratio_boot_count[c] >= 2) fail("core %d: extra ratio handshake during resynchronization", c);
           if (ratio_now[c] != kBootRatio)
             fail("core %d: resynchronization ratio %u, expected %u", c, ratio_now[c], kBootRatio);
           ++s.ratio_boot_count[c];
         }
-        s.ratio_mon[c].both_prev = both;
-        s.ratio_mon[c].req_prev  = ratio_req_now[c];
+        if (!core_rail) continue;
+        if (core_rose[c] && !core_step)
+          fail("core %d: core code requested outside the core code steps of resynchronization", c);
+        if (core_both[c] && !s.core_mon[c].both_prev && core_step) {
+          unsigned expected = s.boot_phase == BootPhase::kCoreSafe ? rails::kResyncCoreVcode
+                                                                   : rails::kBootCoreVcode;
+          if (s.core_boot_count[c] >= 2)
+            fail("core %d: extra core code handshake during resynchronization", c);
+          if (core_code_now[c] != expected)
+            fail("core %d: resynchronization core code %u, expected %u", c, core_code_now[c], expected);
+          ++s.core_boot_count[c];
+        }
       }
-      bool rail_both = rail_req_now && s.drive.rail_ack;
-      if (rail_req_now && !s.rail_mon.req_prev && ratio_step)
-        fail("rail requested while the boot ratios are outstanding");
-      if (rail_both && !s.rail_mon.both_prev && !ratio_step) {
-        unsigned expected = s.boot_phase == BootPhase::kRailSafe ? kResyncVcode : kBootVcode;
+      if (rail_rose && !rail_step) fail("rail requested outside the rail steps of resynchronization");
+      if (rail_both && !s.rail_mon.both_prev && rail_step) {
+        unsigned expected = s.boot_phase == BootPhase::kRailSafe ? kResyncVcode : boot_rail;
         if (rail_code_now != expected)
           fail("resynchronization rail code %u, expected %u", rail_code_now, expected);
         if (++s.rail_boot_count == 2) {
           s.rail_boot_count = 0;
           if (s.boot_phase == BootPhase::kRailSafe) {
-            s.boot_phase = BootPhase::kRatios;
+            s.boot_phase = core_rail ? BootPhase::kCoreSafe : BootPhase::kRatios;
           } else {
             s.boot_phase    = BootPhase::kDone;
             s.resync_window = false;
           }
         }
       }
-      s.rail_mon.both_prev = rail_both;
-      s.rail_mon.req_prev  = rail_req_now;
-      if (ratio_step && std::all_of(s.ratio_boot_count.begin(), s.ratio_boot_count.end(),
-                                    [](int count) { return count >= 2; }))
+      auto all_twice = [](std::vector<int>& counts) {
+        bool done = std::all_of(counts.begin(), counts.end(), [](int count) { return count >= 2; });
+        if (done) std::fill(counts.begin(), counts.end(), 0);
+        return done;
+      };
+      if (s.boot_phase == BootPhase::kCoreSafe && all_twice(s.core_boot_count)) {
+        s.boot_phase = BootPhase::kRatios;
+      } else if (ratio_step && all_twice(s.ratio_boot_count)) {
+        s.boot_phase = core_rail ? BootPhase::kCoreBoot : BootPhase::kRailBoot;
+      } else if (s.boot_phase == BootPhase::kCoreBoot && all_twice(s.core_boot_count)) {
         s.boot_phase = BootPhase::kRailBoot;
-    } else {
-      for (int c = 0; c < n; ++c) {
-        s.ratio_mon[c].both_prev = ratio_req_now[c] && s.drive.ratio_ack[c];
-        s.ratio_mon[c].req_prev  = ratio_req_now[c];
       }
-      s.rail_mon.both_prev = rail_req_now && s.drive.rail_ack;
-      s.rail_mon.req_prev  = rail_req_now;
     }
 
-    // Frequency and voltage invariant on the real operating point
+    // Port view follows the acknowledges
+    if (!was_in_reset) {
+      if (rail_both && !s.rail_mon.both_prev) s.ack_rail = rail_code_now;
+      for (int c = 0; c < n; ++c) {
+        if (ratio_both[c] && !s.ratio_mon[c].both_prev) s.ack_ratio[c] = ratio_now[c];
+        if (core_both[c] && !s.core_mon[c].both_prev) s.ack_core[c] = core_code_now[c];
+      }
+    }
+    for (int c = 0; c < n; ++c) {
+      s.ratio_mon[c].both_prev = ratio_both[c];
+      s.ratio_mon[c].req_prev  = ratio_req_now[c];
+      s.core_mon[c].both_prev  = core_both[c];
+      s.core_mon[c].req_prev   = core_req_now[c];
+    }
+    s.rail_mon.both_prev = rail_both;
+    s.rail_mon.req_prev  = rail_req_now;
+
+    // Both parts of the invariant on the real operating point: each core's
+    // frequency under its own voltage (the rail without per-core rails), and
+    // with per-core rails each core's highest code plus HEADROOM under the
+    // rail. Until the switch of an adoption is seen either group may hold.
     {
       PlantView now;
       now.rail_req   = d.rail_req_o;
       now.rail_vcode = d.rail_vcode_o;
       now.ratio_req.resize(n);
       now.ratio.resize(n);
+      now.core_vreq.resize(n);
+      now.core_vcode.resize(n);
       for (int c = 0; c < n; ++c) {
-        now.ratio_req[c] = ratio_req(c);
-        now.ratio[c]     = ratio(c);
+        now.ratio_req[c]  = ratio_req(c);
+        now.ratio[c]      = ratio(c);
+        now.core_vreq[c]  = core_vreq(c);
+        now.core_vcode[c] = core_vcode(c);
       }
-      unsigned rail       = s.plants->real_rail(now);
+      unsigned rail        = s.plants->real_rail(now);
       bool     check_guard = s.boot_phase == BootPhase::kDone;
-      auto     all_legal   = [&](const std::array<unsigned, 64>& codes, unsigned guard) {
+      std::vector<unsigned> volts(n), high(n), real_ratio(n);
+      for (int c = 0; c < n; ++c) {
+        real_ratio[c] = s.plants->real_ratio(now, c);
+        volts[c]      = core_rail ? s.plants->real_core_low(now, c) : rail;
+        high[c]       = core_rail ? s.plants->real_core_high(now, c) : 0;
+      }
+      auto freq_ok = [&](const std::array<unsigned, 64>& codes, unsigned guard) {
         for (int c = 0; c < n; ++c) {
-          if (codes[s.plants->real_ratio(now, c)] + guard > rail) return false;
+          if (codes[real_ratio[c]] + guard > volts[c]) return false;
+        }
+        return true;
+      };
+      auto room_ok = [&](unsigned headroom) {
+        for (int c = 0; c < n; ++c) {
+          if (high[c] + headroom > rail) return false;
         }
         return true;
       };
       const std::array<unsigned, 64>& req_codes = s.resync_window ? s.floor_codes : s.active_codes;
-      bool ok_req   = all_legal(req_codes, 0);
-      bool ok_guard = !check_guard || all_legal(s.active_codes, s.active_guard);
+      unsigned act_room = s.resync_window ? s.floor_headroom : s.active_headroom;
+      bool ok_req   = freq_ok(req_codes, 0);
+      bool ok_guard = !check_guard || freq_ok(s.active_codes, s.active_guard);
+      bool ok_room  = !core_rail || room_ok(act_room);
       if (s.vf_window) {
         // Either group may be active until the switch is seen
-        bool new_req   = all_legal(s.shadow_codes, 0);
-        bool new_guard = !check_guard || all_legal(s.shadow_codes, s.shadow_guard);
-        if (!(ok_req && ok_guard) && new_req && new_guard) s.vf_switched = true;
+        bool new_req   = freq_ok(s.shadow_codes, 0);
+        bool new_guard = !check_guard || freq_ok(s.shadow_codes, s.shadow_guard);
+        bool new_room  = !core_rail || room_ok(s.shadow_headroom);
+        bool old_all   = ok_req && ok_guard && ok_room;
+        bool new_all   = new_req && new_guard && new_room;
+        if (!old_all && new_all) s.vf_switched = true;
         if (s.vf_switched) {
           ok_req   = new_req;
           ok_guard = new_guard;
-        } else {
+          ok_room  = new_room;
+        } else if (!old_all && !new_all) {
           ok_req   = ok_req || new_req;
           ok_guard = ok_guard || new_guard;
+          ok_room  = ok_room || new_room;
+          if (ok_req && ok_guard && ok_room) ok_room = false;  // each part holds under a different group
+        } else {
+          ok_req = ok_guard = ok_room = true;
         }
       }
       s.fv_cycles += n;
       if (check_guard) s.fv_guard_cycles += n;
-      bool ok = ok_req && ok_guard;
-      if (!ok) {
-        s.fv_violations += n;
-        if (!s.fv_in_violation) {
-          std::string detail;
-          for (int c = 0; c < n; ++c) {
-            unsigned r = s.plants->real_ratio(now, c);
-            char     part[64];
+      if (core_rail) s.hr_cycles += n;
+      bool ok_freq = ok_req && ok_guard;
+      if (!ok_freq) s.fv_violations += n;
+      if (!ok_room) s.hr_violations += n;
+      bool ok = ok_freq && ok_room;
+      if (!ok && !s.fv_in_violation) {
+        std::string detail;
+        for (int c = 0; c < n; ++c) {
+          unsigned r = real_ratio[c];
+          char     part[96];
+          if (core_rail) {
+            snprintf(part, sizeof(part), " c%d:r%u/code%u/v%u-%u", c, r, ok_req ? s.active_codes[r] : req_codes[r],
+                     volts[c], high[c]);
+          } else {
             snprintf(part, sizeof(part), " c%d:r%u/code%u", c, r, ok_req ? s.active_codes[r] : req_codes[r]);
-            detail += part;
           }
+          detail += part;
+        }
+        if (!ok_freq) {
           fail("fv invariant: real rail %u (%s), guard %u:%s", rail,
                ok_req ? "guard band violated"
-                      : (s.resync_window ? "code above rail, lower of the tables before and after reset"
-                                         : "table code above rail"),
+                      : (s.resync_window ? "code above the voltage, lower of the tables before and after reset"
+                                         : "table code above the voltage"),
                s.active_guard, detail.c_str());
+        } else {
+          fail("headroom invariant: real rail %u below a core code plus HEADROOM %u:%s", rail, act_room,
+               detail.c_str());
         }
       }
       s.fv_in_violation = !ok;
+    }
+
+    // Both parts on the acknowledged and requested codes at the ports, which
+    // is the sequencer's own view of the operating point
+    if (port_checks) {
+      unsigned rail_low = s.ack_rail;
+      if (d.rail_req_o) rail_low = std::min(rail_low, static_cast<unsigned>(d.rail_vcode_o));
+      auto group_ok = [&](const std::array<unsigned, 64>& codes, unsigned guard, unsigned headroom,
+                          std::string* why) {
+        for (int c = 0; c < n; ++c) {
+          unsigned f = s.ack_ratio[c];
+          if (ratio_req(c)) f = std::max(f, ratio(c));
+          unsigned low = s.ack_core[c], top = s.ack_core[c];
+          if (core_vreq(c)) {
+            low = std::min(low, core_vcode(c));
+            top = std::max(top, core_vcode(c));
+          }
+          if (codes[f & 63] + guard > low || top + headroom > rail_low) {
+            if (why) {
+              char text[160];
+              snprintf(text, sizeof(text), "core %d ratio %u needs %u, core codes %u to %u, HEADROOM %u, rail %u",
+                       c, f, codes[f & 63] + guard, low, top, headroom, rail_low);
+              *why = text;
+            }
+            return false;
+          }
+        }
+        return true;
+      };
+      bool ok = group_ok(s.active_codes, s.active_guard, s.active_headroom, nullptr) ||
+                (s.vf_window && group_ok(s.shadow_codes, s.shadow_guard, s.shadow_headroom, nullptr));
+      if (!ok) {
+        ++s.port_violations;
+        if (!s.port_in_violation) {
+          std::string why;
+          group_ok(s.active_codes, s.active_guard, s.active_headroom, &why);
+          fail("port view: acknowledged and requested codes break the invariant, %s", why.c_str());
+        }
+      }
+      s.port_in_violation = !ok;
     }
 
     for (auto& checker : s.checkers) checker(*this);

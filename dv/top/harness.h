@@ -12,6 +12,10 @@
 
 #include "mvp_pcu_regs.h"
 
+#ifndef MVP_CORE_RAIL_EN
+#define MVP_CORE_RAIL_EN 1
+#endif
+
 class Vmvp_pcu;
 class TelemetryModel;
 class VerilatedContext;
@@ -57,7 +61,39 @@ struct BuildConfig {
   int  num_cores;
   bool current_limit_en;
   bool residency_en;
+  bool core_rail_en;
 };
+
+// ----------------------------------------------------------------------------
+// Per-core rail registers and codes
+// ----------------------------------------------------------------------------
+namespace rails {
+constexpr uint32_t kVregTimeout      = 0x044;
+constexpr uint32_t kVregFault        = 0x048;
+constexpr uint32_t kVregStatus       = 0x54;  // per-core block
+constexpr uint32_t kCoreCurrent      = 0x58;  // per-core block
+constexpr unsigned kStCoreFault      = 11;
+constexpr uint32_t kIdCoreRailEn     = 1u << 10;
+constexpr unsigned kHeadroomShift    = 24;
+constexpr uint32_t kHeadroomMask     = 0xFFu << kHeadroomShift;
+constexpr unsigned kHeadroomReset    = 8;
+constexpr unsigned kBootCoreVcode    = 120;
+constexpr unsigned kBootRailVcode    = 128;
+constexpr unsigned kResyncCoreVcode  = 232;
+constexpr uint32_t kVregStatusReset  = 0x00787878u;
+constexpr uint32_t kVregTimeoutReset = 0x2000u;
+constexpr uint32_t kRailStatusReset  = 0x00808080u;
+
+// VREG_STATUS fields
+constexpr unsigned kAckShift      = 0;
+constexpr unsigned kReqShift      = 8;
+constexpr unsigned kTargetShift   = 16;
+constexpr uint32_t kPendingBit    = 1u << 24;
+constexpr uint32_t kTimedOutBit   = 1u << 25;
+inline unsigned ack_code(uint32_t status) { return (status >> kAckShift) & 0xFFu; }
+inline unsigned req_code(uint32_t status) { return (status >> kReqShift) & 0xFFu; }
+inline unsigned target_code(uint32_t status) { return (status >> kTargetShift) & 0xFFu; }
+}  // namespace rails
 
 // Thrown when a test must stop (failure limit, watchdog)
 struct HarnessAbort {
@@ -129,6 +165,8 @@ class Harness {
   bool     ratio_req(int core) const;
   unsigned rail_vcode() const;
   bool     rail_req() const;
+  unsigned core_vcode(int core) const;
+  bool     core_vreq(int core) const;
   bool     irq() const;
   bool     shutdown_req() const;
   bool     snap_req(int core) const;
@@ -137,6 +175,10 @@ class Harness {
   uint64_t droop_code(int core) const;
   bool     ratio_ack(int core) const;
   bool     rail_ack() const;
+  bool     core_vack(int core) const;
+  // Builds without per-core rails: core_vack_i carries random bits, which
+  // the block must ignore
+  void set_core_vack_noise(bool on);
 
   // ---------------------------------------------------------------------------
   // Model and tracked state
@@ -150,6 +192,15 @@ class Harness {
   // handshakes per core, then two rail handshakes at the boot code)
   bool boot_done() const;
   uint64_t fv_core_cycles() const;
+  // Core-cycles checked on the headroom part (core code plus HEADROOM under
+  // the rail), with per-core rails
+  uint64_t headroom_core_cycles() const;
+  // Violations counted so far, both parts and the port view
+  uint64_t fv_violations() const;
+  // Acknowledged state as seen at the handshake ports
+  unsigned port_ack_rail() const;
+  unsigned port_ack_core(int core) const;
+  unsigned port_ack_ratio(int core) const;
   // Cycle model of the snapshot and thermal inputs, fed every cycle and
   // reset with the block; its port checks run in every test once the
   // telemetry input answers

@@ -38,6 +38,13 @@ unsigned Regulator::real_code(bool req, unsigned code) const {
   return real;
 }
 
+unsigned Regulator::high_code(bool req, unsigned code) const {
+  unsigned high = present;
+  if (busy) high = std::max(high, target);
+  if (req) high = std::max(high, code);
+  return high;
+}
+
 void Regulator::hold_reset(int cycles) {
   reset_left = std::max(reset_left, cycles);
   ++resets;
@@ -484,6 +491,45 @@ unsigned Plants::real_ratio(const PlantView& view, int core) const {
   return clocks[core].real_ratio(view.ratio_req[core], view.ratio[core]);
 }
 
+unsigned Plants::real_core_low(const PlantView& view, int core) const {
+  return core_regs[core].real_code(view.core_vreq[core], view.core_vcode[core]);
+}
+
+unsigned Plants::real_core_high(const PlantView& view, int core) const {
+  return core_regs[core].high_code(view.core_vreq[core], view.core_vcode[core]);
+}
+
+unsigned Plants::core_code(int core) const {
+  return core_rails ? core_regs[core].output(regulator.present) : regulator.present;
+}
+
+void Plants::enable_core_rails(unsigned boot_rail, unsigned boot_core) {
+  core_rails = true;
+  regulator.present = boot_rail;
+  regulator.target  = boot_rail;
+  regulator.acked   = boot_rail;
+  core_regs.assign(num_cores, CoreRegulator{});
+  for (auto& reg : core_regs) {
+    reg.present = boot_core;
+    reg.target  = boot_core;
+    reg.acked   = boot_core;
+  }
+  randomize_core_regs(3, 6);
+}
+
+// Integrated regulators settle faster than the board regulator
+void Plants::randomize_core_regs(int slew_cycles_max, int ack_max) {
+  for (auto& reg : core_regs) {
+    reg.slew_codes     = draw(rng, 1, 4);
+    reg.slew_cycles    = draw(rng, 1, std::max(1, slew_cycles_max));
+    reg.ack_delay_min  = draw(rng, 0, 2);
+    reg.ack_delay_max  = reg.ack_delay_min + draw(rng, 0, std::max(0, ack_max));
+    reg.fall_delay_min = 0;
+    reg.fall_delay_max = draw(rng, 0, 3);
+    reg.dropout        = static_cast<unsigned>(draw(rng, 2, 5));
+  }
+}
+
 void Plants::set_ack_delays(int reg_slew_cycles, int reg_ack_max, int clk_latency_max) {
   regulator.slew_cycles   = std::max(1, reg_slew_cycles);
   regulator.ack_delay_max = std::max(regulator.ack_delay_min, reg_ack_max);
@@ -510,16 +556,27 @@ void Plants::tick(const PlantView& view, PlantDrive& drive) {
   regulator.tick(view.rail_req, view.rail_vcode, rng);
   for (int c = 0; c < n; ++c) clocks[c].tick(view.ratio_req[c], view.ratio[c], rng);
 
-  // Power from the real operating point, then the rail and the sensors
-  double              volts = regulator.present * 0.005;
+  if (core_rails) {
+    for (int c = 0; c < n; ++c) {
+      bool     req  = c < static_cast<int>(view.core_vreq.size()) && view.core_vreq[c];
+      unsigned code = c < static_cast<int>(view.core_vcode.size()) ? view.core_vcode[c] : 0;
+      core_regs[c].tick(req, code, rng);
+    }
+  }
+
+  // Power from the real operating point, then the rail and the sensors. With
+  // per-core rails each core runs at its regulator's output, and the rail's
+  // droop reaches the core through it.
   std::vector<double> current(n);
   for (int c = 0; c < n; ++c) {
-    cores[c].tick(volts, clocks[c].present * 100e6);
+    cores[c].tick(core_code(c) * 0.005, clocks[c].present * 100e6);
     current[c] = cores[c].current;
   }
   rail.tick(current);
-  double rail = rail_mv();
-  for (int c = 0; c < n; ++c) sensors[c].tick(this->rail.core_mv(c, rail), rail, rng);
+  for (int c = 0; c < n; ++c) {
+    double supply = core_code(c) * 5.0;
+    sensors[c].tick(this->rail.core_mv(c, supply), supply, rng);
+  }
 
   // Thermal codes and snapshots
   for (int c = 0; c < n; ++c) {
@@ -529,6 +586,10 @@ void Plants::tick(const PlantView& view, PlantDrive& drive) {
 
   drive.rail_ack = regulator.ack;
   drive.ratio_ack.resize(n);
+  drive.core_vack.assign(n, false);
+  if (core_rails) {
+    for (int c = 0; c < n; ++c) drive.core_vack[c] = core_regs[c].ack;
+  }
   drive.droop_code.resize(n);
   drive.temp_code.resize(n);
   drive.temp_valid.resize(n);

@@ -69,6 +69,22 @@ struct Regulator {
 
  private:
   bool reset_tick(bool req);
+
+ public:
+  // Highest code the output can be at: the present code, the latched code
+  // and any requested code
+  unsigned high_code(bool req, unsigned code) const;
+};
+
+// Integrated regulator of one core, fed from the rail. Its output is the
+// lower of its own code and the real rail less the dropout.
+struct CoreRegulator : Regulator {
+  unsigned dropout = 4;  // codes
+
+  unsigned output(unsigned rail_code) const {
+    unsigned ceiling = rail_code > dropout ? rail_code - dropout : 0;
+    return present < ceiling ? present : ceiling;
+  }
 };
 
 // Clock generator of one core. The present ratio changes when the
@@ -315,12 +331,15 @@ struct PlantView {
   std::vector<unsigned> ratio;
   std::vector<bool>     snap_req;
   std::vector<bool>     snap_ready;
+  std::vector<bool>     core_vreq;   // read only with per-core rails
+  std::vector<unsigned> core_vcode;
 };
 
 // Block inputs the plants drive for the cycle
 struct PlantDrive {
   bool                  rail_ack = false;
   std::vector<bool>     ratio_ack;
+  std::vector<bool>     core_vack;
   std::vector<uint64_t> droop_code;
   std::vector<uint8_t>  temp_code;
   std::vector<bool>     temp_valid;
@@ -343,6 +362,13 @@ struct Plants {
   std::vector<SnapResponder> snaps;
   std::vector<ThermalSensor> thermals;
 
+  // Per-core rails: one regulator per core, and power, droop and sensors on
+  // the core's own voltage. Off until enabled, so that the shared-rail builds
+  // draw the same random numbers as before.
+  bool                       core_rails = false;
+  std::vector<CoreRegulator> core_regs;
+  void enable_core_rails(unsigned boot_rail, unsigned boot_core);
+
   // One cycle: every plant advances from the outputs in view and sets the
   // inputs for this cycle
   void tick(const PlantView& view, PlantDrive& drive);
@@ -351,6 +377,13 @@ struct Plants {
   unsigned real_rail(const PlantView& view) const;
   unsigned real_ratio(const PlantView& view, int core) const;
   double   rail_mv() const { return regulator.present * 5.0; }
+  // Real core codes: the lower for the frequency part of the invariant, the
+  // higher for the headroom part
+  unsigned real_core_low(const PlantView& view, int core) const;
+  unsigned real_core_high(const PlantView& view, int core) const;
+  // Voltage code the core runs at
+  unsigned core_code(int core) const;
+  void     randomize_core_regs(int slew_cycles_max, int ack_max);
 
   // Helpers for tests
   void set_ack_delays(int reg_slew_cycles, int reg_ack_max, int clk_latency_max);

@@ -656,6 +656,83 @@ MVP_TEST(dvfs_trip_mid_transition) {
   checker.report(40 * 16 / n);
 }
 
+#if MVP_CORE_RAIL_EN
+// A trip in each phase of a three-level transition of the tripping core:
+// rail, core code and ratio going up, ratio, core code and rail going down.
+// The checker measures every trip at 3 cycles.
+MVP_TEST(rail_trip_each_phase) {
+  DroopChecker checker(h);
+  Plants&      p = h.plants();
+  int          n = h.build().num_cores;
+  wait_boot(h);
+  p.set_ack_delays(8, 10, 60);
+  for (auto& clock : p.clocks) clock.latency_min = 30;
+  p.randomize_core_regs(10, 20);
+  for (auto& sensor : p.sensors) {
+    sensor.fault       = SensorFault::kForce;
+    sensor.force_count = 45;
+  }
+  h.write(kRegThrottleCfg, 4);
+  for (int c = 0; c < n; ++c) {
+    h.write(core_reg(c, kDroopCal), droop_cal(0, 0, 3));
+    h.write(core_reg(c, kDroopCfg), droop_cfg(36, 30, 2, 4, true, true));
+  }
+
+  // Phase in progress for the tripping core, from the requests at the ports
+  // against the acknowledged codes
+  enum Phase { kRailUp, kCoreUp, kRatioUp, kRatioDown, kCoreDown, kRailDown, kPhases };
+  const char* names[kPhases] = {"rail up", "core code up", "ratio up", "ratio down", "core code down", "rail down"};
+  auto in_phase = [](Harness& hh, int phase, int core) {
+    switch (phase) {
+      case kRailUp: return hh.rail_req() && hh.rail_vcode() > hh.port_ack_rail();
+      case kCoreUp: return hh.core_vreq(core) && hh.core_vcode(core) > hh.port_ack_core(core);
+      case kRatioUp: return hh.ratio_req(core) && hh.ratio(core) > hh.port_ack_ratio(core);
+      case kRatioDown: return hh.ratio_req(core) && hh.ratio(core) < hh.port_ack_ratio(core);
+      case kCoreDown: return hh.core_vreq(core) && hh.core_vcode(core) < hh.port_ack_core(core);
+      default: return hh.rail_req() && hh.rail_vcode() < hh.port_ack_rail();
+    }
+  };
+  auto idle = [n](Harness& hh) {
+    if (hh.rail_req() || !hh.plants().regulator.idle()) return false;
+    for (int c = 0; c < n; ++c) {
+      if (hh.ratio_req(c) || hh.core_vreq(c) || !hh.plants().clocks[c].idle() || !hh.plants().core_regs[c].idle())
+        return false;
+    }
+    return true;
+  };
+
+  const int order[kPhases] = {kRailUp, kRatioDown, kCoreUp, kCoreDown, kRatioUp, kRailDown};
+  int       hits[kPhases]  = {};
+  for (int round = 0; round < 36; ++round) {
+    int  phase = order[round % kPhases];
+    bool up    = phase <= kRatioUp;
+    int  core  = p.uniform(0, n - 1);
+    for (int c = 0; c < n; ++c) {
+      unsigned ratio = c == core ? (up ? 55 : 10) : (up ? p.uniform(30, 50) : p.uniform(8, 20));
+      h.write(core_reg(c, kCoreReq), core_req(ratio, 8, 1));
+    }
+    if (!h.wait_until([&](Harness& hh) { return in_phase(hh, phase, core); }, 6000, names[phase])) continue;
+    h.step(p.uniform(0, 3));
+    p.sensors[core].force_count = p.uniform(0, 1) ? 33 : 25;
+    bool inside = in_phase(h, phase, core);
+    h.step(p.uniform(1, 4));
+    p.sensors[core].force_count = 45;
+    if (inside) ++hits[phase];
+    h.wait_until(idle, 20000, "transition end");
+    h.step(30);
+  }
+  std::string line;
+  for (int k = 0; k < kPhases; ++k) {
+    line += std::string(k ? ", " : "") + names[k] + " " + std::to_string(hits[k]);
+    if (hits[k] < 3) h.fail("only %d trips forced during %s", hits[k], names[k]);
+  }
+  h.info("trips forced inside transitions: %s", line.c_str());
+  p.set_fault_all(SensorFault::kNone);
+  quiesce_and_check_counts(h, checker);
+  checker.report(18 * 16 / n);
+}
+#endif
+
 // ============================================================================
 // Throttle merge
 // ============================================================================

@@ -43,20 +43,24 @@ constexpr unsigned kBootDoneBit  = MVP_RAIL_STATUS_BOOT_DONE_MASK;
 constexpr unsigned kAdoptingBit  = MVP_RAIL_STATUS_ADOPTING_MASK;
 
 constexpr unsigned kBootRatio = 8;
-constexpr unsigned kBootVcode = 120;
+constexpr unsigned kBootVcode = MVP_CORE_RAIL_EN ? rails::kBootRailVcode : 120;
+constexpr unsigned kHeadroom  = MVP_CORE_RAIL_EN ? rails::kHeadroomReset : 0;
 
 using Table = std::array<uint8_t, 64>;
 
 uint32_t core_reg(int core, uint32_t offset) { return MVP_CORE_REG(core, offset); }
+
+// Core code target of the specification, CODE[target] + GUARD
+unsigned core_target(const RefModel& m, int core) { return m.table_code(m.target(core)) + m.guard(); }
 
 uint32_t core_req(unsigned ratio, unsigned floor, unsigned weight) {
   return MVP_FIELD_PUT(MVP_CORE_REQ_RATIO, ratio) | MVP_FIELD_PUT(MVP_CORE_REQ_FLOOR, floor) |
          MVP_FIELD_PUT(MVP_CORE_REQ_WEIGHT, weight);
 }
 
-uint32_t vf_cfg(unsigned guard, unsigned vmax, unsigned ratio_min) {
+uint32_t vf_cfg(unsigned guard, unsigned vmax, unsigned ratio_min, unsigned headroom = kHeadroom) {
   return MVP_FIELD_PUT(MVP_VF_CFG_GUARD, guard) | MVP_FIELD_PUT(MVP_VF_CFG_VMAX, vmax) |
-         MVP_FIELD_PUT(MVP_VF_CFG_RATIO_MIN, ratio_min);
+         MVP_FIELD_PUT(MVP_VF_CFG_RATIO_MIN, ratio_min) | (headroom << rails::kHeadroomShift);
 }
 
 void request(Harness& h, int core, unsigned ratio) {
@@ -72,6 +76,7 @@ bool handshakes_idle(Harness& h) {
   if (h.rail_req() || !p.regulator.idle()) return false;
   for (int c = 0; c < h.build().num_cores; ++c) {
     if (h.ratio_req(c) || !p.clocks[c].idle()) return false;
+    if (p.core_rails && (h.core_vreq(c) || !p.core_regs[c].idle())) return false;
   }
   return true;
 }
@@ -82,6 +87,7 @@ bool at_targets(Harness& h) {
   if (p.regulator.present != m.rail_target()) return false;
   for (int c = 0; c < h.build().num_cores; ++c) {
     if (p.clocks[c].present != m.target(c)) return false;
+    if (p.core_rails && p.core_regs[c].present != core_target(m, c)) return false;
   }
   return true;
 }
@@ -133,6 +139,14 @@ bool settle(Harness& h, uint64_t max_cycles = 40000) {
       ok = false;
     }
   }
+  for (int c = 0; c < h.build().num_cores && h.build().core_rail_en; ++c) {
+    uint32_t vreg = h.read(core_reg(c, rails::kVregStatus)).data;
+    uint32_t code = core_target(m, c);
+    if (vreg != (code | code << 8 | code << 16)) {
+      h.fail("core %d: VREG_STATUS 0x%08x, settled core code %u", c, vreg, code);
+      ok = false;
+    }
+  }
   uint32_t seen     = h.read(kRegRailStatus).data;
   uint32_t expected = m.rail_status_settled();
   if (seen != expected) {
@@ -181,6 +195,7 @@ struct VfGroup {
   unsigned guard     = 4;
   unsigned vmax      = 240;
   unsigned ratio_min = 8;
+  unsigned headroom  = kHeadroom;
 };
 
 VfGroup reset_group() {
@@ -197,9 +212,9 @@ bool commit_group(Harness& h, const VfGroup& group) {
     for (unsigned k = 0; k < 4; ++k) word |= static_cast<uint32_t>(group.codes[4 * w + k]) << MVP_VF_CODE_SHIFT(k);
     if (h.write(kVfShadow + 4 * w, word).slverr) h.fail("VF_SHADOW[%u] write refused", w);
   }
-  uint32_t cfg = vf_cfg(group.guard, group.vmax, group.ratio_min);
+  uint32_t cfg = vf_cfg(group.guard, group.vmax, group.ratio_min, group.headroom);
   if (h.write(kVfCfgShadow, cfg).slverr) h.fail("VF_CFG_SHADOW write refused");
-  bool good = h.model().vf_commit_ok(group.codes, group.guard, group.vmax, group.ratio_min);
+  bool good = h.model().vf_commit_ok(group.codes, group.guard, group.vmax, group.ratio_min, group.headroom);
   h.write(kRegCommit, MVP_COMMIT_VF_MASK);
   uint32_t commit = h.read(kRegCommit).data;
   uint32_t status = h.read(kRegStatus).data;
@@ -231,7 +246,7 @@ bool wait_adopted(Harness& h, const VfGroup& group, uint64_t max_cycles = 30000)
         }
       }
       uint32_t cfg = h.read(kVfCfgActive).data;
-      if (cfg != vf_cfg(group.guard, group.vmax, group.ratio_min))
+      if (cfg != vf_cfg(group.guard, group.vmax, group.ratio_min, group.headroom))
         h.fail("VF_CFG_ACTIVE 0x%08x after adoption", cfg);
       uint32_t rail = h.read(kRegRailStatus).data;
       if (rail & kAdoptingBit) h.fail("RAIL_STATUS.ADOPTING set after adoption");
@@ -761,10 +776,12 @@ MVP_TEST(dvfs_table_update) {
   for (int c = 0; c < n; ++c) request(h, c, 8);
   if (commit_group(h, old_group)) wait_adopted(h, old_group);
   settle(h);
-  if (p.regulator.present != 142) h.fail("rail at %u under the flat group, expected 142", p.regulator.present);
+  if (p.regulator.present != 142 + kHeadroom)
+    h.fail("rail at %u under the flat group, expected %u", p.regulator.present, 142 + kHeadroom);
   if (commit_group(h, new_group)) wait_adopted(h, new_group);
   settle(h);
-  if (p.regulator.present != 152) h.fail("rail at %u after adoption, expected 152", p.regulator.present);
+  if (p.regulator.present != 152 + kHeadroom)
+    h.fail("rail at %u after adoption, expected %u", p.regulator.present, 152 + kHeadroom);
 
   // Lower VMAX than the running point: cores are lowered to their caps
   VfGroup low_cap = reset_group();
@@ -774,7 +791,7 @@ MVP_TEST(dvfs_table_update) {
   if (commit_group(h, low_cap)) wait_adopted(h, low_cap);
   settle(h);
   for (int c = 0; c < n; ++c) {
-    if (!m.legal(p.clocks[c].present, low_cap.vmax)) h.fail("core %d above RMAX %u", c, m.rmax());
+    if (!m.legal(p.clocks[c].present, low_cap.vmax - kHeadroom)) h.fail("core %d above RMAX %u", c, m.rmax());
   }
 
   // Refused groups: decreasing, and RATIO_MIN code plus guard above VMAX
@@ -816,7 +833,8 @@ MVP_TEST(dvfs_reset_below_boot) {
   for (int c = 0; c < n; ++c) request(h, c, 2);
   if (commit_group(h, low)) wait_adopted(h, low);
   settle(h);
-  if (p.regulator.present != 104) h.fail("rail at %u under the low group, expected 104", p.regulator.present);
+  if (p.regulator.present != 104 + kHeadroom)
+    h.fail("rail at %u under the low group, expected %u", p.regulator.present, 104 + kHeadroom);
   h.reset(4);
   if (!wait_boot(h)) return;
   settle(h);
@@ -937,7 +955,7 @@ MVP_TEST(dvfs_vf_pair_refused) {
   low.ratio_min = 8;
   if (!RefModel::vf_group_ok(low.codes, low.guard, low.vmax, low.ratio_min))
     h.fail("test group is not valid on its own");
-  if (m.vf_commit_ok(low.codes, low.guard, low.vmax, low.ratio_min))
+  if (m.vf_commit_ok(low.codes, low.guard, low.vmax, low.ratio_min, low.headroom))
     h.fail("model accepts a group whose VMAX is below the active ratio-0 need");
   commit_group(h, low);
 
@@ -960,11 +978,11 @@ MVP_TEST(dvfs_vf_pair_refused) {
   // Exactly at the lower VMAX: accepted, and the adoption raises the rail
   // no higher than 180
   VfGroup edge = reset_group();
-  for (unsigned r = 0; r < 64; ++r) edge.codes[r] = static_cast<uint8_t>(std::min(230u, 176 + r));
+  for (unsigned r = 0; r < 64; ++r) edge.codes[r] = static_cast<uint8_t>(std::min(230u, 176 - kHeadroom + r));
   edge.guard     = 4;
   edge.vmax      = 230;
   edge.ratio_min = 0;
-  if (!m.vf_commit_ok(edge.codes, edge.guard, edge.vmax, edge.ratio_min))
+  if (!m.vf_commit_ok(edge.codes, edge.guard, edge.vmax, edge.ratio_min, edge.headroom))
     h.fail("model refuses the group at exactly the lower VMAX");
   adopt(edge);
   settle(h);
@@ -974,7 +992,7 @@ MVP_TEST(dvfs_vf_pair_refused) {
     randomize_plants(h);
     for (int c = 0; c < n; ++c) request(h, c, p.uniform(8, 60));
     VfGroup group = random_group(p);
-    if (m.vf_commit_ok(group.codes, group.guard, group.vmax, group.ratio_min)) {
+    if (m.vf_commit_ok(group.codes, group.guard, group.vmax, group.ratio_min, group.headroom)) {
       adopt(group);
     } else {
       commit_group(h, group);

@@ -312,6 +312,7 @@ std::vector<uint32_t> all_addresses() {
 struct VfGroup {
   std::array<uint8_t, 64> code{};
   unsigned guard = 4, vmax = 240, ratio_min = 8;
+  unsigned headroom = MVP_CORE_RAIL_EN ? rails::kHeadroomReset : 0;
 
   uint32_t word(int i) const {
     uint32_t value = 0;
@@ -320,7 +321,7 @@ struct VfGroup {
   }
   uint32_t cfg() const {
     return MVP_FIELD_PUT(MVP_VF_CFG_GUARD, guard) | MVP_FIELD_PUT(MVP_VF_CFG_VMAX, vmax) |
-           MVP_FIELD_PUT(MVP_VF_CFG_RATIO_MIN, ratio_min);
+           MVP_FIELD_PUT(MVP_VF_CFG_RATIO_MIN, ratio_min) | (headroom << rails::kHeadroomShift);
   }
 };
 
@@ -335,8 +336,12 @@ VfGroup random_vf_group(std::mt19937_64& rng) {
   }
   g.guard     = rng() % 9;
   g.ratio_min = 1 + rng() % 16;
-  unsigned low  = g.code[g.ratio_min] + g.guard;
+  unsigned low  = g.code[g.ratio_min] + g.guard + g.headroom;
   g.vmax        = std::min(240u, low + static_cast<unsigned>(rng() % 120));
+  // With per-core rails VMAX less HEADROOM stays at or below 232, and VMAX
+  // covers the active group's ratio-0 need
+  if (MVP_CORE_RAIL_EN) g.vmax = std::max(std::min(g.vmax, 232 + g.headroom), std::min(low, 240u));
+  if (MVP_CORE_RAIL_EN) g.vmax = std::max(g.vmax, 120u);
   return g;
 }
 
@@ -365,6 +370,10 @@ uint32_t constrained_data(uint32_t addr, std::mt19937_64& rng, bool allow_lock) 
       uint32_t clk = rng() % 8 == 0 ? 0 : 0x1000u + ((data >> 16) & 0xEFFFu);
       return MVP_FIELD_PUT(MVP_DVFS_TIMEOUT_REG, reg) | MVP_FIELD_PUT(MVP_DVFS_TIMEOUT_CLK, clk);
     }
+    case rails::kVregTimeout:
+      // Long enough for the core regulators, or disabled
+      if (MVP_CORE_RAIL_EN) return rng() % 8 == 0 ? 0 : 0x1000u + (data & 0xEFFFu);
+      break;
     default: break;
   }
   if (addr >= kCoreBase && ((addr - kCoreBase) % kCoreStride) == kDroopCal) {
@@ -448,6 +457,7 @@ MVP_TEST(regs_reset_values) {
   uint32_t  expected_id = MVP_FIELD_PUT(MVP_ID_MAGIC, MVP_ID_MAGIC_VALUE) | MVP_FIELD_PUT(MVP_ID_VERSION, 1u) |
                          MVP_FIELD_PUT(MVP_ID_RESIDENCY_EN, build.residency_en ? 1u : 0u) |
                          MVP_FIELD_PUT(MVP_ID_CURRENT_LIMIT_EN, build.current_limit_en ? 1u : 0u) |
+                         (build.core_rail_en ? rails::kIdCoreRailEn : 0u) |
                          MVP_FIELD_PUT(MVP_ID_NUM_CORES, static_cast<uint32_t>(build.num_cores));
   b.expect(id.data == expected_id, "ID 0x%08llx, expected 0x%08llx", id.data, expected_id);
 
@@ -460,9 +470,14 @@ MVP_TEST(regs_reset_values) {
     b.expect((dvfs & kDvfsRatios) == 0x00080808u, "DVFS_STATUS fields 0x%08llx during boot",
              dvfs & kDvfsRatios);
   }
-  uint32_t rail = b.rd(kRailStatus).data;
-  b.expect((rail & kRailCodes) == 0x00787878u, "RAIL_STATUS codes 0x%08llx, expected 0x00787878",
-           rail & kRailCodes);
+  uint32_t rail       = b.rd(kRailStatus).data;
+  uint32_t rail_codes = build.core_rail_en ? rails::kRailStatusReset : 0x00787878u;
+  b.expect((rail & kRailCodes) == rail_codes, "RAIL_STATUS codes 0x%08llx, expected 0x%08llx",
+           rail & kRailCodes, rail_codes);
+  for (int c = 0; c < b.cores() && build.core_rail_en; ++c) {
+    uint32_t vreg = b.rd(core_addr(c, rails::kVregStatus)).data;
+    b.expect((vreg & 0x00FFFFFFu) == 0x00787878u, "VREG_STATUS codes 0x%08llx during boot", vreg & 0x00FFFFFFu);
+  }
   int mapped = 0;
   for (uint32_t a : all_addresses()) mapped += b.m.mapped(a);
   h.info("%d mapped words of 1024", mapped);
@@ -900,7 +915,7 @@ MVP_TEST(regs_vf_commit) {
   VfGroup edge = g;
   for (int i = 1; i < 64; i += 5) edge.code[i] = edge.code[i - 1];
   edge.guard = std::min(edge.guard, 255u - edge.code[edge.ratio_min]);
-  edge.vmax  = edge.code[edge.ratio_min] + edge.guard;
+  edge.vmax  = edge.code[edge.ratio_min] + edge.guard + edge.headroom;
   write_vf_group(b, edge);
   b.wr(kCommit, kCommitVf);
   b.expect(b.rd(kCommit).data & kCommitVf, "table at exactly VMAX refused");

@@ -33,6 +33,7 @@ void AllocInputs::resize(int cores) {
   request.resize(cores, 8);
   floor.resize(cores, 8);
   weight.resize(cores, 1);
+  temp_factor.resize(cores, 0);
 }
 
 AllocInputs AllocInputs::reset_values(int cores) {
@@ -113,6 +114,7 @@ unsigned AllocModel::clamped_floor(const AllocInputs& in, int core) {
 // Allocator steps
 // ============================================================================
 uint32_t AllocModel::min_feasible(const AllocInputs& in) const {
+  if (in.core_rail) return min_feasible_rails(in, h_table(in));
   unsigned low  = need(in, in.ratio_min);
   uint64_t cost = leakage_at(in, low);
   for (int i = 0; i < in.cores(); ++i) cost += dynamic_power(in.act_sum[i], low, in.ratio_min, in.power_scale);
@@ -173,6 +175,7 @@ AllocModel::Allocation AllocModel::allocate(const AllocInputs& in, uint32_t budg
 }
 
 AllocResult AllocModel::run(const AllocInputs& in, uint32_t budget) const {
+  if (in.core_rail) return run_rails(in, budget);
   const int   n = in.cores();
   AllocResult result;
   result.min_feasible = min_feasible(in);
@@ -254,6 +257,257 @@ AllocResult AllocModel::run(const AllocInputs& in, uint32_t budget) const {
   }
   result.granted     = granted;
   result.granted_sum = sat20(granted);
+  return result;
+}
+
+// ============================================================================
+// Allocator with per-core rails
+// ============================================================================
+// Costs are currents in the current format. A core at ratio r runs at its
+// own code V(r) = CODE[r] + GUARD, which needs the rail at n(r) = V(r) +
+// HEADROOM.
+namespace {
+
+// Argument and exponent of the evaluator's 1/x for a code, e = 0 for code 0
+struct Normalized {
+  uint16_t mantissa = 0;
+  int      exponent = 0;
+};
+Normalized normalize(uint64_t code) {
+  Normalized result;
+  if (code == 0) return result;
+  result.exponent = bit_length(code) - 1;
+  result.mantissa = static_cast<uint16_t>(((code << 16) >> result.exponent) & 0xFFFFu);
+  return result;
+}
+
+uint64_t min_u64(unsigned __int128 value, uint64_t limit) {
+  return value > limit ? limit : static_cast<uint64_t>(value);
+}
+
+}  // namespace
+
+unsigned AllocModel::rail_need(const AllocInputs& in, unsigned ratio) { return need(in, ratio) + in.headroom; }
+
+int AllocModel::highest_legal_rail(const AllocInputs& in, unsigned rail) {
+  int count = 0;
+  for (unsigned r = 0; r < AllocInputs::kRatios; ++r) count += rail_need(in, r) <= rail ? 1 : 0;
+  return count - 1;
+}
+
+unsigned AllocModel::lowest_needing_rail(const AllocInputs& in, unsigned rail) {
+  if (rail == 0) return 0;
+  return static_cast<unsigned>(highest_legal_rail(in, rail - 1) + 1);
+}
+
+unsigned AllocModel::lowest_rail(const AllocInputs& in) {
+  return std::max(in.rail_floor, rail_need(in, in.ratio_min));
+}
+
+HTable AllocModel::h_table(const AllocInputs& in) const {
+  HTable   table{};
+  uint64_t running = 0;
+  for (unsigned r = 0; r < AllocInputs::kRatios; ++r) {
+    unsigned   code     = need(in, r);
+    int64_t    exponent = static_cast<int64_t>(in.coef_v) * (static_cast<int64_t>(code) - in.v0);
+    int64_t    whole    = floor_shift(exponent, 16);
+    uint16_t   fraction = static_cast<uint16_t>(exponent - whole * 65536);
+    Normalized norm     = normalize(code);
+
+    // E x Q x 200 x 2^s / 2^(20 + e), saturated at 16 bits
+    unsigned __int128 product = static_cast<unsigned __int128>(exp2_(fraction)) * recip_(norm.mantissa) * 200u;
+    int64_t           shift   = whole - 20 - norm.exponent;
+    uint64_t          value   = 0;
+    if (product != 0) {
+      if (shift >= 0) {
+        value = shift >= 32 ? 65535 : min_u64(product << shift, 65535);
+      } else {
+        value = -shift >= 100 ? 0 : min_u64(product >> -shift, 65535);
+      }
+    }
+    running  = std::max(running, value);
+    table[r] = running;
+  }
+  return table;
+}
+
+uint64_t AllocModel::core_current(const AllocInputs& in, const HTable& table, int core, unsigned ratio) const {
+  if (ratio == 0) return 0;
+  uint64_t sum       = in.act_sum[core];
+  int      sum_shift = std::max(0, bit_length(sum) - 16);
+  uint64_t sum_top   = sum >> sum_shift;
+  uint64_t theta       = in.temp_factor[core];
+  int      theta_shift = std::max(0, bit_length(theta) - 16);
+  uint64_t theta_top   = theta >> theta_shift;
+
+  uint64_t          gain    = std::min<uint64_t>(65535, (static_cast<uint64_t>(in.power_scale) * need(in, ratio) * ratio) >> 8);
+  unsigned __int128 dynamic = (static_cast<unsigned __int128>(sum_top) * gain * 25u << sum_shift) >> 23;
+  unsigned __int128 leak    = (static_cast<unsigned __int128>(theta_top) * table[ratio] << theta_shift) >> 12;
+  return min_u64(dynamic + leak, kPowerMax);
+}
+
+uint64_t AllocModel::current_budget(uint32_t budget, unsigned vcode) const {
+  Normalized        norm    = normalize(vcode);
+  uint64_t          recip   = recip_(norm.mantissa);
+  unsigned __int128 product = static_cast<unsigned __int128>(budget) * 200u * (recip - 1);
+  return static_cast<uint64_t>(product >> (16 + norm.exponent));
+}
+
+bool AllocModel::fits_watts(uint64_t current, unsigned vcode, uint32_t budget) {
+  return static_cast<unsigned __int128>(current) * vcode <= static_cast<unsigned __int128>(budget) * 200u;
+}
+
+uint32_t AllocModel::watts_up(uint64_t current, unsigned vcode) {
+  unsigned __int128 product = static_cast<unsigned __int128>(current) * vcode;
+  return static_cast<uint32_t>(min_u64((product + 199) / 200, kPowerMax));
+}
+
+uint32_t AllocModel::min_feasible_rails(const AllocInputs& in, const HTable& table) const {
+  uint64_t total = 0;
+  for (int i = 0; i < in.cores(); ++i) total += core_current(in, table, i, in.ratio_min);
+  return watts_up(total, lowest_rail(in));
+}
+
+AllocModel::Allocation AllocModel::allocate_rails(const AllocInputs& in, const HTable& table, uint32_t budget,
+                                                  unsigned rail, const std::vector<unsigned>& base,
+                                                  const std::vector<unsigned>& cap) const {
+  const int n    = in.cores();
+  auto      cost = [&](int i, unsigned ratio) { return core_current(in, table, i, ratio); };
+
+  // Base and the current left to split
+  std::vector<uint64_t> target(n);
+  uint64_t              base_sum = 0;
+  for (int i = 0; i < n; ++i) {
+    target[i] = cost(i, std::min(base[i], cap[i]));
+    base_sum += target[i];
+  }
+  Allocation result;
+  result.fits         = fits_watts(base_sum, rail, budget);
+  uint64_t budget_now = current_budget(budget, rail);
+  uint64_t first      = budget_now > base_sum ? std::min<uint64_t>(budget_now - base_sum, (1u << 21) - 1) : 0;
+
+  // First split
+  uint64_t weight_all = 0;
+  for (int i = 0; i < n; ++i) weight_all += in.weight[i];
+  for (int i = 0; i < n; ++i) target[i] += share(first, in.weight[i], weight_all);
+
+  // Caps
+  std::vector<bool> capped(n, false);
+  uint64_t          freed       = 0;
+  uint64_t          weight_open = 0;
+  for (int i = 0; i < n; ++i) {
+    uint64_t top = cost(i, cap[i]);
+    if (top <= target[i]) {
+      capped[i] = true;
+      freed += target[i] - top;
+    } else {
+      weight_open += in.weight[i];
+    }
+  }
+
+  // Second split and fit
+  result.ratio.assign(n, 0);
+  for (int i = 0; i < n; ++i) {
+    if (capped[i]) {
+      result.ratio[i] = cap[i];
+      continue;
+    }
+    target[i] += share(freed, in.weight[i], weight_open);
+    unsigned ratio = cap[i];
+    while (ratio > 0 && cost(i, ratio) > target[i]) --ratio;
+    result.ratio[i] = ratio;
+  }
+  return result;
+}
+
+AllocResult AllocModel::run_rails(const AllocInputs& in, uint32_t budget) const {
+  const int    n     = in.cores();
+  const HTable table = h_table(in);
+  AllocResult  result;
+  result.min_feasible = min_feasible_rails(in, table);
+  result.budget       = budget;
+  auto cost = [&](int i, unsigned ratio) { return core_current(in, table, i, ratio); };
+
+  // Limits of the run
+  const unsigned low  = lowest_rail(in);
+  const unsigned rmax = static_cast<unsigned>(std::max(0, highest_legal_rail(in, in.vmax)));
+  std::vector<unsigned> request(n), floor(n);
+  unsigned              top_floor = 0;
+  for (int i = 0; i < n; ++i) {
+    request[i] = std::min(std::max(in.request[i], in.ratio_min), rmax);
+    floor[i]   = std::min(std::max(in.floor[i], in.ratio_min), request[i]);
+    top_floor  = std::max(top_floor, floor[i]);
+  }
+
+  // Floor test in watts at the rail the floors need
+  unsigned floor_code = std::max(low, rail_need(in, top_floor));
+  uint64_t floor_cost = 0;
+  for (int i = 0; i < n; ++i) floor_cost += cost(i, floor[i]);
+  std::vector<unsigned> base = floor;
+  if (!fits_watts(floor_cost, floor_code, budget)) {
+    result.floor_conflict = true;
+    base.assign(n, in.ratio_min);
+  }
+  result.floor_code = floor_code;
+
+  // Search over ratios, so every code tried is some n(r)
+  int lo_start = std::max(0, highest_legal_rail(in, low));
+  int lo       = lo_start;
+  int hi       = static_cast<int>(rmax);
+  while (lo < hi) {
+    int        middle = lo + ((hi - lo + 1) >> 1);
+    unsigned   code   = rail_need(in, static_cast<unsigned>(middle));
+    Allocation trial  = allocate_rails(in, table, budget, code, base, request);
+    ++result.trials;
+    unsigned threshold = lowest_needing_rail(in, code);
+    bool     answer    = false;
+    if (trial.fits) {
+      for (int i = 0; i < n; ++i) answer = answer || trial.ratio[i] >= threshold;
+    }
+    if (answer) {
+      lo = middle;
+    } else {
+      hi = middle - 1;
+    }
+  }
+  unsigned rail = lo == lo_start ? low : rail_need(in, static_cast<unsigned>(lo));
+  result.rail   = rail;
+
+  // Allocation at the chosen code
+  std::vector<unsigned> cap(n);
+  int                   legal = std::max(0, highest_legal_rail(in, rail));
+  for (int i = 0; i < n; ++i) cap[i] = std::min<int>(request[i], legal);
+  Allocation chosen     = allocate_rails(in, table, budget, rail, base, cap);
+  result.current_budget = current_budget(budget, rail);
+  result.final_fits     = chosen.fits;
+  result.ratio          = chosen.ratio;
+
+  // Final check: the excess over the current budget, cores stepped down
+  // from the last
+  uint64_t granted = 0;
+  for (int i = 0; i < n; ++i) granted += cost(i, result.ratio[i]);
+  if (!fits_watts(granted, rail, budget)) {
+    int64_t excess = static_cast<int64_t>(granted) - static_cast<int64_t>(result.current_budget);
+    for (int j = n - 1; j >= 0 && excess > 0; --j) {
+      int64_t present = static_cast<int64_t>(cost(j, result.ratio[j]));
+      result.stepped_down = true;
+      if (present < excess) {
+        result.ratio[j] = 0;
+        excess -= present;
+        continue;
+      }
+      unsigned ratio = result.ratio[j];
+      while (ratio > 0 && static_cast<int64_t>(cost(j, ratio)) > present - excess) --ratio;
+      result.ratio[j] = ratio;
+      excess -= present - static_cast<int64_t>(cost(j, ratio));
+      break;
+    }
+    granted = 0;
+    for (int i = 0; i < n; ++i) granted += cost(i, result.ratio[i]);
+  }
+  result.granted_current = granted;
+  result.granted_sum     = watts_up(granted, rail);
+  result.granted         = result.granted_sum;
   return result;
 }
 

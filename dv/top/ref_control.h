@@ -34,6 +34,14 @@ struct AllocInputs {
   uint32_t power_scale = 0x100;
   int32_t  coef_v      = 0;
 
+  // Per-core rails: held temperature factors, HEADROOM, LEAK_REF.V0 and
+  // the held rail floor
+  bool                  core_rail = false;
+  std::vector<uint32_t> temp_factor;  // Theta_i
+  unsigned              headroom   = 8;
+  unsigned              v0         = 0xB4;
+  unsigned              rail_floor = 0;
+
   int  cores() const { return static_cast<int>(act_sum.size()); }
   void resize(int cores);
   // Reset V/F group, CORE_REQ reset values, empty held set
@@ -52,7 +60,14 @@ struct AllocResult {
   unsigned              trials        = 0;
   bool                  final_fits    = false;  // allocation at c* before the final check
   bool                  stepped_down  = false;  // the final check changed a ratio
+  // Per-core rails
+  uint64_t              current_budget  = 0;  // Bc(c*)
+  uint64_t              granted_current = 0;  // J after the final check
 };
+
+// H(r), leakage current per watt of temperature factor at V(r), 12
+// fraction bits, made non-decreasing
+using HTable = std::array<uint64_t, 64>;
 
 class AllocModel {
  public:
@@ -64,6 +79,11 @@ class AllocModel {
 
   uint32_t    min_feasible(const AllocInputs& in) const;
   AllocResult run(const AllocInputs& in, uint32_t budget) const;
+
+  struct Allocation {
+    std::vector<unsigned> ratio;
+    bool                  fits = false;
+  };
 
   // Arithmetic of the allocation rules, for the tests that aim at edges
   static uint32_t dynamic_power(uint64_t act_sum, unsigned vcode, unsigned ratio, uint32_t power_scale);
@@ -77,11 +97,23 @@ class AllocModel {
   static unsigned clamped_floor(const AllocInputs& in, int core);    // f_i
   static uint32_t sat20(uint64_t value) { return value > kPowerMax ? kPowerMax : static_cast<uint32_t>(value); }
 
+  // Per-core rails
+  HTable          h_table(const AllocInputs& in) const;
+  uint64_t        core_current(const AllocInputs& in, const HTable& table, int core, unsigned ratio) const;  // I(r, i)
+  uint64_t        current_budget(uint32_t budget, unsigned vcode) const;  // Bc(c)
+  static bool     fits_watts(uint64_t current, unsigned vcode, uint32_t budget);  // c x J <= 200 x B
+  static uint32_t watts_up(uint64_t current, unsigned vcode);  // ceil(c x J / 200), saturated
+  static unsigned rail_need(const AllocInputs& in, unsigned ratio);  // n(r)
+  static int      highest_legal_rail(const AllocInputs& in, unsigned rail);  // R(x), -1 when none
+  static unsigned lowest_needing_rail(const AllocInputs& in, unsigned rail);  // rho(x)
+  static unsigned lowest_rail(const AllocInputs& in);  // c_lo
+
  private:
-  struct Allocation {
-    std::vector<unsigned> ratio;
-    bool                  fits = false;
-  };
+  uint32_t    min_feasible_rails(const AllocInputs& in, const HTable& table) const;
+  AllocResult run_rails(const AllocInputs& in, uint32_t budget) const;
+  Allocation  allocate_rails(const AllocInputs& in, const HTable& table, uint32_t budget, unsigned rail,
+                             const std::vector<unsigned>& base, const std::vector<unsigned>& cap) const;
+
   Allocation allocate(const AllocInputs& in, uint32_t budget, unsigned vcode,
                       const std::vector<unsigned>& base, const std::vector<unsigned>& cap) const;
 

@@ -44,8 +44,8 @@ bool IntervalConfig::operator==(const IntervalConfig& other) const {
 // ============================================================================
 // Model
 // ============================================================================
-RefInterval::RefInterval(int num_cores, bool current_limit_en)
-    : num_cores_(num_cores), current_limit_en_(current_limit_en) {
+RefInterval::RefInterval(int num_cores, bool current_limit_en, bool core_rail_en)
+    : num_cores_(num_cores), current_limit_en_(current_limit_en), core_rail_en_(core_rail_en) {
   reset();
 }
 
@@ -95,15 +95,36 @@ uint32_t RefInterval::leakage(uint32_t l0, uint32_t exp2, int64_t exponent) {
   return sat20(product >> shift);
 }
 
-uint32_t RefInterval::current(uint32_t pkg_power, unsigned vcode) const {
-  if (!current_limit_en_) return 0;
+int64_t RefInterval::temp_exponent(unsigned temp, const IntervalConfig& config) {
+  int64_t delta_t = static_cast<int64_t>(temp) - static_cast<int64_t>(config.t0) * 16;
+  return floor_shift(config.coef_t * delta_t, 4);
+}
+
+uint32_t RefInterval::exp2_scaled(uint32_t l0, int64_t exponent) const {
+  int64_t  whole    = floor_shift(exponent, 16);
+  uint16_t fraction = static_cast<uint16_t>(exponent - whole * 65536);
+  return leakage(l0, evaluator_.eval(FuncEvalModel::kExp2, fraction), exponent);
+}
+
+uint32_t RefInterval::current_at(uint64_t power, unsigned vcode) const {
   if (vcode == 0) return kPowerMax;
   int      top      = bit_length(vcode) - 1;
   uint32_t mantissa = static_cast<uint32_t>((static_cast<uint64_t>(vcode) << 16) >> top) - 65536u;
   uint16_t arg      = static_cast<uint16_t>(mantissa);
   uint32_t recip    = evaluator_.eval(FuncEvalModel::kRecip, arg);
-  uint64_t product = static_cast<uint64_t>(pkg_power) * recip * 200u;
-  return sat20(product >> (16 + top));
+  unsigned __int128 product = static_cast<unsigned __int128>(power) * recip * 200u;
+  unsigned __int128 value   = product >> (16 + top);
+  return value > kPowerMax ? kPowerMax : static_cast<uint32_t>(value);
+}
+
+uint32_t RefInterval::rail_power(uint64_t current, unsigned vcode) {
+  uint64_t volts = (4096u * static_cast<uint64_t>(vcode)) / 25u;  // 15 fraction bits
+  return sat20((current * volts) >> 15);
+}
+
+uint32_t RefInterval::current(uint32_t pkg_power, unsigned vcode) const {
+  if (!current_limit_en_) return 0;
+  return current_at(pkg_power, vcode);
 }
 
 bool RefInterval::throttle_after(uint32_t current, const IntervalConfig& config) const {
@@ -126,6 +147,7 @@ IntervalEstimate RefInterval::estimate(const IntervalSample& sample, const Inter
     CoreEstimate& core = result.cores[c];
     core.stale = !sample.complete[c];
     core.ratio = sample.ratio[c];
+    core.vcode = core_rail_en_ ? sample.core_vcode[c] : sample.vcode;
 
     // Activity sum and dynamic power
     if (core.stale) {
@@ -136,21 +158,32 @@ IntervalEstimate RefInterval::estimate(const IntervalSample& sample, const Inter
         sum += static_cast<uint64_t>(sample.counts[c][e]) * config.weights[e];
       core.act_sum = sum;
     }
-    core.dyn = dynamic_power(core.act_sum, sample.vcode, core.ratio, config.power_scale);
+    core.dyn = dynamic_power(core.act_sum, core.vcode, core.ratio, config.power_scale);
 
     // Leakage
-    core.exponent     = exponent(sample.temp[c], sample.vcode, config);
-    int64_t  whole    = floor_shift(core.exponent, 16);
-    uint16_t fraction = static_cast<uint16_t>(core.exponent - whole * 65536);
-    uint32_t exp2     = evaluator_.eval(FuncEvalModel::kExp2, fraction);
-    core.leak         = leakage(config.l0, exp2, core.exponent);
+    core.exponent = exponent(sample.temp[c], core.vcode, config);
+    core.leak     = exp2_scaled(config.l0, core.exponent);
+
+    // Core current and temperature factor
+    if (core_rail_en_) {
+      core.current     = current_at(sat20(static_cast<uint64_t>(core.dyn) + core.leak), core.vcode);
+      core.temp_factor = exp2_scaled(config.l0, temp_exponent(sample.temp[c], config));
+      result.current_sum += core.current;
+    }
 
     result.dyn_sum += core.dyn;
     result.leak_sum += core.leak;
   }
 
-  result.pkg_power = sat20(result.dyn_sum + result.leak_sum);
-  result.current   = current(result.pkg_power, sample.vcode);
+  // Package power: the sum of the cores on a shared rail, the rail voltage
+  // times the package current with per-core rails
+  if (core_rail_en_) {
+    result.current   = sat20(result.current_sum);
+    result.pkg_power = rail_power(result.current, sample.vcode);
+  } else {
+    result.pkg_power = sat20(result.dyn_sum + result.leak_sum);
+    result.current   = current(result.pkg_power, sample.vcode);
+  }
   return result;
 }
 
@@ -179,4 +212,7 @@ void RefInterval::commit(const IntervalEstimate& estimate, uint32_t pkg_power, u
   last_.vcode     = estimate.vcode;
 }
 
-void RefInterval::boundary() { held_ = last_; }
+void RefInterval::boundary(unsigned rail_floor) {
+  held_            = last_;
+  held_.rail_floor = rail_floor;
+}

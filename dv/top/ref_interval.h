@@ -35,6 +35,7 @@ struct IntervalConfig {
 // Operating point of cycle 0 and the drained snapshots of the interval
 struct IntervalSample {
   unsigned                                  vcode = 120;
+  std::vector<unsigned>                     core_vcode;  // acknowledged core codes, per-core rails only
   std::vector<unsigned>                     ratio;
   std::vector<unsigned>                     temp;  // filtered, 8.4
   std::vector<bool>                         complete;
@@ -51,6 +52,9 @@ struct CoreEstimate {
   bool     stale      = false;
   unsigned ratio      = 0;
   int64_t  exponent   = 0;  // X, 16 fraction bits
+  unsigned vcode       = 0;  // voltage code the core ran at
+  uint32_t current     = 0;  // I_k, per-core rails only
+  uint32_t temp_factor = 0;  // L0 x 2^(a(T - T0)), per-core rails only
 };
 
 struct IntervalEstimate {
@@ -58,6 +62,7 @@ struct IntervalEstimate {
   unsigned                  vcode     = 0;
   uint64_t                  dyn_sum   = 0;
   uint64_t                  leak_sum  = 0;
+  uint64_t                  current_sum = 0;  // sum of I_k, per-core rails only
   uint32_t                  pkg_power = 0;
   uint32_t                  current   = 0;
 };
@@ -70,6 +75,7 @@ struct HeldSet {
   uint32_t                  short_avg = 0;
   uint32_t                  long_avg  = 0;
   unsigned                  vcode     = 0;
+  unsigned                  rail_floor = 0;  // sequencer's rail floor at the boundary
 };
 
 // ============================================================================
@@ -81,7 +87,7 @@ class RefInterval {
   static constexpr int      kAvgFrac    = 20;
   static constexpr unsigned kShiftMax   = 20;
 
-  RefInterval(int num_cores, bool current_limit_en);
+  RefInterval(int num_cores, bool current_limit_en, bool core_rail_en = false);
 
   // Block reset: sums, averages, energy, throttle and held set cleared
   void reset();
@@ -91,14 +97,19 @@ class RefInterval {
 
   // Package current of a package power at a rail code
   uint32_t current(uint32_t pkg_power, unsigned vcode) const;
+  // Current drawn by a power at a voltage code, I = P x 1/V
+  uint32_t current_at(uint64_t power, unsigned vcode) const;
+  // Package power of a package current at the rail code, P = V x I
+  static uint32_t rail_power(uint64_t current, unsigned vcode);
   // Throttle state after an interval with this current, from the state now
   bool throttle_after(uint32_t current, const IntervalConfig& config) const;
 
   // Closes an interval with its package power and current
   void commit(const IntervalEstimate& estimate, uint32_t pkg_power, uint32_t current,
               const IntervalConfig& config);
-  // Copies the last closed interval into the held set
-  void boundary();
+  // Copies the last closed interval into the held set, with the rail floor
+  // the sequencer reports in the boundary cycle
+  void boundary(unsigned rail_floor = 0);
 
   // State
   uint64_t       last_sum(int core) const { return last_sum_[core]; }
@@ -111,16 +122,20 @@ class RefInterval {
   const HeldSet& held() const { return held_; }
   uint64_t       intervals() const { return intervals_; }
   const FuncEvalModel& evaluator() const { return evaluator_; }
+  bool           core_rail_en() const { return core_rail_en_; }
 
   // Arithmetic steps, exposed for the tests that aim at their edges
   static uint32_t dynamic_power(uint64_t act_sum, unsigned vcode, unsigned ratio, uint32_t power_scale);
   static int64_t  exponent(unsigned temp, unsigned vcode, const IntervalConfig& config);
   static uint32_t leakage(uint32_t l0, uint32_t exp2, int64_t exponent);
+  static int64_t  temp_exponent(unsigned temp, const IntervalConfig& config);
+  uint32_t        exp2_scaled(uint32_t l0, int64_t exponent) const;  // L0 x 2^(X / 2^16)
   static uint32_t sat20(uint64_t value) { return value > kPowerMax ? kPowerMax : static_cast<uint32_t>(value); }
 
  private:
   int                   num_cores_;
   bool                  current_limit_en_;
+  bool                  core_rail_en_;
   FuncEvalModel         evaluator_;
   std::vector<uint64_t> last_sum_;
   int64_t               short_acc_   = 0;

@@ -8,6 +8,7 @@
 #include <deque>
 
 #include "harness.h"
+#include "rail_ports.h"
 #include "snap_model.h"
 
 namespace {
@@ -59,6 +60,19 @@ constexpr uint32_t kCoreResCap         = MVP_RES_CAP;
 constexpr uint32_t kCoreTempStatus     = MVP_TEMP_STATUS;
 constexpr uint32_t kCoreSnapStatus     = MVP_SNAP_STATUS;
 constexpr uint32_t kCoreLastRo         = MVP_ALLOC_STATUS;
+constexpr uint32_t kCoreVregStatus     = MVP_VREG_STATUS;
+constexpr uint32_t kCoreCurrent        = MVP_CORE_CURRENT;
+
+// Per-core rails
+#ifndef MVP_VREG_TIMEOUT
+#define MVP_VREG_TIMEOUT 0x044u
+#endif
+constexpr uint32_t kRegVregTimeout     = MVP_VREG_TIMEOUT;
+constexpr uint32_t kRegVregFault       = MVP_VREG_FAULT;
+constexpr uint32_t kVregTimeoutMask    = 0x0000FFFFu;
+constexpr uint32_t kVregTimeoutReset   = 0x00002000u;
+constexpr uint32_t kIdCoreRailBit      = 1u << 10;
+constexpr unsigned kStatusBits         = kCoreRailEn ? 12 : 11;
 
 // Plain global RW registers: offset, field mask and reset value
 struct PlainReg {
@@ -93,6 +107,7 @@ uint32_t plain_mask(size_t slot, const BuildConfig& build) {
   uint32_t mask = kPlainRegs[slot].mask;
   if (kPlainRegs[slot].offset == MVP_THROTTLE_CFG && !build.current_limit_en)
     mask &= ~MVP_THROTTLE_CFG_CURRENT_LEVEL_MASK;
+  if (kPlainRegs[slot].offset == MVP_IRQ_EN) mask = RefModel::kStatusMask;
   return mask;
 }
 
@@ -126,7 +141,7 @@ constexpr uint32_t kCoreReqMask   = MVP_CORE_REQ_RATIO_MASK | MVP_CORE_REQ_FLOOR
 constexpr uint32_t kCoreReqReset  = MVP_CORE_REQ_RESET;
 constexpr uint32_t kSensorStatusReset = MVP_SENSOR_STATUS_RESET;
 constexpr uint32_t kDvfsStatusReset   = MVP_DVFS_STATUS_RESET;
-constexpr uint32_t kRailStatusReset   = MVP_RAIL_STATUS_RESET;
+constexpr uint32_t kRailStatusReset   = kCoreRailEn ? 0x00808080u : MVP_RAIL_STATUS_RESET;
 
 constexpr unsigned kGuardReset    = MVP_FIELD_GET(MVP_VF_CFG_RESET, MVP_VF_CFG_GUARD);
 constexpr unsigned kVmaxReset     = MVP_FIELD_GET(MVP_VF_CFG_RESET, MVP_VF_CFG_VMAX);
@@ -203,6 +218,10 @@ enum class Kind {
   TempStatus,
   SnapStatus,
   CoreZeroRo,
+  VregStatus,
+  CoreCurrent,
+  VregTimeout,
+  VregFault,
 };
 
 struct Decoded {
@@ -358,6 +377,7 @@ struct RefModel::State {
     unsigned guard     = kGuardReset;
     unsigned vmax      = kVmaxReset;
     unsigned ratio_min = kRatioMinReset;
+    unsigned headroom  = kCoreRailEn ? kHeadroomReset : 0;
   };
 
   struct Core {
@@ -401,6 +421,7 @@ struct RefModel::State {
 
   // Global registers
   bool     lock      = false;
+  uint32_t vreg_timeout = kVregTimeoutReset;
   bool     auto_mode = false;
   unsigned pending   = 0;
   unsigned pending_at_boundary = 0;  // commits seen at the start of a boundary cycle
@@ -457,7 +478,7 @@ uint32_t vf_word(const RefModel::State::VfGroup& g, int word) {
 
 uint32_t vf_cfg_word(const RefModel::State::VfGroup& g) {
   return MVP_FIELD_PUT(MVP_VF_CFG_GUARD, g.guard) | MVP_FIELD_PUT(MVP_VF_CFG_VMAX, g.vmax) |
-         MVP_FIELD_PUT(MVP_VF_CFG_RATIO_MIN, g.ratio_min);
+         MVP_FIELD_PUT(MVP_VF_CFG_RATIO_MIN, g.ratio_min) | MVP_FIELD_PUT(MVP_VF_CFG_HEADROOM, g.headroom);
 }
 
 int plain_slot(uint32_t offset) {
@@ -498,6 +519,12 @@ Decoded decode(uint32_t addr, const BuildConfig& build) {
         return d;
       case kCoreTempStatus: d.kind = Kind::TempStatus; d.access = Access::Ro; return d;
       case kCoreSnapStatus: d.kind = Kind::SnapStatus; d.access = Access::Ro; return d;
+      case kCoreVregStatus:
+      case kCoreCurrent:
+        d.kind    = offset == kCoreVregStatus ? Kind::VregStatus : Kind::CoreCurrent;
+        d.access  = Access::Ro;
+        d.removed = !kCoreRailEn;
+        return d;
       default:
         if (offset > kCoreSnapStatus && offset <= kCoreLastRo) {
           d.kind   = Kind::CoreZeroRo;
@@ -575,6 +602,8 @@ Decoded decode(uint32_t addr, const BuildConfig& build) {
     case kRegCounterClear: d.kind = Kind::CounterClear; d.access = Access::Wo; return d;
     case kRegTime: d.kind = Kind::Time; d.access = Access::Ro; return d;
     case kRegRailStatus: d.kind = Kind::RailStatus; d.access = Access::Ro; return d;
+    case kRegVregTimeout: d.kind = Kind::VregTimeout; d.access = Access::Rw; d.removed = !kCoreRailEn; return d;
+    case kRegVregFault: d.kind = Kind::VregFault; d.access = Access::W1c; d.removed = !kCoreRailEn; return d;
     default: break;
   }
   int slot = plain_slot(addr);
@@ -728,12 +757,21 @@ bool RefModel::vf_group_ok(const std::array<uint8_t, kRatios>& codes, unsigned g
 }
 
 bool RefModel::vf_commit_ok(const std::array<uint8_t, kRatios>& codes, unsigned guard, unsigned vmax,
-                            unsigned ratio_min) const {
+                            unsigned ratio_min, unsigned headroom) const {
   if (!vf_group_ok(codes, guard, vmax, ratio_min)) return false;
+  const State::VfGroup& active = state_->vf_active;
+  if (!kCoreRailEn) headroom = 0;
+
+  // With per-core rails the core code of the second resynchronization step
+  // must cover every ratio the group allows
+  if (kCoreRailEn) {
+    if (static_cast<unsigned>(codes[ratio_min & 0x3Fu]) + guard + headroom > vmax) return false;
+    if (headroom > vmax || vmax - headroom > kVmaxReset - kHeadroomReset) return false;
+  }
+
   // Ratio 0 must fit both groups under the lower VMAX, so an adoption never
   // has to raise the rail above either
-  const State::VfGroup& active = state_->vf_active;
-  unsigned need = std::max<unsigned>(active.code[0] + active.guard, codes[0] + guard);
+  unsigned need = std::max<unsigned>(active.code[0] + active.guard + active.headroom, codes[0] + guard + headroom);
   return need <= std::min(active.vmax, vmax);
 }
 
@@ -1021,7 +1059,7 @@ std::pair<uint32_t, uint32_t> status_at(const RefModel::State& s, int64_t t) {
     known |= 1u << bit;
     if (*b) value |= 1u << bit;
   }
-  for (unsigned bit = 0; bit < 11; ++bit) {
+  for (unsigned bit = 0; bit < kStatusBits; ++bit) {
     uint32_t mask = 1u << bit;
     if (!(s.status_learned & mask) || (known & mask)) continue;
     auto b = learned_bit(s, bit, t);
@@ -1100,7 +1138,7 @@ uint32_t id_value(const BuildConfig& b) {
   return MVP_FIELD_PUT(MVP_ID_MAGIC, MVP_ID_MAGIC_VALUE) | MVP_FIELD_PUT(MVP_ID_VERSION, 1u) |
          MVP_FIELD_PUT(MVP_ID_RESIDENCY_EN, b.residency_en ? 1u : 0u) |
          MVP_FIELD_PUT(MVP_ID_CURRENT_LIMIT_EN, b.current_limit_en ? 1u : 0u) |
-         MVP_FIELD_PUT(MVP_ID_NUM_CORES, static_cast<uint32_t>(b.num_cores));
+         MVP_FIELD_PUT(MVP_ID_NUM_CORES, static_cast<uint32_t>(b.num_cores)) | (kCoreRailEn ? kIdCoreRailBit : 0u);
 }
 
 }  // namespace
@@ -1135,6 +1173,8 @@ uint32_t RefModel::reset_value(uint32_t addr) const {
     case Kind::CoreReq: return kCoreReqReset;
     case Kind::SensorStatus: return kSensorStatusReset;
     case Kind::DvfsStatus: return kDvfsStatusReset;
+    case Kind::VregStatus: return 0x00787878u;
+    case Kind::VregTimeout: return kVregTimeoutReset;
     default: return 0;
   }
 }
@@ -1166,7 +1206,7 @@ ApbExpect RefModel::write(uint32_t addr, uint32_t data, uint8_t strb) {
       unsigned bits = data & 7u;
       if ((bits & kGroupVf) && !(s.pending & kGroupVf)) {
         if (vf_commit_ok(s.vf_shadow.code, s.vf_shadow.guard, s.vf_shadow.vmax,
-                         s.vf_shadow.ratio_min)) {
+                         s.vf_shadow.ratio_min, s.vf_shadow.headroom)) {
           s.pending |= kGroupVf;
         } else {
           add_status_event(s, static_cast<int64_t>(s.now) + 1, 1u << kStVfTableErr, 0);
@@ -1177,7 +1217,7 @@ ApbExpect RefModel::write(uint32_t addr, uint32_t data, uint8_t strb) {
     }
 
     case Kind::Status:
-      for (unsigned bit = 0; bit < 11; ++bit) {
+      for (unsigned bit = 0; bit < kStatusBits; ++bit) {
         if (data & (1u << bit)) s.status_clears[bit].push_back(static_cast<int64_t>(s.now));
       }
       add_status_event(s, static_cast<int64_t>(s.now) + 1, 0, data & kStatusMask);
@@ -1214,7 +1254,11 @@ ApbExpect RefModel::write(uint32_t addr, uint32_t data, uint8_t strb) {
       s.vf_shadow.guard     = MVP_FIELD_GET(data, MVP_VF_CFG_GUARD);
       s.vf_shadow.vmax      = MVP_FIELD_GET(data, MVP_VF_CFG_VMAX);
       s.vf_shadow.ratio_min = MVP_FIELD_GET(data, MVP_VF_CFG_RATIO_MIN);
+      s.vf_shadow.headroom  = kCoreRailEn ? MVP_FIELD_GET(data, MVP_VF_CFG_HEADROOM) : 0;
       break;
+
+    case Kind::VregTimeout: s.vreg_timeout = data & kVregTimeoutMask; break;
+    case Kind::VregFault: break;
 
     case Kind::WeightShadow: s.weight_shadow[d.index] = data & kWeightMask; break;
 
@@ -1382,6 +1426,10 @@ ApbExpect RefModel::read(uint32_t addr) {
     case Kind::DroopCal: return known(s.cores[d.core].droop_cal);
     case Kind::CoreReq: return known(s.cores[d.core].core_req);
     case Kind::DvfsStatus: return live();
+    case Kind::VregStatus: return live();
+    case Kind::VregFault: return live();
+    case Kind::VregTimeout: return known(s.vreg_timeout);
+    case Kind::CoreCurrent:
     case Kind::CoreZeroRo:
       if (s.result_reader) {
         if (auto e = s.result_reader(addr & 0xFFFu, s.now)) return *e;
@@ -1489,14 +1537,17 @@ unsigned RefModel::shadow_code(unsigned ratio) const { return state_->vf_shadow.
 unsigned RefModel::shadow_guard() const { return state_->vf_shadow.guard; }
 unsigned RefModel::shadow_vmax() const { return state_->vf_shadow.vmax; }
 unsigned RefModel::shadow_ratio_min() const { return state_->vf_shadow.ratio_min; }
+unsigned RefModel::headroom() const { return state_->vf_active.headroom; }
+unsigned RefModel::shadow_headroom() const { return state_->vf_shadow.headroom; }
 
 bool RefModel::legal(unsigned ratio, unsigned vcode) const {
   return table_code(ratio) + guard() <= vcode;
 }
 
 unsigned RefModel::rmax() const {
+  unsigned top = vmax() >= headroom() ? vmax() - headroom() : 0;
   for (int r = kRatios - 1; r >= 0; --r) {
-    if (table_code(static_cast<unsigned>(r)) + guard() <= vmax()) return static_cast<unsigned>(r);
+    if (table_code(static_cast<unsigned>(r)) + guard() <= top) return static_cast<unsigned>(r);
   }
   return 0;
 }
@@ -1514,7 +1565,7 @@ unsigned RefModel::rail_target() const {
   for (int c = 0; c < state_->build.num_cores; ++c) {
     code = std::max(code, table_code(target(c)) + guard());
   }
-  return code;
+  return code + headroom();
 }
 
 unsigned RefModel::adoption_need(unsigned ratio) const {

@@ -54,8 +54,13 @@ class RefModel {
     kStFloorConflict = 8,
     kStCurrent      = 9,
     kStCap          = 10,
+    kStCoreFault    = 11,
   };
+#if defined(MVP_CORE_RAIL_EN) && MVP_CORE_RAIL_EN
+  static constexpr uint32_t kStatusMask = 0xFFFu;
+#else
   static constexpr uint32_t kStatusMask = 0x7FFu;
+#endif
 
   explicit RefModel(const BuildConfig& build);
   ~RefModel();
@@ -157,8 +162,8 @@ class RefModel {
   // DVFS outcome, from the active V/F group and the targets
   // ---------------------------------------------------------------------------
   unsigned target(int core) const;  // clamped target ratio (RATIO_MIN in automatic mode)
-  unsigned rail_target() const;     // rail target code
-  unsigned rmax() const;            // highest ratio legal at VMAX
+  unsigned rail_target() const;     // rail target code, the largest core code target plus HEADROOM
+  unsigned rmax() const;            // highest ratio legal at VMAX less HEADROOM
   bool     legal(unsigned ratio, unsigned vcode) const;  // CODE[r] + GUARD <= v
   unsigned table_code(unsigned ratio) const;             // active table
   unsigned guard() const;
@@ -170,6 +175,9 @@ class RefModel {
   unsigned shadow_guard() const;
   unsigned shadow_vmax() const;
   unsigned shadow_ratio_min() const;
+  // HEADROOM of the active and the shadow group, zero without per-core rails
+  unsigned headroom() const;
+  unsigned shadow_headroom() const;
   // Highest ratio at or below ack whose need under both the active and the
   // shadow group fits under the lower VMAX (table adoption), zero when none
   unsigned adoption_cap(unsigned ack_ratio) const;
@@ -183,7 +191,7 @@ class RefModel {
                           unsigned vmax, unsigned ratio_min);
   // Checks a V/F group as a commit would, against the active group too
   bool vf_commit_ok(const std::array<uint8_t, kRatios>& codes, unsigned guard, unsigned vmax,
-                    unsigned ratio_min) const;
+                    unsigned ratio_min, unsigned headroom = 0) const;
 
   // ---------------------------------------------------------------------------
   // Handshake timeouts

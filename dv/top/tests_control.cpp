@@ -16,6 +16,8 @@
 #include "func_eval_model.h"
 #include "harness.h"
 #include "plants.h"
+#include "rail_ports.h"
+#include "ref_interval.h"
 #include "ref_control.h"
 #include "snap_model.h"
 
@@ -32,7 +34,7 @@ constexpr uint64_t kResultRead   = 1400;  // after the latest publication at 16 
 constexpr uint64_t kAverageRead  = 561;   // first cycle showing the new averages
 constexpr uint64_t kHeldRead     = 8;
 constexpr int      kDetail       = 8;
-constexpr unsigned kBootCode     = 120;
+constexpr unsigned kBootCode     = kBootRailVcode;
 
 constexpr uint32_t kCoreReqReset = MVP_CORE_REQ_RESET;
 constexpr uint32_t kStFloor      = MVP_ST_FLOOR_CONFLICT;
@@ -65,6 +67,7 @@ class Timeline {
 struct VfGroup {
   std::array<unsigned, kRatios> code{};
   unsigned guard = 4, vmax = 240, ratio_min = 8;
+  unsigned headroom = kCoreRailEn ? kHeadroomReset : 0;
   static VfGroup reset_values() {
     VfGroup group;
     for (int r = 0; r < kRatios; ++r) group.code[r] = 100 + 2 * r;
@@ -134,6 +137,9 @@ class ControlBench {
     period_history_ = Timeline{};
     window_         = Timeline{};
     leak_coef_      = Timeline{};
+    leak_l0_        = Timeline{};
+    leak_ref_       = Timeline{};
+    interval_temps_.clear();
     for (auto& history : core_req_) history = Timeline{};
     index_          = 0;
     last_short_     = 0;
@@ -213,7 +219,8 @@ class ControlBench {
       write(MVP_VF_SHADOW(i), word);
     }
     write(MVP_VF_CFG_SHADOW, MVP_FIELD_PUT(MVP_VF_CFG_GUARD, group.guard) | MVP_FIELD_PUT(MVP_VF_CFG_VMAX, group.vmax) |
-                                 MVP_FIELD_PUT(MVP_VF_CFG_RATIO_MIN, group.ratio_min));
+                                 MVP_FIELD_PUT(MVP_VF_CFG_RATIO_MIN, group.ratio_min) |
+                                 MVP_FIELD_PUT(MVP_VF_CFG_HEADROOM, group.headroom));
     write(MVP_COMMIT, MVP_COMMIT_VF_MASK);
 
     // A refused table leaves COMMIT.VF clear, and the active group stays
@@ -332,6 +339,20 @@ class ControlBench {
     rail_req_prev_  = hh.rail_req();
     rail_code_prev_ = hh.rail_vcode();
 
+    // Filtered temperatures of cycle 0, for the held temperature factors
+    if (kCoreRailEn && cycle >= 1 && (cycle - 1) % kInterval == 0) {
+      std::vector<unsigned> temps(n_, 0);
+      bool                  known = true;
+      for (int c = 0; c < n_; ++c) {
+        uint32_t mask  = 0;
+        uint32_t value = hh.telemetry().temp_status(c, cycle - 1, &mask);
+        temps[c]       = MVP_FIELD_GET(value, MVP_TEMP_STATUS_TEMP);
+        known          = known && (mask & MVP_TEMP_STATUS_TEMP_MASK);
+      }
+      if (known) interval_temps_[cycle - 1] = temps;
+      while (interval_temps_.size() > 64) interval_temps_.erase(interval_temps_.begin());
+    }
+
     // Interval starts; the index wraps on PERIOD_M1 of the last cycle
     if (cycle % kInterval == 0 && cycle != 0) {
       unsigned limit = period_m1_in(cycle - 1);
@@ -401,6 +422,8 @@ class ControlBench {
     if (addr == MVP_PERIOD) period_history_.set(t.cycle, t.data);
     if (addr == MVP_WINDOW_CFG) window_.set(t.cycle, t.data);
     if (addr == MVP_LEAK_COEF) leak_coef_.set(t.cycle, t.data);
+    if (addr == MVP_LEAK_L0) leak_l0_.set(t.cycle, t.data);
+    if (addr == MVP_LEAK_REF) leak_ref_.set(t.cycle, t.data);
     if (addr >= MVP_CORE_BASE) {
       uint32_t core = (addr - MVP_CORE_BASE) / MVP_CORE_STRIDE;
       if ((addr - MVP_CORE_BASE) % MVP_CORE_STRIDE == MVP_CORE_REQ && core < static_cast<uint32_t>(n_))
@@ -416,6 +439,7 @@ class ControlBench {
       vf_shadow_.guard     = MVP_FIELD_GET(t.data, MVP_VF_CFG_GUARD);
       vf_shadow_.vmax      = MVP_FIELD_GET(t.data, MVP_VF_CFG_VMAX);
       vf_shadow_.ratio_min = MVP_FIELD_GET(t.data, MVP_VF_CFG_RATIO_MIN);
+      vf_shadow_.headroom  = kCoreRailEn ? MVP_FIELD_GET(t.data, MVP_VF_CFG_HEADROOM) : 0;
     }
     if (addr == MVP_COMMIT && (t.data & MVP_COMMIT_LIMITS_MASK)) {
       limit_history_.push_back({t.cycle, LimitGroup::from_words(limit_shadow_)});
@@ -480,10 +504,40 @@ class ControlBench {
     p.in.guard     = p.group.guard;
     p.in.vmax      = p.group.vmax;
     p.in.ratio_min = p.group.ratio_min;
+    if (kCoreRailEn && !rail_inputs(p)) return;
     p.want         = control_period(model_, cap_, p.in, p.held, p.limits);
     report(p);
     p.checked = true;
     periods_.push_back(p);
+  }
+
+  // Per-core rails: the held temperature factors from the temperatures and
+  // leakage registers of cycle 0 of the held interval, V0 as the run
+  // samples it, and the rail floor of a sequencer without faults
+  bool rail_inputs(Period& p) {
+    p.in.core_rail  = true;
+    p.in.headroom   = p.group.headroom;
+    p.in.rail_floor = AllocModel::need(p.in, p.in.ratio_min) + p.in.headroom;
+    p.in.v0         = MVP_FIELD_GET(leak_ref_.at(p.boundary + 1, MVP_LEAK_REF_RESET), MVP_LEAK_REF_V0);
+    p.in.temp_factor.assign(n_, 0);
+    if (p.boundary == 0) return true;
+
+    uint64_t start = p.boundary - kInterval;
+    auto     temps = interval_temps_.find(start);
+    if (temps == interval_temps_.end()) {
+      mismatch("temperatures", "boundary %" PRIu64 ": filtered temperatures of cycle 0 of the held interval not "
+               "known, period left unchecked", p.boundary);
+      return false;
+    }
+    IntervalConfig config;
+    uint32_t       coef = leak_coef_.at(start, 0);
+    uint32_t       ref  = leak_ref_.at(start, MVP_LEAK_REF_RESET);
+    config.l0           = MVP_FIELD_GET(leak_l0_.at(start, MVP_LEAK_L0_RESET), MVP_LEAK_L0_L0);
+    config.coef_t       = static_cast<int16_t>(MVP_FIELD_GET(coef, MVP_LEAK_COEF_COEF_T));
+    config.t0           = MVP_FIELD_GET(ref, MVP_LEAK_REF_T0);
+    for (int c = 0; c < n_; ++c)
+      p.in.temp_factor[c] = interval_.exp2_scaled(config.l0, RefInterval::temp_exponent(temps->second[c], config));
+    return true;
   }
 
   void report(const Period& p) {
@@ -533,6 +587,7 @@ class ControlBench {
 
   int           n_;
   FuncEvalModel evaluator_;
+  RefInterval   interval_{n_, false, kCoreRailEn};
   AllocModel    model_;
   CapModel      cap_;
 
@@ -551,6 +606,9 @@ class ControlBench {
   Timeline                             period_history_;
   Timeline                             window_;
   Timeline                             leak_coef_;
+  Timeline                             leak_l0_;
+  Timeline                             leak_ref_;
+  std::map<uint64_t, std::vector<unsigned>> interval_temps_;  // TEMP_STATUS.TEMP in cycle 0, by cycle
   std::array<Timeline, 16>             core_req_;
   std::array<uint32_t, MVP_LIMIT_WORDS> limit_words_{};
   std::array<uint32_t, MVP_LIMIT_WORDS> limit_shadow_{};

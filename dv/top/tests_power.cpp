@@ -18,6 +18,7 @@
 #include "Vmvp_pcu.h"
 #include "harness.h"
 #include "plants.h"
+#include "rail_ports.h"
 #include "ref_interval.h"
 #include "ref_model.h"
 #include "snap_model.h"
@@ -37,7 +38,7 @@ constexpr uint64_t kQuietPhase    = 563;  // configuration writes land after the
 constexpr int      kEvents        = SnapInterval::kEvents;
 constexpr int      kDetailPerKind = 4;
 constexpr unsigned kBootRatio     = 8;
-constexpr unsigned kBootVcode     = 120;
+constexpr unsigned kBootVcode     = kBootRailVcode;
 constexpr uint64_t kBootTimeout   = 20000;
 constexpr uint32_t kPowerMax      = RefInterval::kPowerMax;
 constexpr unsigned kDwellReset    = MVP_FIELD_GET(MVP_THROTTLE_CFG_RESET, MVP_THROTTLE_CFG_DWELL);
@@ -67,6 +68,7 @@ int32_t signed16(uint32_t value) { return static_cast<int16_t>(static_cast<uint1
 struct OperatingPoint {
   unsigned              vcode = kBootVcode;
   std::vector<unsigned> ratio;
+  std::vector<unsigned> core_vcode;  // VREG_STATUS.ACK_CODE, per-core rails only
 };
 
 // ============================================================================
@@ -85,7 +87,8 @@ class PowerBench {
         options_(options),
         n_(harness.build().num_cores),
         current_en_(harness.build().current_limit_en),
-        model_(harness.build().num_cores, harness.build().current_limit_en) {
+        model_(harness.build().num_cores, harness.build().current_limit_en, kCoreRailEn),
+        core_codes_(harness.build().num_cores) {
     check_evaluator();
     reset_tracking();
     h.add_cycle_observer([this](Harness& hh, const PortCycle& ports) { on_cycle(hh, ports); });
@@ -152,6 +155,7 @@ class PowerBench {
     IntervalSample sample = sample_of(it->second);
     sample.vcode          = point.vcode;
     sample.ratio          = point.ratio;
+    sample.core_vcode     = point.core_vcode;
     return model_.estimate(sample, it->second.config_start);
   }
 
@@ -269,6 +273,7 @@ class PowerBench {
   std::vector<bool>     ratio_req_shown_;
   std::vector<bool>     ratio_both_prev_;
   std::vector<bool>     sum_known_;
+  CoreCodeTracker       core_codes_;
 
   // Intervals
   std::map<uint64_t, Pending> pending_intervals_;
@@ -342,6 +347,9 @@ class PowerBench {
     acked_.ratio.assign(n_, kBootRatio);
     rail_both_prev_ = false;
     ratio_both_prev_.assign(n_, false);
+    core_codes_.reset();
+    core_codes_.update(h);
+    acked_.core_vcode = core_codes_.acked();
     show_ports(h);
     sum_known_.assign(n_, true);
   }
@@ -404,6 +412,8 @@ class PowerBench {
       acked_.ratio.assign(n_, kBootRatio);
       rail_both_prev_ = false;
       ratio_both_prev_.assign(n_, false);
+      core_codes_.update(hh);
+      acked_.core_vcode = core_codes_.acked();
       show_ports(hh);
       return;
     }
@@ -424,6 +434,8 @@ class PowerBench {
       if (both && !ratio_both_prev_[c]) acked_.ratio[c] = ratio_shown_[c];
       ratio_both_prev_[c] = both;
     }
+    core_codes_.update(hh);
+    acked_.core_vcode = core_codes_.acked();
     show_ports(hh);
 
     if (k == kUpdateCycle + 1) predict(n);
@@ -483,6 +495,7 @@ class PowerBench {
     IntervalSample sample;
     sample.vcode = p.point.vcode;
     sample.ratio = p.point.ratio;
+    sample.core_vcode = p.point.core_vcode;
     sample.temp  = p.temp;
     if (p.record) {
       sample.complete = p.record->complete;
@@ -599,10 +612,11 @@ class PowerBench {
     if (p.checkable) {
       ++checked_;
       compared_ += 2;
-      if (pkg != e.pkg_power || current != e.current)
+      uint32_t current_want = current_en_ ? e.current : 0;
+      if (pkg != e.pkg_power || current != current_want)
         mismatch("package", "interval %" PRIu64 ": PKG_POWER 0x%05x PKG_CURRENT 0x%05x, model 0x%05x and "
                  "0x%05x (rail code %u, dynamic sum 0x%" PRIx64 ", leakage sum 0x%" PRIx64 ")",
-                 n, pkg, current, e.pkg_power, e.current, e.vcode, e.dyn_sum, e.leak_sum);
+                 n, pkg, current, e.pkg_power, current_want, e.vcode, e.dyn_sum, e.leak_sum);
     } else {
       ++unchecked_;
     }
@@ -644,34 +658,40 @@ class PowerBench {
   // ACT_SUM, DYN_POWER and LEAK_POWER of every core against the held set
   void check_held(uint64_t n) {
     ++held_boundaries_;
-    std::vector<std::array<uint32_t, 4>> got(n_);
+    std::vector<std::array<uint32_t, 5>> got(n_);
     for (int c = 0; c < n_; ++c) {
       got[c][0] = read(MVP_CORE_REG(c, MVP_ACT_SUM_LO));
       got[c][1] = read(MVP_CORE_REG(c, MVP_ACT_SUM_HI));
       got[c][2] = read(MVP_CORE_REG(c, MVP_DYN_POWER));
       got[c][3] = read(MVP_CORE_REG(c, MVP_LEAK_POWER));
+      got[c][4] = kCoreRailEn ? read(MVP_CORE_REG(c, MVP_CORE_CURRENT)) : 0;
     }
     uint64_t observed_sum = 0;
     for (int c = 0; c < n_; ++c) {
       const CoreEstimate& core = held_estimate_->cores[c];
       bool matched = got[c][0] == static_cast<uint32_t>(core.act_sum) &&
                      got[c][1] == static_cast<uint32_t>(core.act_sum >> 32) && got[c][2] == core.dyn &&
-                     got[c][3] == core.leak;
-      compared_ += 4;
-      held_compared_ += 4;
-      observed_sum += static_cast<uint64_t>(got[c][2]) + got[c][3];
+                     got[c][3] == core.leak && got[c][4] == core.current;
+      compared_ += kCoreRailEn ? 5 : 4;
+      held_compared_ += kCoreRailEn ? 5 : 4;
+      observed_sum += kCoreRailEn ? got[c][4] : static_cast<uint64_t>(got[c][2]) + got[c][3];
       if (!matched) {
         mismatch("held set", "boundary of interval %" PRIu64 ", core %d: ACT_SUM 0x%x_%08x DYN_POWER 0x%05x "
-                 "LEAK_POWER 0x%05x, model 0x%x_%08x 0x%05x 0x%05x (%s, ratio %u, exponent %" PRId64 ")",
-                 n, c, got[c][1], got[c][0], got[c][2], got[c][3], static_cast<unsigned>(core.act_sum >> 32),
-                 static_cast<uint32_t>(core.act_sum), core.dyn, core.leak,
-                 core.stale ? "stale" : "complete", core.ratio, core.exponent);
+                 "LEAK_POWER 0x%05x CURRENT 0x%05x, model 0x%x_%08x 0x%05x 0x%05x 0x%05x (%s, ratio %u, code %u, "
+                 "exponent %" PRId64 ")",
+                 n, c, got[c][1], got[c][0], got[c][2], got[c][3], got[c][4], static_cast<unsigned>(core.act_sum >> 32),
+                 static_cast<uint32_t>(core.act_sum), core.dyn, core.leak, core.current,
+                 core.stale ? "stale" : "complete", core.ratio, core.vcode, core.exponent);
       }
     }
+
+    // The package result the per-core registers add up to
     ++compared_;
-    if (RefInterval::sat20(observed_sum) != model_.held().pkg_power)
-      mismatch("held sum", "boundary of interval %" PRIu64 ": held DYN_POWER and LEAK_POWER sum to 0x%05x, "
-               "PKG_POWER of the interval 0x%05x", n, RefInterval::sat20(observed_sum), model_.held().pkg_power);
+    uint32_t package = kCoreRailEn ? model_.held().current : model_.held().pkg_power;
+    if (RefInterval::sat20(observed_sum) != package)
+      mismatch("held sum", "boundary of interval %" PRIu64 ": held per-core %s sum to 0x%05x, %s of the interval 0x%05x",
+               n, kCoreRailEn ? "CURRENT" : "DYN_POWER and LEAK_POWER", RefInterval::sat20(observed_sum),
+               kCoreRailEn ? "PKG_CURRENT" : "PKG_POWER", package);
   }
 };
 
@@ -1977,3 +1997,96 @@ MVP_TEST(power_reset_first_intervals) {
 }
 
 }  // namespace
+
+#if MVP_CORE_RAIL_EN
+// ============================================================================
+// Per-core rails: every result with the cores at different core codes
+// ============================================================================
+// Software targets spread the cores over the ratio range, so each core runs
+// at its own code. Every interval result, the per-core currents of the held
+// set and the energy counter are checked against the model, and the energy
+// counter against the sum of the model's package power estimates.
+MVP_TEST(power_core_codes_exact) {
+  PowerBench b(h, {});
+  if (!b.ready()) return;
+  Plants&   p = h.plants();
+  const int n = b.cores();
+  h.set_watchdog(3'000'000);
+  force_temps(h, 40.0, 95.0);
+
+  // Energy against the sum of the model's estimates, read when each
+  // interval closes
+  struct EnergyCheck {
+    uint64_t model_sum  = 0;
+    bool     all_known  = true;
+    uint64_t compared   = 0;
+    uint64_t mismatched = 0;
+  };
+  auto energy = std::make_shared<EnergyCheck>();
+  std::set<unsigned> codes_seen;
+  std::set<size_t>   spreads_seen;
+  b.on_close = [&b, energy, &codes_seen, &spreads_seen](uint64_t interval, uint32_t, uint32_t) {
+    auto view = b.view(interval);
+    if (!view || !view->checkable) {
+      energy->all_known = false;
+      return;
+    }
+    energy->model_sum += view->estimate.pkg_power;
+    std::set<unsigned> codes(view->point.core_vcode.begin(), view->point.core_vcode.end());
+    codes_seen.insert(codes.begin(), codes.end());
+    spreads_seen.insert(codes.size());
+    if (!energy->all_known) return;
+    uint64_t low  = b.h.read(MVP_ENERGY_LO).data;
+    uint64_t high = b.h.read(MVP_ENERGY_HI).data;
+    ++energy->compared;
+    if ((high << 32 | low) != energy->model_sum) {
+      if (++energy->mismatched <= 4)
+        b.h.fail("interval %" PRIu64 ": ENERGY 0x%016" PRIx64 ", sum of the model's PKG_POWER 0x%016" PRIx64,
+                 interval, high << 32 | low, energy->model_sum);
+    }
+  };
+
+  if (!wait_boot(b)) return;
+  b.to_quiet();
+  b.write(MVP_PERIOD, 0);
+  b.write(MVP_LEAK_COEF, leak_coef(0x0A00, 0x0300));
+  b.write(MVP_LEAK_L0, 0x00280);
+  b.write(MVP_WINDOW_CFG, window_cfg(3, 6, 0x0140));
+  b.commit_limits(open_limits());
+  b.commit_weights(random_weights(h, 0x100, 0xFFF));
+
+  // Ratios spread over the range, then shuffled twice
+  std::vector<unsigned> ratios(n);
+  for (int c = 0; c < n; ++c) ratios[c] = 8 + static_cast<unsigned>(c * 55 / std::max(1, n - 1));
+  for (int round = 0; round < 3; ++round) {
+    for (int c = 0; c < n; ++c) b.write(MVP_CORE_REG(c, MVP_CORE_REQ), core_request(ratios[c]));
+    for (int step = 0; step < 5; ++step) {
+      for (auto& core : p.cores) core.activity = p.uniform_real(0.05, 1.0);
+      b.run(3);
+    }
+    std::shuffle(ratios.begin(), ratios.end(), h.rng());
+  }
+
+  // Leakage reference moved in mid-interval, with one core stale
+  b.run(0);
+  while (b.phase() < 250) b.step();
+  b.write(MVP_LEAK_REF, leak_ref(0x50, 0x90));
+  set_snap_mode(h, n - 1, SnapMode::kSilent);
+  b.run(4);
+  set_snap_mode(h, n - 1, SnapMode::kPrompt);
+  b.run(4);
+
+  std::string codes;
+  for (unsigned code : codes_seen) codes += " " + std::to_string(code);
+  h.info("core codes acknowledged in checked intervals:%s; largest number of distinct codes in one interval %zu; "
+         "ENERGY compared with the sum of the model's estimates in %" PRIu64 " intervals",
+         codes.c_str(), spreads_seen.empty() ? size_t{0} : *spreads_seen.rbegin(), energy->compared);
+  size_t wanted = static_cast<size_t>(std::min(n, 4));
+  if (spreads_seen.empty() || *spreads_seen.rbegin() < wanted)
+    h.fail("no checked interval had %zu or more distinct core codes, so the per-core factors were not exercised",
+           wanted);
+  if (energy->compared < 30) h.fail("ENERGY compared with the model's sum in %" PRIu64 " intervals, 30 needed",
+                                    energy->compared);
+  b.finish("core codes", 40);
+}
+#endif

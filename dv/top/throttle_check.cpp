@@ -13,6 +13,7 @@
 #include <vector>
 
 #include "harness.h"
+#include "rail_ports.h"
 #include "ref_control.h"
 #include "ref_interval.h"
 #include "ref_model.h"
@@ -163,7 +164,8 @@ class PackageModel {
       : h(harness),
         n(harness.build().num_cores),
         current_en(harness.build().current_limit_en),
-        interval(harness.build().num_cores, harness.build().current_limit_en),
+        interval(harness.build().num_cores, harness.build().current_limit_en, kCoreRailEn),
+        core_codes(harness.build().num_cores),
         alloc([this](uint16_t arg) { return interval.evaluator().eval(FuncEvalModel::kExp2, arg); },
               [this](uint16_t arg) { return interval.evaluator().eval(FuncEvalModel::kRecip, arg); }) {}
 
@@ -182,10 +184,12 @@ class PackageModel {
     pending_groups = 0;
     core_weight.assign(n, MVP_FIELD_GET(MVP_CORE_REQ_RESET, MVP_CORE_REQ_WEIGHT));
 
-    ack_vcode = RefModel::kBootVcode;
+    ack_vcode = kBootRailVcode;
     ack_ratio.assign(n, RefModel::kBootRatio);
     rail_both = false;
     ratio_both.assign(n, false);
+    core_codes.reset();
+    core_codes.update(h);
     show_ports();
 
     intervals.clear();
@@ -229,6 +233,7 @@ class PackageModel {
       if (core_both && !ratio_both[c]) ack_ratio[c] = ratio_shown[c];
       ratio_both[c] = core_both;
     }
+    core_codes.update(h);
     show_ports();
   }
 
@@ -239,7 +244,7 @@ class PackageModel {
       if (pending_groups & MVP_COMMIT_WEIGHTS_MASK) weight_active = weight_shadow;
       if (pending_groups & MVP_COMMIT_LIMITS_MASK) limit_active = limit_shadow;
       pending_groups = 0;
-      interval.boundary();
+      interval.boundary(rail_floor());
       held_known          = last_known;
       held_averages_known = averages_known;
       held_max_temp       = 0;
@@ -248,8 +253,9 @@ class PackageModel {
     }
 
     Pending& next     = intervals[now / kInterval];
-    next.sample.vcode = ack_vcode;
-    next.sample.ratio = ack_ratio;
+    next.sample.vcode      = ack_vcode;
+    next.sample.ratio      = ack_ratio;
+    next.sample.core_vcode = core_codes.acked();
     next.sample.temp.assign(n, 0);
     for (int c = 0; c < n; ++c) {
       uint32_t known = 0;
@@ -368,6 +374,12 @@ class PackageModel {
     }
   }
 
+  // Rail floor of a sequencer without faults, from the active group
+  unsigned rail_floor() const {
+    const RefModel& m = h.model();
+    return m.table_code(m.ratio_min()) + m.guard() + m.headroom();
+  }
+
   // Interval settings as they are now
   IntervalConfig config() const {
     const RefModel& m      = h.model();
@@ -401,11 +413,17 @@ class PackageModel {
     in.held_vcode  = held.vcode;
     in.power_scale = MVP_FIELD_GET(m.plain_reg(MVP_WINDOW_CFG), MVP_WINDOW_CFG_POWER_SCALE);
     in.coef_v      = signed16(MVP_FIELD_GET(m.plain_reg(MVP_LEAK_COEF), MVP_LEAK_COEF_COEF_V));
+    in.v0          = MVP_FIELD_GET(m.plain_reg(MVP_LEAK_REF), MVP_LEAK_REF_V0);
+    in.core_rail   = kCoreRailEn;
+    for (int c = 0; c < n; ++c) in.temp_factor[c] = held.cores[c].temp_factor;
 
+    // The rail floor is the one held at the boundary, under the active group
     for (int r = 0; r < AllocInputs::kRatios; ++r) in.code[r] = m.table_code(static_cast<unsigned>(r));
     in.guard       = m.guard();
     in.vmax        = m.vmax();
     in.ratio_min   = m.ratio_min();
+    in.headroom    = m.headroom();
+    in.rail_floor  = held.rail_floor;
     uint32_t value = alloc.min_feasible(in);
     if (!m.vf_pending()) return value;
 
@@ -413,6 +431,7 @@ class PackageModel {
     in.guard     = m.shadow_guard();
     in.vmax      = m.shadow_vmax();
     in.ratio_min = m.shadow_ratio_min();
+    in.headroom  = m.shadow_headroom();
     if (alloc.min_feasible(in) != value) return std::nullopt;
     return value;
   }
@@ -420,8 +439,9 @@ class PackageModel {
   Harness&    h;
   int         n;
   bool        current_en;
-  RefInterval interval;
-  AllocModel  alloc;
+  RefInterval     interval;
+  CoreCodeTracker core_codes;
+  AllocModel      alloc;
   CapModel    cap;
   bool        cap_known = true;
 
@@ -434,10 +454,10 @@ class PackageModel {
   std::vector<unsigned>                 core_weight;
 
   // Acknowledged operating point and the handshake ports of the last cycle
-  unsigned              ack_vcode = RefModel::kBootVcode;
+  unsigned              ack_vcode = kBootRailVcode;
   std::vector<unsigned> ack_ratio;
   bool                  rail_req_shown  = false;
-  unsigned              rail_code_shown = RefModel::kBootVcode;
+  unsigned              rail_code_shown = kBootRailVcode;
   bool                  rail_both       = false;
   std::vector<bool>     ratio_req_shown;
   std::vector<unsigned> ratio_shown;

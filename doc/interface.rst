@@ -761,13 +761,14 @@ Interval Path
 The interval path runs once per interval. It collects an activity snapshot
 from every core, estimates each core's dynamic power and leakage, forms the
 package power and current, and updates the window averages, the energy
-counter and the peak-current throttle. Its fixed points are listed below, in
-cycles of the interval.
+counter and the peak-current throttle. With ``CORE_RAIL_EN`` it also forms
+each core's current and temperature factor. Its fixed points are listed
+below, in cycles of the interval.
 
 ======= ==================================================================
 Cycle   Event
 ======= ==================================================================
-0       Rail code, ratios and filtered temperatures are sampled
+0       Rail code, core codes, ratios and filtered temperatures are sampled
 1       ``snap_req_o`` is high on every core
 20      The drain starts
 520     Drain deadline: every snapshot not complete is stale
@@ -777,16 +778,19 @@ Cycle   Event
 Every interval result uses the acknowledged rail code ``v``
 (RAIL_STATUS.ACK_CODE), each core's acknowledged ratio ``r``
 (DVFS_STATUS.ACK_RATIO), each core's filtered temperature ``T``
-(TEMP_STATUS.TEMP) as they are in cycle 0. An acknowledge first seen high in
-cycle 574 of the interval before or earlier therefore counts for the
-interval, and one first seen high in cycle 0 or later counts from the next
-interval, with no exception around the resynchronization. LEAK_L0, LEAK_COEF, LEAK_REF and
-WINDOW_CFG are also used as they are in cycle 0, and so are the snapshot
-fields of TELEM_CFG (FIRST_BEAT_TIMEOUT and STALL_LIMIT), which then hold for
-the whole interval. A write to TELEM_CFG in cycle 0 or later therefore changes
-the snapshot rules from the next interval on. In the formulas below ``>>`` is a shift that rounds toward minus
-infinity, products and sums are exact, and ``sat20(x)`` is the smaller of x and
-2^20 - 1.
+(TEMP_STATUS.TEMP) and, with ``CORE_RAIL_EN``, each core's acknowledged core
+code ``v_k`` (VREG_STATUS.ACK_CODE) as they are in cycle 0. An acknowledge
+first seen high in cycle 574 of the interval before or earlier therefore
+counts for the interval, and one first seen high in cycle 0 or later counts
+from the next interval, with no exception around the resynchronization.
+LEAK_L0, LEAK_COEF, LEAK_REF and WINDOW_CFG are also used as they are in
+cycle 0, and so are the snapshot fields of TELEM_CFG (FIRST_BEAT_TIMEOUT and
+STALL_LIMIT), which then hold for the whole interval. A write to TELEM_CFG in
+cycle 0 or later therefore changes the snapshot rules from the next interval
+on. In the formulas below ``>>`` is a shift that rounds toward minus
+infinity, products and sums are exact, ``sat20(x)`` is the smaller of x and
+2^20 - 1, and a core's code ``v_k`` stands for the rail code ``v`` in every
+build without ``CORE_RAIL_EN``.
 
 Snapshots
 ---------
@@ -878,14 +882,17 @@ weights. A count of 0xFFFF is an ordinary value. A stale core keeps its last
 complete activity sum, which is zero after reset. The dynamic power of every
 core is formed from its activity sum each interval:
 
-#. ``Q = v x v`` and ``QS = min(65535, (POWER_SCALE x (Q >> 4)) >> 8)``, where
-   POWER_SCALE (WINDOW_CFG) has 8 fraction bits,
+#. ``Q = v_k x v_k`` and ``QS = min(65535, (POWER_SCALE x (Q >> 4)) >> 8)``,
+   where POWER_SCALE (WINDOW_CFG) has 8 fraction bits,
 #. ``F = min(4095, (QS x r) >> 6)`` per core,
 #. ``k = max(0, L - 16)``, where L is the bit length of S (zero for S = 0),
    and ``S16 = S >> k``,
 #. ``P_DYN = sat20(((S16 x F) << k) >> 16)`` in the power format.
 
-The dynamic power of every core is final by cycle 542.
+Without ``CORE_RAIL_EN``, Q and QS are formed once from the rail code and
+shared by every core. With it they are formed per core from the core's own
+code, so cores at the same code get the same QS as a shared rail at that
+code. The dynamic power of every core is final by cycle 542.
 
 Thermal input
 -------------
@@ -919,11 +926,11 @@ the same cycle.
 Leakage and package current
 ---------------------------
 
-Each core's leakage is ``L0 x 2^(a(T - T0) + b(v - V0))``. The exponent is
+Each core's leakage is ``L0 x 2^(a(T - T0) + b(v_k - V0))``. The exponent is
 formed in fixed point and the evaluator supplies 2 to the power of its
 fraction:
 
-#. ``DT = T - T0 x 16`` and ``DV = v - V0``, both signed,
+#. ``DT = T - T0 x 16`` and ``DV = v_k - V0``, both signed,
 #. ``X = (COEF_T x DT + (COEF_V x DV) x 16) >> 4``, signed with 16 fraction
    bits,
 #. ``N = X >> 16`` and ``M = X - N x 65536``,
@@ -931,15 +938,55 @@ fraction:
 #. ``P_LEAK = sat20((L0 x E x 2^N) >> 16)``.
 
 A large exponent therefore saturates the leakage at 2^20 - 1, and a very
-negative one gives zero. The package power is
-``P_PKG = sat20(sum of P_DYN + sum of P_LEAK)`` over the cores. The package
-power and current are final by cycle 558.
+negative one gives zero. The reciprocal of a code ``c`` is formed the same
+way wherever it is used. With ``c = 0`` there is none. Otherwise, with ``e``
+the position of the highest one bit of c and
+``m = ((c x 65536) >> e) - 65536``, the evaluator gives
+``R = 1 / (1 + m / 65536)`` (17 bits, 1.16 format), and a power P becomes the
+current ``sat20((P x R x 200) >> (16 + e))``, which is 2^20 - 1 for ``c = 0``.
 
-The package current is ``P_PKG / V``. With ``v = 0`` it is 2^20 - 1. Otherwise,
-with ``e`` the position of the highest one bit of v and
-``m = (v x 65536 >> e) - 65536``, the evaluator gives ``R = 1 / (1 + m / 65536)``
-(17 bits, 1.16 format) and ``I = sat20((P_PKG x R x 200) >> (16 + e))``. The
-current exists only with ``CURRENT_LIMIT_EN``.
+Without ``CORE_RAIL_EN`` the package power is
+``P_PKG = sat20(sum of P_DYN + sum of P_LEAK)`` over the cores, and the
+package current I is P_PKG turned into a current at the rail code v. The
+current exists only with ``CURRENT_LIMIT_EN``. The package power and current
+are final by cycle 558.
+
+With ``CORE_RAIL_EN`` every core draws its own current from the rail, and
+the package power is taken at the rail, so it includes the dissipation of
+the core regulators. These results are formed in every build with the
+option, whatever ``CURRENT_LIMIT_EN`` is:
+
+#. ``P_CORE = sat20(P_DYN + P_LEAK)`` per core,
+#. ``I_k`` = P_CORE turned into a current at the core's code v_k, per core,
+#. ``I = sat20(sum of I_k)`` over the cores, the package current,
+#. ``W = (4096 x v) / 25`` rounded down, the rail voltage in volts with 15
+   fraction bits (at most 41,779),
+#. ``P_PKG = sat20((I x W) >> 15)``, the package power.
+
+Each core's temperature factor is the leakage at ``V0``,
+``THETA = L0 x 2^(a(T - T0))``, formed as P_LEAK with ``COEF_V`` taken as
+zero:
+
+#. ``X' = (COEF_T x DT) >> 4``, ``N' = X' >> 16`` and ``M' = X' - N' x 65536``,
+#. ``E' = 2^(M' / 65536)`` from the evaluator,
+#. ``THETA = sat20((L0 x E' x 2^N') >> 16)``.
+
+The results of the option take effect as listed below. Every one is
+final from the cycle given to cycle 0 of the next interval, when it starts
+to change, and the held set takes it in the boundary cycle.
+
+==================== ================ =============================================
+Result               Final by cycle   Register or reader
+==================== ================ =============================================
+F (per core)         27N + 3          Internal
+P_LEAK, THETA, R     6N + 16          LEAK_POWER and the held set
+I_k                  551              CURRENT through the held set
+I, P_PKG             557              PKG_CURRENT, PKG_POWER, window monitor
+==================== ================ =============================================
+
+The evaluator takes 3N requests of the leakage unit per interval, one 1/x
+and two 2^x per core, at most one in any two cycles, from cycle 6 on. The
+allocator's requests fill the other cycles.
 
 Window monitor
 --------------
@@ -972,13 +1019,16 @@ Held set
 
 In every control-period boundary cycle the interval results of the interval
 that has just ended are copied into a held set: each core's activity sum,
-dynamic power, leakage, stale flag and ratio, the package power and current,
-both averages, and the rail code of that interval, together with MAX_TEMP of
-the boundary cycle. The control path reads only the held set. The per-core
-registers ACT_SUM_LO, ACT_SUM_HI, DYN_POWER and LEAK_POWER read the held set,
-so with ``PERIOD_M1 = 0`` they show the results of every interval. The
-boundary in the first cycle after reset copies the reset values of the
-interval results, so these registers read zero until the next boundary.
+dynamic power, leakage, current, temperature factor, stale flag and ratio,
+the package power and current, both averages, and the rail code of that
+interval, together with MAX_TEMP and the sequencer's rail floor of the
+boundary cycle. The control path reads only the held set. Each core's
+current and temperature factor are held as zero without ``CORE_RAIL_EN``.
+The per-core registers ACT_SUM_LO, ACT_SUM_HI, DYN_POWER, LEAK_POWER and
+CURRENT read the held set, so with ``PERIOD_M1 = 0`` they show the results of
+every interval. The boundary in the first cycle after reset copies the reset
+values of the interval results, so these registers read zero until the next
+boundary.
 
 Control Path
 ============
@@ -1000,7 +1050,9 @@ copied, and reads only the held set and the values it samples in that cycle.
 It first computes the minimum feasible budget and hands it to the capping
 controller, which answers with the package budget B. It then searches for the
 rail code of the period, splits B across the cores at that code and publishes
-one target ratio per core. Every quantity below is an integer. Division is
+one target ratio per core. With ``CORE_RAIL_EN`` the allocator works in
+current, as given in *Allocation with per-core rails*. Every quantity below
+is an integer. Division is
 floor division, ``>>`` and ``>>>`` are floor shifts as in *Dynamic power*, and
 sat20(x) = min(x, 2^20 - 1). Sums are exact and are not saturated unless
 sat20 is written.
@@ -1168,6 +1220,175 @@ STATUS.FLOOR_CONFLICT Set, with its interrupt   When the target set of a run
                                                 with a floor conflict is
                                                 published
 ===================== ========================= ==============================
+
+Allocation with per-core rails
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+With ``CORE_RAIL_EN`` every core runs at its own core code, and the shared
+rail sits HEADROOM codes above the highest of them. The allocator then works
+in current. Each core is costed at the voltage of its own ratio, the budget is
+turned into a current budget at the rail code c under test, and the search
+picks the rail code. The steps and their order are those of release 1.0 given
+above, with the changes in this section. Without ``CORE_RAIL_EN`` the
+allocator is exactly as given above.
+
+A run samples the values below in its first cycle, in addition to REQ_i,
+FLOOR_i, w_i, CODE[r], GUARD, VMAX, RATIO_MIN and POWER_SCALE. It reads
+neither the held leakage L_i nor the held rail code v_h.
+
+=================================== ==========================================
+Symbol                              Source
+=================================== ==========================================
+S_i                                 Held activity sum of core i
+Theta_i                             Held temperature factor of core i (power
+                                    format, L0 x 2^(a(T_i - T0)))
+c_fl                                Held rail floor
+HEADROOM                            Active V/F group
+b                                   LEAK_COEF.COEF_V, signed, 16 fraction
+                                    bits (H table only)
+V0                                  LEAK_REF.V0 (H table only)
+=================================== ==========================================
+
+Codes and limits
+''''''''''''''''
+
+The table enters through V(r) = CODE[r] + GUARD (9 bits), the core code of
+ratio r, and n(r) = V(r) + HEADROOM (10 bits), the rail code it needs. cnt(x)
+is the number of ratios r in 0 to 63 with n(r) at or below x, R(x) = cnt(x) -
+1 is the highest ratio legal at rail code x, and rho(x) = cnt(x - 1) is the
+lowest ratio with n(r) at or above x. The V/F group is one that the commit
+check accepts, so n(RATIO_MIN) is at most VMAX.
+
+==================== ==========================================================
+Quantity             Definition
+==================== ==========================================================
+RMAX                 R(VMAX)
+c_lo                 max(c_fl, n(RATIO_MIN)), the lowest rail code of the run
+q_i                  min(max(REQ_i, RATIO_MIN), RMAX), the clamped request
+f_i                  min(max(FLOOR_i, RATIO_MIN), q_i), the clamped floor
+==================== ==========================================================
+
+Leakage current table
+'''''''''''''''''''''
+
+H(r) is the leakage current per watt of temperature factor at V(r), with 12
+fraction bits, so that core i leaks Theta_i x H(r) / 2^12 amperes in the
+current format. Each entry r from 0 to 63 is formed from two evaluator calls:
+
+#. x = b x (V(r) - V0), signed with 16 fraction bits,
+#. s = x >>> 16 and f = x mod 2^16,
+#. E = evaluator 2^x at argument f (17 bits, 1.16),
+#. e = floor(log2 V(r)), with e = 0 for V(r) = 0, and m = ((V(r) << 16) >> e)
+   mod 2^16,
+#. Q = evaluator 1/x at argument m (17 bits, 1.16),
+#. h(r) = min(65535, floor(E x Q x 200 x 2^s / 2^(20 + e))), exact for any
+   s of either sign.
+
+The table is then made non-decreasing by a running maximum, H(0) = h(0) and
+H(r) = max(H(r - 1), h(r)), so cost rises with ratio for every b.
+
+The table is kept between runs. A run builds it, from the values it sampled
+in its first cycle, when no build has completed since reset, or when
+``table_changed_i`` was high in some cycle from the start cycle of the last
+run whose build completed (that cycle included) to the cycle before the run's
+own start cycle. A run abandoned during its build leaves the table to be
+built by the next run. At the top level ``table_changed_i`` is high in the
+cycle a V/F group is adopted and in the cycle of an accepted write to
+LEAK_L0, LEAK_COEF or LEAK_REF.
+
+Cost
+''''
+
+The cost I(r, i) of core i at ratio r is its current in the current format
+(8 fraction bits, amperes). It does not depend on the rail code. With POWER_SCALE
+taken as an integer with 8 fraction bits:
+
+#. k_i = max(0, L(S_i) - 16) and S16_i = S_i >> k_i, where L is the bit
+   length (zero for zero), as for the estimator,
+#. j_i = max(0, L(Theta_i) - 16) and T16_i = Theta_i >> j_i,
+#. Gd(r) = min(65535, (POWER_SCALE x V(r) x r) >> 8),
+#. Id = floor(S16_i x Gd(r) x 25 x 2^k_i / 2^23), the dynamic current,
+#. Il = floor(T16_i x H(r) x 2^j_i / 2^12), the leakage current,
+#. I(r, i) = min(2^20 - 1, Id + Il) for r of 1 or more, and I(0, i) = 0.
+
+Id is the estimator's dynamic power at core code V(r) divided by the core
+voltage, V(r) x 5 mV. I(r, i) does not decrease as r rises. A core at ratio 0
+is costed at zero, as in release 1.0, and the sequencer runs it at RATIO_MIN.
+
+Current budget
+''''''''''''''
+
+At rail code c the package budget B becomes the current budget
+
+   Bc(c) = floor(B x 200 x (Qc - 1) / 2^(16 + e_c)),
+
+where e_c = floor(log2 c) (0 for c = 0), m_c = ((c << 16) >> e_c) mod 2^16
+and Qc is the evaluator 1/x at argument m_c. Qc is faithful, so
+c x Bc(c) <= 200 x B. A sum of currents J fits the budget at code c when
+c x J <= 200 x B, which is the test in watts, exact in integers.
+
+Minimum feasible budget and floors
+''''''''''''''''''''''''''''''''''
+
+The minimum feasible budget is every core at RATIO_MIN at the lowest rail
+code of the run, rounded up to the power format:
+
+   MF = min(2^20 - 1, ceil(c_lo x sum_i I(RATIO_MIN, i) / 200)).
+
+The floors are tested once per run at c_f = max(c_lo, n(max_i f_i)). They
+hold when c_f x sum_i I(f_i, i) <= 200 x B, and base_i = f_i. Otherwise there
+is a floor conflict and base_i = RATIO_MIN.
+
+Allocation at a rail code
+'''''''''''''''''''''''''
+
+An allocation at rail code c with caps u_i follows the six steps of
+*Allocation at a code* with I(r, i) in place of P(c, r, i), and with no
+leakage term, since leakage is part of each cost. The dynamic budget of step 2
+becomes
+
+   A1 = min(2^21 - 1, max(0, Bc(c) - sum_i K_i)),
+
+and the allocation fits when c x sum_i K_i <= 200 x B. The shares, caps,
+freed budget A2 and fit are then as in release 1.0, in current.
+
+Rail code search
+''''''''''''''''
+
+The search runs over ratios, so that every code it tries is one of the
+distinct values n(r). A trial at ratio t is the allocation at rail code
+c = n(t) with the caps u_i = q_i. It answers yes when the allocation fits and
+at least one r_i is at or above rho(n(t)).
+
+#. lo = R(c_lo), hi = RMAX, and lo_0 = lo.
+#. While lo < hi: mid = lo + ((hi - lo + 1) >> 1). If the trial at mid
+   answers yes, lo = mid, otherwise hi = mid - 1.
+#. The rail code of the run is c* = c_lo when lo = lo_0, and n(lo)
+   otherwise.
+
+Ratio lo_0 is never tried, and a search takes at most six trials. The rail
+code c* is then allocated with the caps u_i = min(q_i, R(c*)).
+
+Final check and granted sum
+'''''''''''''''''''''''''''
+
+Let J = sum_i I(r_i, i). When c* x J > 200 x B, the excess in current is
+X = J - Bc(c*), and cores are stepped down from core N-1 towards core 0
+exactly as in *Final check*, with a = I(r_j, j) and I in place of P. Because
+a core at ratio 0 costs nothing, J then ends at or below Bc(c*). The granted
+sum is
+
+   G = min(2^20 - 1, ceil(c* x J / 200)),
+
+with J after the check, and it is never above B.
+
+Results with per-core rails
+'''''''''''''''''''''''''''
+
+MIN_FEASIBLE shows MF and GRANTED_SUM shows G, both in the power format, and
+ALLOC_STATUS.RATIO and STATUS.FLOOR_CONFLICT are as in release 1.0. The rail
+code c* is not a register. The sequencer derives the rail from the published
+targets.
 
 Timing
 ~~~~~~

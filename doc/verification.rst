@@ -69,9 +69,15 @@ runs these plant models, which keep running through reset:
   number of cycles that loses a request,
 * a clock generator per core with acknowledge latency, never and late modes,
   and the same reset of its own,
+* with per-core rails, a core regulator per core fed from the rail, with its
+  own slew, acknowledge latency and dropout, the same never, late and reset
+  modes, and an output at the lower of its code and the real rail less the
+  dropout (2 to 5 codes at random),
 * core power from activity, voltage and frequency, and a thermal RC per core,
+  at the core regulator's output with per-core rails and at the rail without,
 * the rail's second-order droop response to current steps, which drives every
-  core's 63-bit sensor code, with bubbles, all-ones and all-zeros injected,
+  core's 63-bit sensor code, with bubbles, all-ones and all-zeros injected.
+  With per-core rails each sensor sees its core's own voltage and tracks it,
 * a snapshot wrapper per core that latches its counts at the request, keeps
   one waiting snapshot, and can be prompt, slow by a set delay, silent,
   stalled, saturated, reset on its own after a set beat, late in every
@@ -89,9 +95,35 @@ Register offsets, masks and reset values come from the C header
   dwell rules of the interface datasheet and compares ``throttle_o`` in
   every cycle, and LEVEL, CAUSE and STRETCH at every THROTTLE_STATUS read.
   It records the latency of every trip.
-* The invariant checker compares each core's real ratio with the real rail
-  code of the plants every cycle, against the bare table code and against
-  the table code plus the guard band (from BOOT_DONE).
+* The invariant checker compares each core's real ratio with its real
+  voltage code every cycle, against the bare table code and against the
+  table code plus the guard band (from BOOT_DONE). The real ratio is the
+  higher of the clock generator's present, latched and requested ratio, and
+  the real voltage the lower of the regulator's present, latched and
+  requested code, of the core regulator with per-core rails and of the rail
+  without. With per-core rails it also checks the headroom part in every
+  cycle: each core's highest core code (present, latched or requested) plus
+  HEADROOM at or below the lowest real rail code. Until the switch of an
+  adoption is seen either V/F group may hold, and in the resynchronization
+  the lower of the tables and of the HEADROOM values before and after the
+  reset apply. Each test prints the core-cycles checked for each part, and
+  ``test-top-*`` sums them over the shards.
+* With per-core rails a port view runs from BOOT_DONE. It takes the
+  acknowledged rail code, core codes and ratios from the handshake ports and
+  checks both parts on them with the codes requested in each cycle. It
+  fails a core code rise issued while a lower rail request is outstanding or
+  above the acknowledged rail less HEADROOM, and a ratio rise issued while a
+  lower core code request is outstanding or above the acknowledged core
+  code.
+* The handshake checker holds every request's code until its acknowledge,
+  fails a withdrawn request and a request raised while its acknowledge is
+  high, on the rail, every clock and, with per-core rails, every core
+  regulator. It follows the resynchronization at the ports, two handshakes
+  per step: the rail at 240, with per-core rails every core code at 232,
+  every ratio at 8, with per-core rails every core code at 120, then the
+  rail at the boot code (128 with per-core rails, 120 without). Without
+  per-core rails it fails any cycle with ``core_vreq_o`` or ``core_vcode_o``
+  not zero.
 * The telemetry model predicts ``snap_req_o`` and ``snap_ready_o`` of every core
   every cycle, the drained and discarded beats, the stall counts and each
   core's stale flag, and the thermal filter, trips, shutdown and thermal
@@ -189,14 +221,20 @@ Builds
 Every top-level test runs in each of the four builds below. The mixed builds
 take each option without the other, each at a core count of its own.
 
-==================== ============= ==================== ================
-Target               ``NUM_CORES`` ``CURRENT_LIMIT_EN`` ``RESIDENCY_EN``
-==================== ============= ==================== ================
-``test-top-default`` 16            1                    1
-``test-top-minimal`` 4             0                    0
-``test-top-two``     2             1                    0
-``test-top-odd``     7             0                    1
-==================== ============= ==================== ================
+==================== ============= ==================== ================ ================
+Target               ``NUM_CORES`` ``CURRENT_LIMIT_EN`` ``RESIDENCY_EN`` ``CORE_RAIL_EN``
+==================== ============= ==================== ================ ================
+``test-top-default`` 16            1                    1                1
+``test-top-minimal`` 4             0                    0                0
+``test-top-two``     2             1                    0                0
+``test-top-odd``     7             0                    1                1
+==================== ============= ==================== ================ ================
+
+The tests named rail_* run in the builds with per-core rails, except
+rail_option_off, which runs in the builds without them. The existing tests
+take the rail structure from the build: with per-core rails the rail target
+is the largest core code target plus HEADROOM, the boot rail code 128 and
+RAIL_STATUS resets to 0x00808080.
 
 A test whose roles need more cores than a build has moves them onto the
 cores the build has and prints the form it runs. With two cores
@@ -225,11 +263,50 @@ droop_codes                    Bubbled, all-ones and all-zeros codes, saturated 
 droop_release                  Release time and dwell, expected cycles by hand
 droop_reset                    Reset in mid-droop, access in the first cycle after
 dvfs_trip_mid_transition       Trip in the middle of a frequency transition
+rail_trip_each_phase           A trip forced in each phase of a three-level transition of the
+                               tripping core (rail, core code and ratio going up, ratio, core code
+                               and rail going down), latency 3 cycles on every trip
 throttle_merge                 Droop trips, hot trips, the cap throttle rising and falling, and the
                                peak-current throttle in the default build, overlapping on every
                                core, ``throttle_o`` in every cycle and CAUSE at every read against
                                the merge, every cap level against the cap throttle rule
 dvfs_targets                   Software requests with clamping
+rail_targets_order             Targets up, down and mixed on every core at once in software mode,
+                               with the order rail, core code, ratio going up and ratio, core code,
+                               rail going down checked from the first request and acknowledge of
+                               each; then floors moved in automatic mode, every core at its
+                               DVFS_STATUS target with its core code and the rail by rule
+rail_core_reg_dead             One core regulator that never acknowledges: VREG_STATUS.TIMED_OUT
+                               within 4 cycles of VREG_TIMEOUT, VREG_FAULT of that core only,
+                               STATUS.CORE_FAULT and ``irq_o``, no new core code request and no
+                               ratio rise on it, a ratio decrease taken, the other cores at their
+                               targets and the rail above its requested code plus HEADROOM; then a
+                               W1C clear with TIMED_OUT kept and the late acknowledge taken
+rail_timeouts                  A rail timeout with ratio and core code decreases taken and every
+                               rise held, then a clock timeout on one core with its code decreases
+                               and every rail decrease held and the other cores at their targets
+rail_review_p1                 Reset values VMAX 240, HEADROOM 8, GUARD 4, the group with HEADROOM 2
+                               and CODE[63] 234 refused, and the largest accepted groups (VMAX 240
+                               with HEADROOM 8, VMAX 232 with HEADROOM 0) with core 0 at ratio 63
+                               through two resets with the plants running
+rail_review_p2a                The adoption that raises CODE[25] from 172 to 176 with a cut to ratio
+                               25 in its rail rise: core 0's real code at or above both groups' need
+                               from the cut to the switch, 180 after it
+rail_review_p2b                A dead core regulator with its request at 226 during a commit that
+                               raises HEADROOM from 6 to 12, with a late acknowledge while the fault
+                               is set: adopted within three control periods with VMAX 240, pending
+                               with VMAX 236 until the fault is cleared, the rail above every core
+                               code plus 12 when adopted
+rail_reset_mid_handshake       Block reset in mid core-regulator handshake with the first access
+                               in the first cycle after it, then a core regulator's own reset in
+                               mid-handshake with its request taken again, acknowledged at once or
+                               lost (a fault, then a block reset)
+rail_random                    Random targets, plant latencies, V/F commits (HEADROOM 0 to 16 and
+                               40) and mode changes over 60 control periods
+rail_option_off                Without per-core rails: new ports at zero while ``core_vack_i``
+                               toggles, VREG_TIMEOUT, VREG_FAULT, VREG_STATUS and CURRENT read zero
+                               and take writes without PSLVERR, HEADROOM, ID.CORE_RAIL_EN and
+                               CORE_FAULT zero
 dvfs_random                    Random targets with slew and acknowledge delays
 dvfs_reg_fault                 Regulator acknowledge that never comes, STATUS.REG_FAULT read clear
                                in the cycle after the timeout and ``irq_o`` rising three cycles

@@ -935,13 +935,10 @@ void Harness::step(int cycles) {
           ok_req   = new_req;
           ok_guard = new_guard;
           ok_room  = new_room;
-        } else if (!old_all && !new_all) {
+        } else {
           ok_req   = ok_req || new_req;
           ok_guard = ok_guard || new_guard;
           ok_room  = ok_room || new_room;
-          if (ok_req && ok_guard && ok_room) ok_room = false;  // each part holds under a different group
-        } else {
-          ok_req = ok_guard = ok_room = true;
         }
       }
       s.fv_cycles += n;

@@ -459,6 +459,95 @@ bool settle_auto(Harness& h, uint64_t max_cycles) {
 #if MVP_CORE_RAIL_EN
 
 // ============================================================================
+// Plants
+// ============================================================================
+// The core regulator model on its own: slew, acknowledge, dropout under the
+// rail, the low and high codes of the invariant, never and late modes, and
+// power and sensors on each core's own voltage
+MVP_TEST(rail_plants) {
+  Plants     p(3, h.seed());
+  PlantDrive drive;
+  PlantView  view;
+  p.enable_core_rails(rails::kBootRailVcode, rails::kBootCoreVcode);
+  view.ratio_req.assign(3, false);
+  view.ratio.assign(3, kBootRatio);
+  view.snap_req.assign(3, false);
+  view.snap_ready.assign(3, false);
+  view.core_vreq.assign(3, false);
+  view.core_vcode.assign(3, rails::kBootCoreVcode);
+  view.rail_vcode = rails::kBootRailVcode;
+  for (auto& reg : p.core_regs) {
+    reg.slew_codes    = 1;
+    reg.slew_cycles   = 1;
+    reg.ack_delay_min = 2;
+    reg.ack_delay_max = 2;
+    reg.dropout       = 4;
+  }
+  if (p.core_code(0) != rails::kBootCoreVcode) h.fail("core 0 runs at %u at boot", p.core_code(0));
+
+  // Rise past the rail less the dropout: the output stays at 124
+  view.core_vreq[0]  = true;
+  view.core_vcode[0] = 150;
+  int acked_at       = -1;
+  for (int i = 0; i < 100 && acked_at < 0; ++i) {
+    p.tick(view, drive);
+    if (p.real_core_low(view, 0) != std::min(p.core_regs[0].present, 150u))
+      h.fail("low core code %u while slewing at %u", p.real_core_low(view, 0), p.core_regs[0].present);
+    if (p.real_core_high(view, 0) != 150) h.fail("high core code %u while requested at 150", p.real_core_high(view, 0));
+    if (drive.core_vack[0]) acked_at = i;
+  }
+  if (acked_at != 30 + 2) h.fail("core regulator acknowledged after %d cycles, expected 32", acked_at);
+  if (p.core_code(0) != rails::kBootRailVcode - 4) h.fail("core 0 output %u under rail 128 with dropout 4", p.core_code(0));
+  view.core_vreq[0] = false;
+  for (int i = 0; i < 4; ++i) p.tick(view, drive);
+  if (drive.core_vack[0]) h.fail("core regulator acknowledge held after the request fell");
+
+  // Rail raised: the output follows the code
+  view.rail_req   = true;
+  view.rail_vcode = 170;
+  for (int i = 0; i < 400 && !drive.rail_ack; ++i) p.tick(view, drive);
+  view.rail_req = false;
+  for (int i = 0; i < 4; ++i) p.tick(view, drive);
+  if (p.core_code(0) != 150) h.fail("core 0 output %u with its code at 150 and the rail at 170", p.core_code(0));
+
+  // Never, then late
+  p.core_regs[1].mode = AckMode::kNever;
+  view.core_vreq[1]   = true;
+  view.core_vcode[1]  = 140;
+  for (int i = 0; i < 300; ++i) {
+    p.tick(view, drive);
+    if (drive.core_vack[1]) h.fail("core regulator acknowledged in never mode");
+  }
+  p.core_regs[1].mode       = AckMode::kLate;
+  p.core_regs[1].late_delay = 50;
+  int late_at = -1;
+  for (int i = 0; i < 200 && late_at < 0; ++i) {
+    p.tick(view, drive);
+    if (drive.core_vack[1]) late_at = i;
+  }
+  if (late_at < 50 || p.core_regs[1].present != 140) h.fail("late acknowledge after %d cycles at %u", late_at, p.core_regs[1].present);
+  view.core_vreq[1] = false;
+  for (int i = 0; i < 4; ++i) p.tick(view, drive);
+
+  // Power at each core's own voltage: core 0 at 150 draws more than core 2
+  // at 120 at the same ratio and activity
+  p.set_activity_all(0.5);
+  p.cores[0].c_eff = p.cores[2].c_eff;
+  p.cores[0].temperature = p.cores[2].temperature;
+  for (int i = 0; i < 50; ++i) p.tick(view, drive);
+  double ratio = p.cores[0].power / p.cores[2].power;
+  if (ratio < 1.3) h.fail("core power %.2f W at code 150 against %.2f W at 120", p.cores[0].power, p.cores[2].power);
+
+  // Sensors track their own core's voltage, so a quiet core reads its base
+  for (int c = 0; c < 3; ++c) {
+    int expected = static_cast<int>(p.sensors[c].base) + p.sensors[c].cal_error;
+    if (std::abs(p.sensors[c].count - expected) > 2)
+      h.fail("core %d sensor count %d on a quiet supply, expected about %d", c, p.sensors[c].count, expected);
+  }
+  h.info("core regulator acknowledged after %d cycles, late after %d, power ratio %.2f", acked_at, late_at, ratio);
+}
+
+// ============================================================================
 // Targets up and down
 // ============================================================================
 // Several cores at once, in software mode with the port order checked at
@@ -1088,15 +1177,28 @@ MVP_TEST(rail_option_off) {
     addrs.push_back(core_reg(c, rails::kVregStatus));
     addrs.push_back(core_reg(c, rails::kCoreCurrent));
   }
+  // One failure per kind, with the first address and the count
+  int         bad_reads = 0, bad_writes = 0;
+  std::string first_read, first_write;
   for (int pass = 0; pass < 2; ++pass) {
     for (uint32_t addr : addrs) {
       ApbResult r = h.read(addr);
-      if (r.slverr || r.data != 0) h.fail("0x%03x reads 0x%08x%s without per-core rails", addr, r.data, r.slverr ? " with PSLVERR" : "");
-      uint32_t data = pass ? 0xFFFFFFFFu : static_cast<uint32_t>(h.rng()());
-      ApbResult w = h.write(addr, data);
-      if (w.slverr) h.fail("write to 0x%03x refused without per-core rails", addr);
+      if ((r.slverr || r.data != 0) && bad_reads++ == 0) {
+        char text[96];
+        snprintf(text, sizeof(text), "0x%03x reads 0x%08x%s", addr, r.data, r.slverr ? " with PSLVERR" : "");
+        first_read = text;
+      }
+      uint32_t  data = pass ? 0xFFFFFFFFu : static_cast<uint32_t>(h.rng()());
+      ApbResult w    = h.write(addr, data);
+      if (w.slverr && bad_writes++ == 0) {
+        char text[64];
+        snprintf(text, sizeof(text), "write to 0x%03x refused", addr);
+        first_write = text;
+      }
     }
   }
+  if (bad_reads) h.fail("%d reads of the per-core rail registers wrong without the option, first %s", bad_reads, first_read.c_str());
+  if (bad_writes) h.fail("%d writes to the per-core rail registers refused without the option, first %s", bad_writes, first_write.c_str());
   if (h.read(kRegId).data & rails::kIdCoreRailEn) h.fail("ID.CORE_RAIL_EN set without per-core rails");
   h.write(kRegIrqEn, 0xFFFu);
   if (h.read(kRegIrqEn).data & kStCoreFault) h.fail("IRQ_EN.CORE_FAULT writable without per-core rails");

@@ -65,6 +65,8 @@ top_shard_check = logs="$(2)"; \
 top_shard_totals = awk ' \
   /^fv invariant held over / {cycles += $$5; guard += $$NF; runs++} \
   /^fv invariant violated in / {violated += $$5; cycles += $$7; runs++} \
+  /^headroom invariant held over / {room += $$5; room_runs++} \
+  /^headroom invariant violated in / {room_violated += $$5; room += $$7; port += $$NF; room_runs++} \
   /^throttle checker over all tests: / {stretch += $$8; exact += $$13; bounded += $$17; predicted += $$22; \
     capping += $$24; trips += $$27} \
   /^throttle checker over all tests: .* latency min / {low = (low == "" || $$32 < low) ? $$32 : low; \
@@ -72,6 +74,8 @@ top_shard_totals = awk ' \
   END { \
     if (runs) printf "fv invariant over all shards: %d core-cycles, %d violated, guard band over %d\n", \
       cycles, violated, guard; \
+    if (room_runs) printf "headroom invariant over all shards: %d core-cycles, %d violated, port view %d " \
+      "violated\n", room, room_violated, port; \
     if (stretch) printf "throttle checker over all shards: stretch_o in %d core-cycles, throttle_o exact " \
       "in %d and bounded in %d, cap level predicted in %d of %d capping runs, %d droop trips, " \
       "latency min %s max %s\n", stretch, exact, bounded, predicted, capping, trips, low, high; \

@@ -920,20 +920,37 @@ MVP_TEST(rail_review_p2a) {
     bool during = (h.read(kRegRailStatus).data & kAdoptingBit) != 0;
     if (!during) h.info("round %d: ADOPTING already clear at the cut", round);
 
-    // From the cut to the switch both groups count for core 0
-    uint64_t cut = h.cycle();
-    int      low = 0;
-    bool     watching = true;
-    h.add_checker([&, cut](Harness& hh) {
-      if (!watching) return;
+    // From the cut to the switch both groups count for core 0. The switch is
+    // seen only through COMMIT, so a low code is a failure when a later COMMIT
+    // read still showed the group pending, or when the new group needs 180 too.
+    uint64_t cut       = h.cycle();
+    uint64_t first_low = 0;
+    unsigned low_ratio = 0, low_code = 0;
+    bool     watching  = true;
+    h.add_checker([&](Harness& hh) {
+      if (!watching || first_low) return;
       unsigned f    = hh.plants().clocks[0].real_ratio(hh.ratio_req(0), hh.ratio(0));
       unsigned v    = hh.plants().core_regs[0].real_code(hh.core_vreq(0), hh.core_vcode(0));
       unsigned need = std::max(old_group.need(f), new_group.need(f));
-      if (f <= 25 && v < need && low++ == 0)
-        hh.fail("core 0 at ratio %u with core code %u, %llu cycles after the cut, both groups need %u", f, v,
-                static_cast<unsigned long long>(hh.cycle() - cut), need);
+      if (f <= 25 && v < need) {
+        first_low = hh.cycle();
+        low_ratio = f;
+        low_code  = v;
+      }
     });
-    if (!wait_adopted(h, next, 40000)) h.fail("group not adopted after the cut");
+    uint64_t last_pending = 0;
+    bool     adopted      = false;
+    while (!adopted && h.cycle() - cut < 40000) {
+      adopted = !(h.read(kRegCommit).data & MVP_COMMIT_VF_MASK);
+      if (!adopted) last_pending = h.cycle() - 2;
+    }
+    if (!adopted) h.fail("group not adopted after the cut");
+    if (first_low && (first_low < last_pending || next.need(25) == 180))
+      h.fail("core 0 at ratio %u with core code %u, %llu cycles after the cut, both groups need %u", low_ratio,
+             low_code, static_cast<unsigned long long>(first_low - cut),
+             std::max(old_group.need(low_ratio), new_group.need(low_ratio)));
+    uint32_t cfg = h.read(kVfCfgActive).data;
+    if (cfg != cfg_word(next)) h.fail("VF_CFG_ACTIVE 0x%08x after adoption, committed 0x%08x", cfg, cfg_word(next));
     watching = false;
     p.regulator.slew_cycles = 2;
     settle(h);

@@ -358,10 +358,17 @@ power_current_level_reset      THROTTLE_CFG never written, so the current thrott
                                CURRENT_LEVEL of 4 on ``throttle_o`` in every cycle, with
                                THROTTLE_STATUS and CAP_STATUS in step. Without CURRENT_LIMIT_EN
                                THROTTLE_CFG reads 0x10 and the source never throttles
+power_core_codes_exact         Builds with CORE_RAIL_EN only. Software targets spread the cores over
+                               the ratio range, so they run at different core codes. Every interval
+                               result, each core's held CURRENT and ENERGY are exact, and ENERGY
+                               equals the sum of the model's PKG_POWER estimates every interval
 control_cap_target             The capping-loop target: 30% to 100% step under the short limit, peak,
-                               settling and steady mean printed
+                               settling and steady mean printed. With CORE_RAIL_EN the limit is
+                               placed from the package power at the rail, 8 codes above the core
+                               code of ratio 63
 control_alloc_exact            Random requests, floors, weights, limits, gains and leakage, every
-                               control result against the model
+                               control result against the model, in current and in watts with
+                               CORE_RAIL_EN
 control_floor_conflict         Short limit below the cost of the core floors
 control_clamp_same_period      Budget clamped at the minimum feasible budget of its own period
 control_long_loop              Long window of four intervals with its limit binding, LIMITING_LOOP
@@ -369,6 +376,10 @@ control_long_loop              Long window of four intervals with its limit bind
 control_review_ratio30         Equal cores stay at ratio 30 over periods
 control_review_top_code        Ratios 20 to 30 at the top code, budget for ratio 25 everywhere
 control_review_steep_leakage   Leakage doubling per 100 mV, no rail swing
+rail_activity_spread           Builds with CORE_RAIL_EN only. Cores from 5% to 100% activity in
+                               automatic mode under a BUDGET_MAX near half the full power. Once every
+                               handshake is idle the core codes differ and the rail sits at the
+                               highest core code plus HEADROOM
 control_mode_changes           Mode switches in mid-transition, table adoption and a regulator fault
                                under the allocator
 control_table_shapes           V/F tables with flat runs, one step at the top, one code for every

@@ -252,6 +252,12 @@ class ControlBench {
   uint32_t cost_everywhere(const Period& period, unsigned ratio, unsigned vcode_held) const {
     AllocInputs in = period.in;
     in.held_vcode  = vcode_held;
+    if (in.core_rail) {
+      HTable   table = model_.h_table(in);
+      uint64_t total = 0;
+      for (int i = 0; i < n_; ++i) total += model_.core_current(in, table, i, ratio);
+      return AllocModel::watts_up(total, std::max(AllocModel::rail_need(in, ratio), AllocModel::lowest_rail(in)));
+    }
     unsigned code  = AllocModel::need(in, ratio);
     uint64_t cost  = model_.leakage_at(in, code);
     for (int i = 0; i < n_; ++i) cost += AllocModel::dynamic_power(in.act_sum[i], code, ratio, in.power_scale);
@@ -649,7 +655,9 @@ void equal_cores(Harness& h) {
   for (int c = 1; c < p.num_cores; ++c) p.snaps[c].rate = p.snaps[0].rate;
 }
 
-// Predicted package power at a ratio and rail code from the plant's event rates
+// Predicted package power at a ratio and core code from the plant's event
+// rates. With per-core rails the package power is taken at the rail,
+// HEADROOM above the core code.
 double predicted_power(Harness& h, double activity, unsigned weight, unsigned vcode, unsigned ratio, uint32_t l0) {
   Plants& p     = h.plants();
   double  total = 0.0;
@@ -659,6 +667,7 @@ double predicted_power(Harness& h, double activity, unsigned weight, unsigned vc
     total += AllocModel::dynamic_power(static_cast<uint64_t>(sum), vcode, ratio, 0x100);
     total += l0;
   }
+  if (kCoreRailEn) total *= static_cast<double>(vcode + kHeadroomReset) / vcode;
   return total;
 }
 
@@ -702,9 +711,11 @@ MVP_TEST(control_cap_target) {
   uint32_t limit    = static_cast<uint32_t>((low + high / 2) / 2);
   uint32_t margin   = limit / 128;
   h.info("capping target: short limit 0x%05x (%.1f W), margin 0x%03x, power at 30%% %.1f W and at 100%% %.1f W "
-         "at ratio 63 and code 230, %d cores, event weights %u, POWER_SCALE 0x100, L0 0x200, SHORT_SHIFT 8, "
+         "at ratio 63 and %s, %d cores, event weights %u, POWER_SCALE 0x100, L0 0x200, SHORT_SHIFT 8, "
          "PERIOD_M1 7, KP 31, KI 0x1000",
-         limit, limit / 256.0, margin, low / 256.0, high / 256.0, b.cores(), kWeight);
+         limit, limit / 256.0, margin, low / 256.0, high / 256.0,
+         kCoreRailEn ? "core code 230 on per-core rails, rail code 238" : "code 230 on a shared rail", b.cores(),
+         kWeight);
 
   // Warm-up with a short window so the average starts the step settled
   b.write(MVP_WINDOW_CFG, (MVP_WINDOW_CFG_RESET & ~MVP_WINDOW_CFG_SHORT_SHIFT_MASK) | 2);

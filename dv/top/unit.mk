@@ -5,7 +5,7 @@
 TOP_DIR    := $(MVP_ROOT)/dv/top
 TOP_SRCS   := $(addprefix $(TOP_DIR)/,tb_main.cpp harness.cpp plants.cpp ref_model.cpp snap_model.cpp \
                 tests_regs.cpp tests_droop.cpp tests_dvfs.cpp tests_telemetry.cpp func_eval_model.cpp ref_interval.cpp tests_power.cpp ref_control.cpp tests_control.cpp \
-                tests_counters.cpp throttle_check.cpp)
+                tests_counters.cpp throttle_check.cpp tests_rail_power.cpp)
 TOP_HDRS   := $(addprefix $(TOP_DIR)/,harness.h plants.h ref_model.h snap_model.h func_eval_model.h ref_interval.h ref_control.h \
                 throttle_check.h)
 TOP_COVER  := $(TOP_DIR)/mvp_pcu_cover.sv

@@ -19,6 +19,14 @@ constexpr unsigned kBootCoreVcode = 120;
 constexpr unsigned kHeadroomReset = 8;
 constexpr unsigned kBootRailVcode = kCoreRailEn ? kBootCoreVcode + kHeadroomReset : kBootCoreVcode;
 
+// The core-regulator registers are in the map once the C header lists
+// them, which it does together with the register file that decodes them
+#ifdef MVP_VREG_TIMEOUT
+constexpr bool kRailRegsMapped = true;
+#else
+constexpr bool kRailRegsMapped = false;
+#endif
+
 // Offsets of the per-core-rail registers where the C header lacks them
 #ifndef MVP_VREG_STATUS
 #define MVP_VREG_STATUS 0x54u

@@ -521,6 +521,7 @@ Decoded decode(uint32_t addr, const BuildConfig& build) {
       case kCoreSnapStatus: d.kind = Kind::SnapStatus; d.access = Access::Ro; return d;
       case kCoreVregStatus:
       case kCoreCurrent:
+        if (!kRailRegsMapped) return d;
         d.kind    = offset == kCoreVregStatus ? Kind::VregStatus : Kind::CoreCurrent;
         d.access  = Access::Ro;
         d.removed = !kCoreRailEn;
@@ -594,6 +595,7 @@ Decoded decode(uint32_t addr, const BuildConfig& build) {
     return d;
   }
 
+  if (!kRailRegsMapped && (addr == kRegVregTimeout || addr == kRegVregFault)) return d;
   switch (addr) {
     case kRegId: d.kind = Kind::Id; d.access = Access::Ro; return d;
     case kRegCtrl: d.kind = Kind::Ctrl; d.access = Access::Rw; return d;

@@ -687,7 +687,7 @@ class PowerBench {
 
     // The package result the per-core registers add up to
     ++compared_;
-    uint32_t package = kCoreRailEn ? model_.held().current : model_.held().pkg_power;
+    uint32_t package = kCoreRailEn ? held_estimate_->current : model_.held().pkg_power;
     if (RefInterval::sat20(observed_sum) != package)
       mismatch("held sum", "boundary of interval %" PRIu64 ": held per-core %s sum to 0x%05x, %s of the interval 0x%05x",
                n, kCoreRailEn ? "CURRENT" : "DYN_POWER and LEAK_POWER", RefInterval::sat20(observed_sum),

@@ -384,7 +384,7 @@ AllocModel::Allocation AllocModel::allocate_rails(const AllocInputs& in, const H
   Allocation result;
   result.fits         = fits_watts(base_sum, rail, budget);
   uint64_t budget_now = current_budget(budget, rail);
-  uint64_t first      = budget_now > base_sum ? std::min<uint64_t>(budget_now - base_sum, (1u << 21) - 1) : 0;
+  uint64_t first      = budget_now > base_sum ? std::min<uint64_t>(budget_now - base_sum, kPowerMax) : 0;
 
   // First split
   uint64_t weight_all = 0;

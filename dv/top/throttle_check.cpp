@@ -29,6 +29,7 @@ constexpr int      kLatency       = RefModel::kDroopLatency;
 constexpr uint64_t kCurrentUpdate = 560;  // interval results and current throttle
 constexpr uint64_t kCurrentStart  = 561;  // first cycle of a changed current request
 constexpr uint64_t kCapSource     = 8;    // run start to the new cap request
+constexpr uint64_t kLatestTableMf = 260;  // latest MF after start + 2N with an H table build
 
 // Capping run start D after its boundary (Interface Datasheet, Capping,
 // Timing and reset), by core count from kMinCores, with some CORE_REQ.WEIGHT
@@ -500,6 +501,7 @@ struct ThrottleChecker::Impl {
     int      level     = -1;  // -1 until predicted or read
     bool     predicted = false;
     bool     run       = false;  // starts with a run's change cycle
+    bool     window    = false;  // the change falls somewhere in it
     uint64_t boundary  = 0;
   };
 
@@ -653,8 +655,15 @@ struct ThrottleChecker::Impl {
   }
 
   Mask cap_mask(size_t index) const {
-    int level = segments[index].level;
-    return level < 0 ? 0xFFu : only(static_cast<unsigned>(level));
+    const CapSegment& piece = segments[index];
+    if (piece.window) {
+      if (index == 0 || index + 1 >= segments.size()) return 0xFFu;
+      int before = segments[index - 1].level;
+      int after  = segments[index + 1].level;
+      if (before < 0 || after < 0) return 0xFFu;
+      return static_cast<Mask>(only(static_cast<unsigned>(before)) | only(static_cast<unsigned>(after)));
+    }
+    return piece.level < 0 ? 0xFFu : only(static_cast<unsigned>(piece.level));
   }
 
   bool decided(const Record& record) const {
@@ -662,10 +671,26 @@ struct ThrottleChecker::Impl {
   }
 
   // The run of a boundary changes the cap request in cycle t + 8 and in no
-  // other cycle
+  // other cycle. With per-core rails the datasheet bounds t only, from
+  // t = D of the shared rail to the latest MF of a run that builds the H
+  // table, so the request is either level in between.
   void place_run(uint64_t boundary) {
     const CapSegment&  last = segments.back();
     PackageModel::Run  run  = package.run(boundary, last.level);
+    if (kCoreRailEn) {
+      CapSegment window;
+      window.start    = run.start + kCapSource;
+      window.window   = true;
+      window.boundary = boundary;
+      segments.push_back(window);
+      CapSegment next;
+      next.start     = boundary + 1 + 2 * static_cast<uint64_t>(n) + kLatestTableMf + kCapSource + 1;
+      next.level     = run.level;
+      next.predicted = run.level >= 0;
+      next.boundary  = boundary;
+      segments.push_back(next);
+      return;
+    }
     CapSegment         next;
     next.start     = run.start + kCapSource;
     next.level     = run.level;
@@ -678,6 +703,7 @@ struct ThrottleChecker::Impl {
   void learn_cap(uint64_t cycle, unsigned level) {
     if (segments.empty() || cycle < segments.front().start) return;
     CapSegment& piece = segments[segment_of(cycle)];
+    if (piece.window) return;
     if (piece.level >= 0 && piece.level != static_cast<int>(level))
       h.fail("CAP_STATUS.CAP_LEVEL %u in cycle %" PRIu64 ", %s %d from cycle %" PRIu64, level, cycle,
              piece.predicted ? "the capping model gives" : "another read showed", piece.level, piece.start);

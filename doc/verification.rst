@@ -282,6 +282,10 @@ rail_core_reg_dead             One core regulator that never acknowledges: VREG_
                                ratio rise on it, a ratio decrease taken, the other cores at their
                                targets and the rail above its requested code plus HEADROOM; then a
                                W1C clear with TIMED_OUT kept and the late acknowledge taken
+rail_clear_with_late_ack       A late core regulator acknowledge first high in the access cycle of
+                               the W1C clear of the core's VREG_FAULT bit: ACK_CODE takes the late
+                               code, TIMED_OUT and the bit stay clear, and the next core code
+                               request is for the target written after it
 rail_timeouts                  A rail timeout with ratio and core code decreases taken and every
                                rise held, then a clock timeout on one core with its code decreases
                                and every rail decrease held and the other cores at their targets

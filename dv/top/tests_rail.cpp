@@ -706,6 +706,69 @@ MVP_TEST(rail_core_reg_dead) {
   if (h.read(rails::kVregFault).data != 0) h.fail("VREG_FAULT set again after the late acknowledge");
 }
 
+// A late acknowledge and the W1C clear of the core's VREG_FAULT bit in one
+// cycle t, then a new target: ACK_CODE takes the late code, TIMED_OUT clears,
+// the bit stays clear, and the next core code request is for the new target
+MVP_TEST(rail_clear_with_late_ack) {
+  wait_boot(h);
+  Plants&   p    = h.plants();
+  RefModel& m    = h.model();
+  int       n    = h.build().num_cores;
+  int       core = p.uniform(0, n - 1);
+  h.write(rails::kVregTimeout, 100);
+  request(h, core, 30);
+  settle(h);
+  p.core_regs[core].mode = AckMode::kNever;
+  request(h, core, 50);
+  if (!h.wait_until([&](Harness& hh) { return (hh.read(rails::kVregFault).data >> core) & 1u; }, 20000,
+                    "the core regulator fault"))
+    return;
+  unsigned hung = h.core_vcode(core);
+  h.write(kRegStatus, kStCoreFault);
+  CoreRegulator& reg = p.core_regs[core];
+  h.wait_until([&](Harness&) { return reg.busy && reg.present == reg.target; }, 4000, "the dead regulator's slew");
+
+  // Clear write in its access cycle t with the acknowledge first high in t
+  h.apb_begin(true, rails::kVregFault, 1u << core);
+  h.step();
+  uint64_t t = h.cycles_since_reset();
+  reg.mode   = AckMode::kNormal;
+  reg.busy   = false;
+  reg.ack    = true;
+  reg.acked  = reg.target;
+  reg.wait   = -1;
+  ++reg.handshakes;
+  h.step();
+  if (h.apb_busy() || h.apb_last().slverr) h.fail("VREG_FAULT clear not completed in cycle %llu", static_cast<unsigned long long>(t));
+  if (h.port_ack_core(core) != hung) h.fail("late acknowledge in cycle %llu not taken at the ports", static_cast<unsigned long long>(t));
+
+  // The next core code request of the core
+  unsigned first_code = 0;
+  bool     seen       = false;
+  bool     prev       = h.core_vreq(core);
+  h.add_checker([&](Harness& hh) {
+    if (!seen && hh.core_vreq(core) && !prev) {
+      seen       = true;
+      first_code = hh.core_vcode(core);
+    }
+    prev = hh.core_vreq(core);
+  });
+  request(h, core, 12);
+  uint32_t vreg  = vreg_status(h, core);
+  uint32_t fault = h.read(rails::kVregFault).data;
+  if (rails::ack_code(vreg) != hung || (vreg & rails::kTimedOutBit))
+    h.fail("VREG_STATUS 0x%08x after the late acknowledge of %u in the clear's cycle", vreg, hung);
+  if (fault & (1u << core)) h.fail("VREG_FAULT 0x%08x after its clear in the acknowledge's cycle", fault);
+  settle(h);
+  if (!seen) {
+    h.fail("no core code request after the clear");
+  } else if (first_code != core_target(m, core)) {
+    h.fail("first core code request after the clear at %u, new target %u", first_code, core_target(m, core));
+  }
+  h.info("core %d: late acknowledge of %u and the clear in cycle %llu, next request at %u", core, hung,
+         static_cast<unsigned long long>(t), first_code);
+}
+
 // A rail timeout, then a clock timeout on one core, each with the blocked and
 // the allowed requests checked at the ports
 MVP_TEST(rail_timeouts) {

@@ -731,6 +731,18 @@ MVP_TEST(counters_energy_wrap) {
     sensor.forced_celsius = 50.0;
   }
   if (!b.wait_boot()) return;
+
+  // With per-core rails PKG_POWER is the rail voltage times the package
+  // current, so the rail is raised above 1 V first, where the saturated
+  // current gives saturated power
+  if (h.build().core_rail_en) {
+    for (int c = 0; c < h.build().num_cores; ++c)
+      b.write(MVP_CORE_REG(c, MVP_CORE_REQ), MVP_FIELD_PUT(MVP_CORE_REQ_RATIO, 63u) |
+                                                 MVP_FIELD_PUT(MVP_CORE_REQ_FLOOR, 8u) |
+                                                 MVP_FIELD_PUT(MVP_CORE_REQ_WEIGHT, 1u));
+    h.wait_until([](Harness& hh) { return hh.plants().regulator.present >= 200 && !hh.rail_req(); }, 40000,
+                 "the rail above 1 V");
+  }
   b.write(MVP_LEAK_REF, MVP_FIELD_PUT(MVP_LEAK_REF_T0, 0x41u) | MVP_FIELD_PUT(MVP_LEAK_REF_V0, 0u));
   b.write(MVP_LEAK_COEF, MVP_FIELD_PUT(MVP_LEAK_COEF_COEF_T, 0u) | MVP_FIELD_PUT(MVP_LEAK_COEF_COEF_V, 0x7FFFu));
   b.step_to(b.now() - b.phase() + 2 * kInterval);

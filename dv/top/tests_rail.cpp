@@ -610,11 +610,13 @@ MVP_TEST(rail_core_reg_dead) {
   int       dead = p.uniform(0, n - 1);
   constexpr unsigned kTimeout = 100;  // below 128, so counted exactly
 
-  h.write(rails::kVregTimeout, kTimeout);
+  // The short timeout applies only while the dead core's request is the one
+  // outstanding, because the other regulators slew for longer than that
   h.write(kRegIrqEn, kStCoreFault);
-  if (h.read(rails::kVregTimeout).data != kTimeout) h.fail("VREG_TIMEOUT does not read back");
   request(h, dead, 30);
   settle(h);
+  h.write(rails::kVregTimeout, kTimeout);
+  if (h.read(rails::kVregTimeout).data != kTimeout) h.fail("VREG_TIMEOUT does not read back");
   p.core_regs[dead].mode = AckMode::kNever;
 
   // Core code rise on the dead regulator, timed at the ports
@@ -638,6 +640,8 @@ MVP_TEST(rail_core_reg_dead) {
     h.fail("VREG_STATUS.TIMED_OUT first read set in cycle %llu, request rose in cycle %llu, timeout %u",
            static_cast<unsigned long long>(seen - 2), static_cast<unsigned long long>(rise), kTimeout);
   }
+  h.info("core %d: request at %u rose in cycle %llu, TIMED_OUT first read in cycle %llu", dead, hung,
+         static_cast<unsigned long long>(rise), static_cast<unsigned long long>(seen - 2));
   uint32_t fault  = h.read(rails::kVregFault).data;
   uint32_t status = h.read(kRegStatus).data;
   if (fault != (1u << dead)) h.fail("VREG_FAULT 0x%08x, expected only core %d", fault, dead);
@@ -645,6 +649,7 @@ MVP_TEST(rail_core_reg_dead) {
   if (status & (kStRegFault | kStClkFault)) h.fail("STATUS 0x%08x: rail or clock fault on a core regulator timeout", status);
   h.step(2);
   if (!h.irq()) h.fail("irq_o low with STATUS.CORE_FAULT and its enable set");
+  h.write(rails::kVregTimeout, rails::kVregTimeoutReset);
 
   // The other cores move while the dead one stays frozen
   unsigned frozen_ratio = h.port_ack_ratio(dead);
@@ -704,6 +709,7 @@ MVP_TEST(rail_core_reg_dead) {
   vreg = vreg_status(h, dead);
   if (vreg & rails::kTimedOutBit) h.fail("VREG_STATUS.TIMED_OUT set after the late acknowledge");
   if (h.read(rails::kVregFault).data != 0) h.fail("VREG_FAULT set again after the late acknowledge");
+  h.info("core %d frozen at core code %u through four rounds of the other cores, released by the clear", dead, hung);
 }
 
 // A late acknowledge and the W1C clear of the core's VREG_FAULT bit in one
@@ -715,14 +721,15 @@ MVP_TEST(rail_clear_with_late_ack) {
   RefModel& m    = h.model();
   int       n    = h.build().num_cores;
   int       core = p.uniform(0, n - 1);
-  h.write(rails::kVregTimeout, 100);
   request(h, core, 30);
   settle(h);
+  h.write(rails::kVregTimeout, 100);
   p.core_regs[core].mode = AckMode::kNever;
   request(h, core, 50);
   if (!h.wait_until([&](Harness& hh) { return (hh.read(rails::kVregFault).data >> core) & 1u; }, 20000,
                     "the core regulator fault"))
     return;
+  h.write(rails::kVregTimeout, rails::kVregTimeoutReset);
   unsigned hung = h.core_vcode(core);
   h.write(kRegStatus, kStCoreFault);
   CoreRegulator& reg = p.core_regs[core];
@@ -849,6 +856,8 @@ MVP_TEST(rail_timeouts) {
   // Clock timeout on one core: its code decreases wait for the acknowledge,
   // and so does every rail decrease; other cores carry on
   int slow = p.uniform(0, n - 1);
+  for (int c = 0; c < n; ++c) request(h, c, c == slow ? 30 : 45);
+  settle(h);
   h.write(kRegDvfsTimeout, MVP_FIELD_PUT(MVP_DVFS_TIMEOUT_REG, 0x2000) | MVP_FIELD_PUT(MVP_DVFS_TIMEOUT_CLK, 100));
   p.clocks[slow].mode       = AckMode::kLate;
   p.clocks[slow].late_delay = 4000;
@@ -858,17 +867,25 @@ MVP_TEST(rail_timeouts) {
     return;
   unsigned slow_code = h.port_ack_core(slow);
   unsigned rail_ack  = h.port_ack_rail();
-  bool     clock_watch = true;
+  // Each kind is reported once
+  bool clock_watch = true, code_seen = false, rail_seen = false;
   h.add_checker([&](Harness& hh) {
     if (!clock_watch) return;
-    if (hh.core_vreq(slow) && hh.core_vcode(slow) < slow_code)
+    if (hh.core_vreq(slow) && hh.core_vcode(slow) < slow_code && !code_seen) {
+      code_seen = true;
       hh.fail("core %d: core code decrease to %u during its clock timeout", slow, hh.core_vcode(slow));
-    if (hh.rail_req() && hh.rail_vcode() < rail_ack) hh.fail("rail decrease to %u during a clock timeout", hh.rail_vcode());
+    }
+    if (hh.rail_req() && hh.rail_vcode() < rail_ack && !rail_seen) {
+      rail_seen = true;
+      hh.fail("rail decrease from %u to %u during a clock timeout on core %d", rail_ack, hh.rail_vcode(), slow);
+    }
   });
+  // Every other core falls, so the rail target falls to the slow core's
+  // code plus HEADROOM
   int others = 0;
   for (int c = 0; c < n; ++c) {
     if (c == slow) continue;
-    request(h, c, c % 2 ? 8 : 45);
+    request(h, c, 8);
   }
   h.wait_until(
       [&](Harness& hh) {
@@ -968,13 +985,19 @@ MVP_TEST(rail_review_p2a) {
   for (unsigned r = 25; r < 64; ++r) new_group.codes[r] = static_cast<uint8_t>(std::min(224u, old_group.codes[r] + 4u));
   if (old_group.codes[25] != 172 || new_group.codes[25] != 176) return h.fail("test tables wrong");
 
-  for (int round = 0; round < 3; ++round) {
+  // Each round adopts the raised table with the cut, then the old one back,
+  // which needs no rail rise
+  for (int round = 0; round < 2; ++round) {
+    if (round > 0) {
+      if (!commit_group(h, old_group, commit_ok(old_group, new_group))) return;
+      if (!wait_adopted(h, old_group, 40000)) return h.fail("old group not adopted back");
+    }
     for (int c = 0; c < n; ++c) request(h, c, 40);
     settle(h);
     // Slow rail rise so the cut lands inside it
     p.regulator.slew_cycles = 30;
-    Group& next = round % 2 ? old_group : new_group;
-    Group& prev = round % 2 ? new_group : old_group;
+    Group& next = new_group;
+    Group& prev = old_group;
     if (!commit_group(h, next, commit_ok(next, prev))) return;
     if (!h.wait_until([](Harness& hh) { return hh.rail_req() && hh.rail_vcode() > hh.port_ack_rail(); }, 40000,
                       "the adoption's rail rise"))
@@ -1033,7 +1056,6 @@ MVP_TEST(rail_review_p2b) {
   Plants&   p = h.plants();
   RefModel& m = h.model();
   int       n = h.build().num_cores;
-  h.write(rails::kVregTimeout, 100);
 
   Group low_room = reset_group();
   low_room.vmax     = 238;
@@ -1048,11 +1070,13 @@ MVP_TEST(rail_review_p2b) {
     settle(h);
     int dead = p.uniform(0, n - 1);
     p.core_regs[dead].mode = AckMode::kNever;
+    h.write(rails::kVregTimeout, 100);
     request(h, dead, 59);  // core code 226, the one the review names
     unsigned hung_code = core_target(m, dead);
     if (!h.wait_until([&](Harness& hh) { return (hh.read(rails::kVregFault).data >> dead) & 1u; }, 40000,
                       "the dead core's fault"))
       return;
+    h.write(rails::kVregTimeout, rails::kVregTimeoutReset);
     if (h.core_vcode(dead) != hung_code)
       h.fail("core %d: core code request at %u, target %u", dead, h.core_vcode(dead), hung_code);
 
@@ -1116,7 +1140,7 @@ MVP_TEST(rail_reset_mid_handshake) {
   int     n = h.build().num_cores;
   for (int round = 0; round < 6; ++round) {
     p.randomize_core_regs(20, 40);
-    for (int c = 0; c < n; ++c) request(h, c, round % 2 ? 8 : p.uniform(30, 63));
+    for (int c = 0; c < n; ++c) request(h, c, h.model().target(c) > 20 ? 8 : p.uniform(30, 63));
     if (!h.wait_until(
             [&](Harness& hh) {
               for (int c = 0; c < n; ++c) {
@@ -1145,7 +1169,6 @@ MVP_TEST(rail_reset_mid_handshake) {
 
   // A core regulator reset on its own in mid-handshake
   const ResetAnswer answers[] = {ResetAnswer::kRetake, ResetAnswer::kAtOnce, ResetAnswer::kIgnore};
-  h.write(rails::kVregTimeout, 400);
   for (ResetAnswer answer : answers) {
     int core = p.uniform(0, n - 1);
     p.core_regs[core].reset_answer = answer;
@@ -1161,6 +1184,7 @@ MVP_TEST(rail_reset_mid_handshake) {
       if (h.read(rails::kVregFault).data != 0) h.fail("VREG_FAULT set after the core regulator answered");
     } else {
       // The lost request times out; only a reset of the block restores it
+      h.write(rails::kVregTimeout, 400);
       if (!h.wait_until([&](Harness& hh) { return (hh.read(rails::kVregFault).data >> core) & 1u; }, 20000,
                         "the lost request's fault"))
         return;

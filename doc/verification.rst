@@ -431,6 +431,9 @@ power_rail_ack_cycle_zero      Rail acknowledge first high in cycle 574, 0 or 1 
                                cycle after the acknowledge (*Handshakes*), and the package, average
                                and held-set results match that one operating point
 power_ratio_ack_cycle_zero     The same for a ratio acknowledge and ACK_RATIO, with the rail held
+power_core_ack_cycle_zero      Builds with CORE_RAIL_EN only. The same for core 0's core regulator
+                               acknowledge and VREG_STATUS.ACK_CODE, and the rail test there checks
+                               that the rail code reaches only the package power
 power_current_level_reset      THROTTLE_CFG never written, so the current throttle requests the reset
                                CURRENT_LEVEL of 4 on ``throttle_o`` in every cycle, with
                                THROTTLE_STATUS and CAP_STATUS in step. Without CURRENT_LIMIT_EN

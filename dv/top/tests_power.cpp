@@ -1301,19 +1301,23 @@ uint32_t core_request(unsigned ratio) {
          MVP_FIELD_PUT(MVP_CORE_REQ_WEIGHT, 1);
 }
 
-enum class AckPort { kRail, kRatio };
+enum class AckPort { kRail, kRatio, kCore };
 
-// Rising edges of the rail acknowledge and of core 0's ratio acknowledge,
-// each with the request as it was in the same cycle
+// Rising edges of the rail acknowledge and of core 0's ratio and core
+// regulator acknowledges, each with the request as it was in the same cycle
 struct AckEdges {
   bool     rail_req       = false;
   bool     rail_prev      = false;
   bool     ratio_req      = false;
   bool     ratio_prev     = false;
+  bool     core_req       = false;
+  bool     core_prev      = false;
   uint64_t rail_rise      = UINT64_MAX;
   bool     rail_with_req  = false;
   uint64_t ratio_rise     = UINT64_MAX;
   bool     ratio_with_req = false;
+  uint64_t core_rise      = UINT64_MAX;
+  bool     core_with_req  = false;
 };
 
 std::shared_ptr<AckEdges> watch_acks(Harness& h) {
@@ -1333,22 +1337,33 @@ std::shared_ptr<AckEdges> watch_acks(Harness& h) {
     edges->ratio_prev = ratio_ack;
     edges->rail_req   = hh.rail_req();
     edges->ratio_req  = hh.ratio_req(0);
+    if (!kCoreRailEn) return;
+    bool core_ack = !ports.in_reset && rail_ports::vack(hh, 0);
+    if (core_ack && !edges->core_prev) {
+      edges->core_rise     = ports.cycle;
+      edges->core_with_req = edges->core_req;
+    }
+    edges->core_prev = core_ack;
+    edges->core_req  = rail_ports::vreq(hh, 0);
   });
   return edges;
 }
 
-// Core 0 moves between two ratios with its rail or ratio acknowledge held
-// off, and the acknowledge comes in cycle 574, 0 or 1 next to the start of
-// interval m. Interval m uses the new code only when the acknowledge came in
-// cycle 574, and interval m + 1 always. The test fails when the other point
-// would give the same package power, because the check would then show
-// nothing. ACK_CODE or ACK_RATIO is read in the cycle of the acknowledge
-// (old value) or in the cycle after (new value).
+// Core 0 moves between two ratios with its rail, ratio or core regulator
+// acknowledge held off, and the acknowledge comes in cycle 574, 0 or 1 next
+// to the start of interval m. Interval m uses the new code only when the
+// acknowledge came in cycle 574, and interval m + 1 always. The test fails
+// when the other point would give the same package power, because the check
+// would then show nothing. ACK_CODE or ACK_RATIO is read in the cycle of the
+// acknowledge (old value) or in the cycle after (new value).
 void ack_at_interval_start(Harness& h, AckPort port) {
   PowerBench b(h, {});
   if (!b.ready()) return;
   Plants&    p    = h.plants();
   const bool rail = port == AckPort::kRail;
+  const bool core = port == AckPort::kCore;
+  // Regulator whose acknowledge is placed: the rail's or core 0's own
+  Regulator& regulator = core ? static_cast<Regulator&>(p.core_regs.at(0)) : p.regulator;
   h.set_watchdog(2'000'000);
   force_temps(h, 40.0, 70.0);
   if (!wait_boot(b)) return;
@@ -1357,6 +1372,8 @@ void ack_at_interval_start(Harness& h, AckPort port) {
   // Fast regulator slew so a held request is settled long before cycle 574
   p.regulator.slew_codes  = 4;
   p.regulator.slew_cycles = 1;
+  regulator.slew_codes    = 4;
+  regulator.slew_cycles   = 1;
 
   b.to_quiet();
   b.write(MVP_PERIOD, 0);
@@ -1369,7 +1386,7 @@ void ack_at_interval_start(Harness& h, AckPort port) {
   // Rail test: core 0 alone moves the rail. Ratio test: core 1 holds the
   // rail at the need of ratio 40, so core 0 moves without a rail change.
   const unsigned low  = 12;
-  const unsigned high = rail ? 40 : 30;
+  const unsigned high = rail || core ? 40 : 30;
   if (!rail) b.write(MVP_CORE_REG(1, MVP_CORE_REQ), core_request(40));
   b.write(MVP_CORE_REG(0, MVP_CORE_REQ), core_request(high));
   b.run(3);
@@ -1379,7 +1396,13 @@ void ack_at_interval_start(Harness& h, AckPort port) {
     unsigned target;
   };
   const std::vector<Case> cases = {{-1, low}, {-1, high}, {0, low}, {0, high}, {1, low}, {1, high}};
-  const char* field = rail ? "ACK_CODE" : "ACK_RATIO";
+  const char* field = rail || core ? "ACK_CODE" : "ACK_RATIO";
+  const char* what  = rail ? "rail" : core ? "core regulator" : "ratio";
+  auto status_field = [&](uint32_t data) -> unsigned {
+    if (rail) return MVP_FIELD_GET(data, MVP_RAIL_STATUS_ACK_CODE);
+    if (core) return data & 0xFFu;  // VREG_STATUS.ACK_CODE
+    return MVP_FIELD_GET(data, MVP_DVFS_STATUS_ACK_RATIO);
+  };
   int         round = 0;
   for (const Case& one : cases) {
     const bool read_after = round++ % 2 == 1;
@@ -1387,25 +1410,26 @@ void ack_at_interval_start(Harness& h, AckPort port) {
     // Request in mid-interval, after the bench's reads, with the acknowledge held off
     b.to_quiet();
     while (b.phase() < 260 || b.phase() > 500) b.step();
-    const uint32_t status_addr = rail ? MVP_RAIL_STATUS : MVP_CORE_REG(0, MVP_DVFS_STATUS);
-    const unsigned old_value   = rail ? MVP_FIELD_GET(h.read(status_addr).data, MVP_RAIL_STATUS_ACK_CODE)
-                                      : MVP_FIELD_GET(h.read(status_addr).data, MVP_DVFS_STATUS_ACK_RATIO);
-    if (rail) p.regulator.mode = AckMode::kNever;
+    const uint32_t status_addr = rail   ? MVP_RAIL_STATUS
+                                 : core ? MVP_CORE_REG(0, MVP_VREG_STATUS)
+                                        : MVP_CORE_REG(0, MVP_DVFS_STATUS);
+    const unsigned old_value   = status_field(h.read(status_addr).data);
+    if (rail || core) regulator.mode = AckMode::kNever;
     else p.clocks[0].mode = AckMode::kNever;
     b.write(MVP_CORE_REG(0, MVP_CORE_REQ), core_request(one.target));
     auto held = [&]() {
-      if (rail) return h.rail_req() && p.regulator.busy && p.regulator.present == p.regulator.target;
+      if (rail) return h.rail_req() && regulator.busy && regulator.present == regulator.target;
+      if (core) return rail_ports::vreq(h, 0) && regulator.busy && regulator.present == regulator.target;
       return h.ratio_req(0) && p.clocks[0].busy;
     };
     while (!held() && b.phase() < 540) b.step();
     if (!held()) {
-      h.fail("offset %d: %s request for ratio %u not up and held by cycle 540", one.offset, rail ? "rail" : "ratio",
-             one.target);
-      p.regulator.mode = AckMode::kNormal;
+      h.fail("offset %d: %s request for ratio %u not up and held by cycle 540", one.offset, what, one.target);
+      regulator.mode   = AckMode::kNormal;
       p.clocks[0].mode = AckMode::kNormal;
       continue;
     }
-    const unsigned new_value = rail ? h.rail_vcode() : h.ratio(0);
+    const unsigned new_value = rail ? h.rail_vcode() : core ? rail_ports::vcode(h, 0) : h.ratio(0);
     if (new_value == old_value) h.fail("offset %d: %s request at %u, already acknowledged", one.offset, field, new_value);
 
     // Acknowledge in cycle 574, 0 or 1 next to the start of interval m
@@ -1414,10 +1438,10 @@ void ack_at_interval_start(Harness& h, AckPort port) {
     while (b.now() + 1 < ack_cycle) h.step();
     if (!read_after) h.apb_begin(false, status_addr, 0, 0);
     h.step();
-    if (rail) {
-      p.regulator.ack_delay_min = 0;
-      p.regulator.ack_delay_max = 0;
-      p.regulator.mode          = AckMode::kNormal;
+    if (rail || core) {
+      regulator.ack_delay_min = 0;
+      regulator.ack_delay_max = 0;
+      regulator.mode          = AckMode::kNormal;
     } else {
       p.clocks[0].latency_min = 0;
       p.clocks[0].latency_max = 0;
@@ -1425,19 +1449,17 @@ void ack_at_interval_start(Harness& h, AckPort port) {
     }
     if (read_after) h.apb_begin(false, status_addr, 0, 0);
     while (h.apb_busy()) h.step();
-    p.regulator.ack_delay_min = 1;
-    p.regulator.ack_delay_max = 3;
-    p.clocks[0].latency_min   = 2;
-    p.clocks[0].latency_max   = 8;
+    regulator.ack_delay_min = 1;
+    regulator.ack_delay_max = 3;
+    p.clocks[0].latency_min = 2;
+    p.clocks[0].latency_max = 8;
 
-    const uint64_t rise     = rail ? edges->rail_rise : edges->ratio_rise;
-    const bool     with_req = rail ? edges->rail_with_req : edges->ratio_with_req;
+    const uint64_t rise     = rail ? edges->rail_rise : core ? edges->core_rise : edges->ratio_rise;
+    const bool     with_req = rail ? edges->rail_with_req : core ? edges->core_with_req : edges->ratio_with_req;
     if (rise != ack_cycle || !with_req)
       h.fail("offset %d: acknowledge first high in cycle %" PRIu64 " (request %s), aimed at %" PRIu64, one.offset,
              rise, with_req ? "high" : "low", ack_cycle);
-    const uint32_t read_data  = h.apb_last().data;
-    const unsigned read_value = rail ? MVP_FIELD_GET(read_data, MVP_RAIL_STATUS_ACK_CODE)
-                                     : MVP_FIELD_GET(read_data, MVP_DVFS_STATUS_ACK_RATIO);
+    const unsigned read_value = status_field(h.apb_last().data);
     const unsigned want_read  = read_after ? new_value : old_value;
     if (read_value != want_read)
       h.fail("offset %d: %s reads %u in cycle %" PRIu64 ", the acknowledge first high in cycle %" PRIu64
@@ -1451,7 +1473,9 @@ void ack_at_interval_start(Harness& h, AckPort port) {
       h.fail("offset %d: intervals %" PRIu64 " and %" PRIu64 " not both predicted and checkable", one.offset, m, m + 1);
       continue;
     }
-    auto value_of = [&](const OperatingPoint& point) { return rail ? point.vcode : point.ratio[0]; };
+    auto value_of = [&](const OperatingPoint& point) {
+      return rail ? point.vcode : core ? point.core_vcode[0] : point.ratio[0];
+    };
     const unsigned want_m = one.offset < 0 ? new_value : old_value;
     if (value_of(at_m->point) != want_m || value_of(after_m->point) != new_value)
       h.fail("offset %d: model takes %s %u for interval %" PRIu64 " and %u for the next, the datasheet %u and %u",
@@ -1459,12 +1483,17 @@ void ack_at_interval_start(Harness& h, AckPort port) {
 
     // The other point must change the results the bench compared
     OperatingPoint other = at_m->point;
-    if (rail) other.vcode = one.offset < 0 ? old_value : new_value;
-    else other.ratio[0] = one.offset < 0 ? old_value : new_value;
+    unsigned       swap  = one.offset < 0 ? old_value : new_value;
+    if (rail) other.vcode = swap;
+    else if (core) other.core_vcode[0] = swap;
+    else other.ratio[0] = swap;
     auto alternative = b.estimate_at(m, other);
-    bool differs = alternative && alternative->pkg_power != at_m->estimate.pkg_power &&
-                   alternative->cores[0].dyn != at_m->estimate.cores[0].dyn &&
-                   (!rail || alternative->cores[0].leak != at_m->estimate.cores[0].leak);
+    // With per-core rails the rail code reaches the package power only
+    bool core_point = !rail || !kCoreRailEn;
+    bool code_point = rail || core;
+    bool differs    = alternative && alternative->pkg_power != at_m->estimate.pkg_power;
+    if (differs && core_point) differs = alternative->cores[0].dyn != at_m->estimate.cores[0].dyn;
+    if (differs && core_point && code_point) differs = alternative->cores[0].leak != at_m->estimate.cores[0].leak;
     if (!differs)
       h.fail("offset %d: interval %" PRIu64 " gives the same results at %s %u and %u, so the check shows nothing",
              one.offset, m, field, old_value, new_value);
@@ -1474,12 +1503,17 @@ void ack_at_interval_start(Harness& h, AckPort port) {
            at_m->estimate.pkg_power, alternative ? alternative->pkg_power : 0, value_of(other));
   }
   b.run(1);
-  b.finish(rail ? "rail acknowledge at cycle 0" : "ratio acknowledge at cycle 0", 20);
+  b.finish(rail ? "rail acknowledge at cycle 0" : core ? "core regulator acknowledge at cycle 0" : "ratio acknowledge at cycle 0",
+           20);
 }
 
 MVP_TEST(power_rail_ack_cycle_zero) { ack_at_interval_start(h, AckPort::kRail); }
 
 MVP_TEST(power_ratio_ack_cycle_zero) { ack_at_interval_start(h, AckPort::kRatio); }
+
+#if MVP_CORE_RAIL_EN
+MVP_TEST(power_core_ack_cycle_zero) { ack_at_interval_start(h, AckPort::kCore); }
+#endif
 
 // ============================================================================
 // Current throttle level at reset

@@ -746,6 +746,13 @@ std::array<uint32_t, MVP_LIMIT_WORDS> open_limits() {
   return words;
 }
 
+// Package current with leakage only, L0 on every core at the boot point.
+// With per-core rails each core draws its own current at the boot core code.
+uint32_t leakage_current(const RefInterval& m, uint32_t l0, int cores) {
+  if (!kCoreRailEn) return m.current(RefInterval::sat20(static_cast<uint64_t>(l0) * cores), kBootVcode);
+  return RefInterval::sat20(static_cast<uint64_t>(m.current_at(l0, kBootCoreVcode)) * cores);
+}
+
 void set_snap_mode(Harness& h, int core, SnapMode mode) {
   SnapResponder& snap = h.plants().snaps[core];
   snap.mode        = mode;
@@ -1010,9 +1017,7 @@ MVP_TEST(power_current_throttle) {
 
   // Current of each L0 at the boot rail code
   RefInterval& m = b.model();
-  auto current_of = [&](uint32_t l0) {
-    return m.current(RefInterval::sat20(static_cast<uint64_t>(l0) * n), kBootVcode);
-  };
+  auto current_of = [&](uint32_t l0) { return leakage_current(m, l0, n); };
   const bool     limit_en   = h.build().current_limit_en;
   const uint32_t l0_peak    = 0x3000 / static_cast<uint32_t>(n);
   const uint32_t l0_release = l0_peak - l0_peak / 8;
@@ -1158,7 +1163,9 @@ MVP_TEST(power_current_throttle) {
 // A V/F group with GUARD 0 and CODE 0 up to RATIO_MIN lets the rail go to
 // code 0 with every core at RATIO_MIN. The current of every interval sampled
 // at code 0 must read 2^20 - 1, which also turns the peak-current throttle
-// on. The minimal build reads zero and never throttles.
+// on. The minimal build reads zero and never throttles. With per-core rails
+// the core codes go to 0 and the rail to HEADROOM, and every core's current
+// reads 2^20 - 1.
 MVP_TEST(power_current_rail_zero) {
   PowerBench::Options options;
   options.check_throttle = h.build().current_limit_en;
@@ -1187,7 +1194,11 @@ MVP_TEST(power_current_rail_zero) {
       return;
     }
     const Regulator& regulator = hh.plants().regulator;
-    if (regulator.present != 0 || !regulator.idle() || hh.rail_req()) watch->last_off = ports.cycle;
+    if (!kCoreRailEn && (regulator.present != 0 || !regulator.idle() || hh.rail_req())) watch->last_off = ports.cycle;
+    for (int c = 0; kCoreRailEn && c < n; ++c) {
+      const Regulator& own = hh.plants().core_regs[c];
+      if (own.present != 0 || !own.idle() || rail_ports::vreq(hh, c)) watch->last_off = ports.cycle;
+    }
     if (ports.cycle % kInterval == 5 && watch->last_off + 10 < ports.cycle) watch->zero.insert(ports.cycle / kInterval);
     if (!limit_en) {
       for (int c = 0; c < n; ++c) watch->throttled = watch->throttled || hh.throttle(c) != 0;
@@ -1212,12 +1223,15 @@ MVP_TEST(power_current_rail_zero) {
                                                MVP_FIELD_PUT(MVP_CORE_REQ_FLOOR, ratio_min) |
                                                MVP_FIELD_PUT(MVP_CORE_REQ_WEIGHT, 1));
 
-  // Code 0 up to RATIO_MIN, reset codes above it, GUARD 0
+  // Code 0 up to RATIO_MIN, reset codes above it, GUARD 0. With per-core
+  // rails the core codes go to 0 and the rail to HEADROOM.
   std::array<uint8_t, 64> codes{};
   for (unsigned r = 0; r < 64; ++r) codes[r] = r <= ratio_min ? 0 : static_cast<uint8_t>(100 + 2 * r);
+  const unsigned headroom = kCoreRailEn ? kHeadroomReset : 0;
   const uint32_t cfg = MVP_FIELD_PUT(MVP_VF_CFG_GUARD, 0) | MVP_FIELD_PUT(MVP_VF_CFG_VMAX, 240) |
-                       MVP_FIELD_PUT(MVP_VF_CFG_RATIO_MIN, ratio_min);
-  if (!h.model().vf_commit_ok(codes, 0, 240, ratio_min)) h.fail("model refuses the group with code 0 up to RATIO_MIN");
+                       MVP_FIELD_PUT(MVP_VF_CFG_RATIO_MIN, ratio_min) | MVP_FIELD_PUT(MVP_VF_CFG_HEADROOM, headroom);
+  if (!h.model().vf_commit_ok(codes, 0, 240, ratio_min, headroom))
+    h.fail("model refuses the group with code 0 up to RATIO_MIN");
   b.to_quiet();
   for (unsigned w = 0; w < MVP_VF_WORDS; ++w) {
     uint32_t word = 0;
@@ -1243,22 +1257,27 @@ MVP_TEST(power_current_rail_zero) {
 
   // Rail and per-core results at code 0
   uint32_t rail = h.read(MVP_RAIL_STATUS).data;
-  if (MVP_FIELD_GET(rail, MVP_RAIL_STATUS_ACK_CODE) != 0 || MVP_FIELD_GET(rail, MVP_RAIL_STATUS_TARGET_CODE) != 0 ||
-      (rail & MVP_RAIL_STATUS_PENDING_MASK))
-    h.fail("RAIL_STATUS 0x%08x, the rail was meant to rest at code 0", rail);
+  if (MVP_FIELD_GET(rail, MVP_RAIL_STATUS_ACK_CODE) != headroom ||
+      MVP_FIELD_GET(rail, MVP_RAIL_STATUS_TARGET_CODE) != headroom || (rail & MVP_RAIL_STATUS_PENDING_MASK))
+    h.fail("RAIL_STATUS 0x%08x, the rail was meant to rest at code %u", rail, headroom);
   for (int c = 0; c < n; ++c) {
     uint32_t dyn = h.read(MVP_CORE_REG(c, MVP_DYN_POWER)).data;
-    if (dyn != 0) h.fail("core %d: DYN_POWER 0x%05x at rail code 0", c, dyn);
+    if (dyn != 0) h.fail("core %d: DYN_POWER 0x%05x at code 0", c, dyn);
+    if (!kCoreRailEn) continue;
+    uint32_t vreg    = h.read(MVP_CORE_REG(c, MVP_VREG_STATUS)).data;
+    uint32_t current = h.read(MVP_CORE_REG(c, MVP_CORE_CURRENT)).data;
+    if ((vreg & 0xFFu) != 0) h.fail("core %d: VREG_STATUS 0x%08x, the core code was meant to rest at 0", c, vreg);
+    if (current != kPowerMax) h.fail("core %d: CURRENT 0x%05x at core code 0, expected 0x%05x", c, current, kPowerMax);
   }
   uint32_t cap = h.read(MVP_CAP_STATUS).data;
   status       = h.read(MVP_STATUS).data;
   bool cap_bit = (cap & MVP_CAP_STATUS_CURRENT_THROTTLE_MASK) != 0;
-  if (cap_bit != limit_en) h.fail("CAP_STATUS.CURRENT_THROTTLE %d at rail code 0, expected %d", cap_bit, limit_en);
+  if (cap_bit != limit_en) h.fail("CAP_STATUS.CURRENT_THROTTLE %d at code 0, expected %d", cap_bit, limit_en);
   if (((status & MVP_ST_CURRENT) != 0) != limit_en)
-    h.fail("STATUS.CURRENT %d at rail code 0, expected %d", (status & MVP_ST_CURRENT) != 0, limit_en);
+    h.fail("STATUS.CURRENT %d at code 0, expected %d", (status & MVP_ST_CURRENT) != 0, limit_en);
   for (int c = 0; c < n; ++c) {
     uint32_t cause = MVP_FIELD_GET(h.read(MVP_CORE_REG(c, MVP_THROTTLE_STATUS)).data, MVP_THROTTLE_STATUS_CAUSE);
-    if ((cause == 2) != limit_en) h.fail("core %d: THROTTLE_STATUS.CAUSE %u at rail code 0", c, cause);
+    if ((cause == 2) != limit_en) h.fail("core %d: THROTTLE_STATUS.CAUSE %u at code 0", c, cause);
   }
 
   // Every interval closed at code 0 against the datasheet's current
@@ -1267,16 +1286,17 @@ MVP_TEST(power_current_rail_zero) {
   for (const auto& [interval, result] : closed) {
     if (!watch->zero.count(interval)) continue;
     ++at_zero;
-    uint32_t model_current = b.model().current(result.first, 0);
+    uint32_t model_current = kCoreRailEn ? (limit_en ? b.model().current_at(result.first, 0) : 0)
+                                         : b.model().current(result.first, 0);
     if (model_current != want_current)
       h.fail("interval %" PRIu64 ": model current 0x%05x at code 0, datasheet 0x%05x", interval, model_current,
              want_current);
     if (result.second != want_current)
-      h.fail("interval %" PRIu64 ": PKG_CURRENT 0x%05x at rail code 0 (PKG_POWER 0x%05x), expected 0x%05x", interval,
+      h.fail("interval %" PRIu64 ": PKG_CURRENT 0x%05x at code 0 (PKG_POWER 0x%05x), expected 0x%05x", interval,
              result.second, result.first, want_current);
   }
-  h.info("%d intervals closed at rail code 0, PKG_CURRENT expected 0x%05x", at_zero, want_current);
-  if (at_zero < 4) h.fail("%d intervals closed at rail code 0, at least 4 needed", at_zero);
+  h.info("%d intervals closed at code 0, PKG_CURRENT expected 0x%05x", at_zero, want_current);
+  if (at_zero < 4) h.fail("%d intervals closed at code 0, at least 4 needed", at_zero);
 
   // Rail back above code 0
   for (int c = 0; c < n; ++c)
@@ -1547,9 +1567,7 @@ MVP_TEST(power_current_level_reset) {
   });
 
   RefInterval& m = b.model();
-  auto current_of = [&](uint32_t l0) {
-    return m.current(RefInterval::sat20(static_cast<uint64_t>(l0) * n), kBootVcode);
-  };
+  auto current_of = [&](uint32_t l0) { return leakage_current(m, l0, n); };
   const uint32_t l0_peak  = 0x3000 / static_cast<uint32_t>(n);
   const uint32_t l0_above = l0_peak + l0_peak / 4;
   const uint32_t l0_below = l0_peak - l0_peak / 4;

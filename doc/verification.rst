@@ -424,7 +424,9 @@ power_reset_first_intervals    Reset values in interval 0 and the results of int
                                after the power-on reset and resets in every stage of an interval
 power_current_rail_zero        Rail acknowledged at code 0 under a group with GUARD 0 and CODE 0 up
                                to RATIO_MIN, PKG_CURRENT at 2^20 - 1 and the current throttle on,
-                               zero current and no throttle without CURRENT_LIMIT_EN
+                               zero current and no throttle without CURRENT_LIMIT_EN. With
+                               CORE_RAIL_EN every core code rests at 0, the rail at HEADROOM and
+                               each core's CURRENT at 2^20 - 1
 power_rail_ack_cycle_zero      Rail acknowledge first high in cycle 574, 0 or 1 next to an interval
                                start, the rail rising and falling. Only the one in cycle 574
                                counts for the interval (*Interval Path*), ACK_CODE changes in the

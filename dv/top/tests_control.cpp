@@ -92,6 +92,7 @@ class ControlBench {
     uint32_t              budget = 0, granted = 0, min_feasible = 0, cap_status = 0, status = 0;
     std::vector<unsigned> ratio;
     uint32_t              dyn_sum = 0, leak_sum = 0;  // of the held set
+    bool                  reg_fault = false;  // STATUS.REG_FAULT just after the boundary
   };
 
   explicit ControlBench(Harness& harness)
@@ -468,6 +469,7 @@ class ControlBench {
     held_pending_ = false;
     Period& p     = pending_period_;
     p.in.resize(n_);
+    if (kCoreRailEn) p.reg_fault = (h.read(MVP_STATUS).data & MVP_ST_REG_FAULT) != 0;
     for (int c = 0; c < n_; ++c) {
       uint64_t low  = h.read(MVP_CORE_REG(c, MVP_ACT_SUM_LO)).data;
       uint64_t high = h.read(MVP_CORE_REG(c, MVP_ACT_SUM_HI)).data & MVP_ACT_SUM_HI_MASK;
@@ -519,11 +521,13 @@ class ControlBench {
 
   // Per-core rails: the held temperature factors from the temperatures and
   // leakage registers of cycle 0 of the held interval, V0 as the run
-  // samples it, and the rail floor of a sequencer without faults
+  // samples it, and the rail floor, which a rail fault raises to the
+  // acknowledged rail code. No test here faults a core regulator or a clock.
   bool rail_inputs(Period& p) {
     p.in.core_rail  = true;
     p.in.headroom   = p.group.headroom;
     p.in.rail_floor = AllocModel::need(p.in, p.in.ratio_min) + p.in.headroom;
+    if (p.reg_fault) p.in.rail_floor = std::max(p.in.rail_floor, ack_code_at(p.boundary));
     p.in.v0         = MVP_FIELD_GET(leak_ref_.at(p.boundary + 1, MVP_LEAK_REF_RESET), MVP_LEAK_REF_V0);
     p.in.temp_factor.assign(n_, 0);
     if (p.boundary == 0) return true;

@@ -1567,7 +1567,7 @@ unsigned RefModel::rail_target() const {
   for (int c = 0; c < state_->build.num_cores; ++c) {
     code = std::max(code, table_code(target(c)) + guard());
   }
-  return code + headroom();
+  return kCoreRailEn ? std::min(code + headroom(), vmax()) : code;
 }
 
 unsigned RefModel::adoption_need(unsigned ratio) const {

@@ -32,7 +32,11 @@ constexpr bool kRailRegsMapped = false;
 #define MVP_VREG_STATUS 0x54u
 #endif
 #ifndef MVP_CORE_CURRENT
+#ifdef MVP_CURRENT
+#define MVP_CORE_CURRENT MVP_CURRENT
+#else
 #define MVP_CORE_CURRENT 0x58u
+#endif
 #endif
 #ifndef MVP_VF_CFG_HEADROOM_MASK
 #define MVP_VF_CFG_HEADROOM_MASK  0xFF000000u

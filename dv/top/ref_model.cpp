@@ -591,7 +591,7 @@ Decoded decode(uint32_t addr, const BuildConfig& build) {
   if (addr >= kRegPkgPower && addr <= kRegLastResult) {
     d.kind    = Kind::ZeroRo;
     d.access  = Access::Ro;
-    d.removed = addr == kRegPkgCurrent && !build.current_limit_en;
+    d.removed = addr == kRegPkgCurrent && !build.current_limit_en && !kCoreRailEn;
     return d;
   }
 

@@ -612,7 +612,7 @@ class PowerBench {
     if (p.checkable) {
       ++checked_;
       compared_ += 2;
-      uint32_t current_want = current_en_ ? e.current : 0;
+      uint32_t current_want = current_en_ || kCoreRailEn ? e.current : 0;
       if (pkg != e.pkg_power || current != current_want)
         mismatch("package", "interval %" PRIu64 ": PKG_POWER 0x%05x PKG_CURRENT 0x%05x, model 0x%05x and "
                  "0x%05x (rail code %u, dynamic sum 0x%" PRIx64 ", leakage sum 0x%" PRIx64 ")",
@@ -637,7 +637,7 @@ class PowerBench {
     if (energy != observed_energy_)
       mismatch("ENERGY", "interval %" PRIu64 ": ENERGY 0x%016" PRIx64 ", sum of PKG_POWER 0x%016" PRIx64,
                n, energy, observed_energy_);
-    if (!current_en_) expect("PKG_CURRENT removed", n, current, 0);
+    if (!current_en_ && !kCoreRailEn) expect("PKG_CURRENT removed", n, current, 0);
 
     // Held set of the next boundary
     held_estimate_.reset();
@@ -1057,10 +1057,11 @@ MVP_TEST(power_current_throttle) {
     // Removed feature: writes ignored, reads zero, no current throttle
     b.to_quiet();
     h.write(MVP_IRQ_EN, MVP_ST_ALL_MASK);
-    std::vector<uint32_t> removed = {MVP_PKG_CURRENT, MVP_LIMIT_SHADOW(MVP_LIM_PEAK_CURRENT),
-                                     MVP_LIMIT_SHADOW(MVP_LIM_CURRENT_HYST),
-                                     MVP_LIMIT_ACTIVE(MVP_LIM_PEAK_CURRENT),
-                                     MVP_LIMIT_ACTIVE(MVP_LIM_CURRENT_HYST)};
+    // With per-core rails the package current stays, because package power
+    // is formed from it
+    std::vector<uint32_t> removed = {MVP_LIMIT_SHADOW(MVP_LIM_PEAK_CURRENT), MVP_LIMIT_SHADOW(MVP_LIM_CURRENT_HYST),
+                                     MVP_LIMIT_ACTIVE(MVP_LIM_PEAK_CURRENT), MVP_LIMIT_ACTIVE(MVP_LIM_CURRENT_HYST)};
+    if (!kCoreRailEn) removed.push_back(MVP_PKG_CURRENT);
     for (int c = 0; c < n; ++c) removed.push_back(MVP_CORE_REG(c, MVP_RES_CURRENT));
     for (uint32_t l0 : {l0_above, kPowerMax, l0_band}) {
       b.to_quiet();
@@ -1281,13 +1282,12 @@ MVP_TEST(power_current_rail_zero) {
   }
 
   // Every interval closed at code 0 against the datasheet's current
-  const uint32_t want_current = limit_en ? kPowerMax : 0;
+  const uint32_t want_current = limit_en || kCoreRailEn ? kPowerMax : 0;
   int            at_zero      = 0;
   for (const auto& [interval, result] : closed) {
     if (!watch->zero.count(interval)) continue;
     ++at_zero;
-    uint32_t model_current = kCoreRailEn ? (limit_en ? b.model().current_at(result.first, 0) : 0)
-                                         : b.model().current(result.first, 0);
+    uint32_t model_current = kCoreRailEn ? b.model().current_at(result.first, 0) : b.model().current(result.first, 0);
     if (model_current != want_current)
       h.fail("interval %" PRIu64 ": model current 0x%05x at code 0, datasheet 0x%05x", interval, model_current,
              want_current);

@@ -612,7 +612,7 @@ class PowerBench {
     if (p.checkable) {
       ++checked_;
       compared_ += 2;
-      uint32_t current_want = current_en_ ? e.current : 0;
+      uint32_t current_want = current_en_ || kCoreRailEn ? e.current : 0;
       if (pkg != e.pkg_power || current != current_want)
         mismatch("package", "interval %" PRIu64 ": PKG_POWER 0x%05x PKG_CURRENT 0x%05x, model 0x%05x and "
                  "0x%05x (rail code %u, dynamic sum 0x%" PRIx64 ", leakage sum 0x%" PRIx64 ")",
@@ -637,7 +637,7 @@ class PowerBench {
     if (energy != observed_energy_)
       mismatch("ENERGY", "interval %" PRIu64 ": ENERGY 0x%016" PRIx64 ", sum of PKG_POWER 0x%016" PRIx64,
                n, energy, observed_energy_);
-    if (!current_en_) expect("PKG_CURRENT removed", n, current, 0);
+    if (!current_en_ && !kCoreRailEn) expect("PKG_CURRENT removed", n, current, 0);
 
     // Held set of the next boundary
     held_estimate_.reset();
@@ -744,6 +744,13 @@ std::array<uint32_t, MVP_LIMIT_WORDS> open_limits() {
   words[MVP_LIM_THERMAL_LIMIT] = 0xFF;
   words[MVP_LIM_BUDGET_MAX]    = kPowerMax;
   return words;
+}
+
+// Package current with leakage only, L0 on every core at the boot point.
+// With per-core rails each core draws its own current at the boot core code.
+uint32_t leakage_current(const RefInterval& m, uint32_t l0, int cores) {
+  if (!kCoreRailEn) return m.current(RefInterval::sat20(static_cast<uint64_t>(l0) * cores), kBootVcode);
+  return RefInterval::sat20(static_cast<uint64_t>(m.current_at(l0, kBootCoreVcode)) * cores);
 }
 
 void set_snap_mode(Harness& h, int core, SnapMode mode) {
@@ -1010,9 +1017,7 @@ MVP_TEST(power_current_throttle) {
 
   // Current of each L0 at the boot rail code
   RefInterval& m = b.model();
-  auto current_of = [&](uint32_t l0) {
-    return m.current(RefInterval::sat20(static_cast<uint64_t>(l0) * n), kBootVcode);
-  };
+  auto current_of = [&](uint32_t l0) { return leakage_current(m, l0, n); };
   const bool     limit_en   = h.build().current_limit_en;
   const uint32_t l0_peak    = 0x3000 / static_cast<uint32_t>(n);
   const uint32_t l0_release = l0_peak - l0_peak / 8;
@@ -1052,10 +1057,11 @@ MVP_TEST(power_current_throttle) {
     // Removed feature: writes ignored, reads zero, no current throttle
     b.to_quiet();
     h.write(MVP_IRQ_EN, MVP_ST_ALL_MASK);
-    std::vector<uint32_t> removed = {MVP_PKG_CURRENT, MVP_LIMIT_SHADOW(MVP_LIM_PEAK_CURRENT),
-                                     MVP_LIMIT_SHADOW(MVP_LIM_CURRENT_HYST),
-                                     MVP_LIMIT_ACTIVE(MVP_LIM_PEAK_CURRENT),
-                                     MVP_LIMIT_ACTIVE(MVP_LIM_CURRENT_HYST)};
+    // With per-core rails the package current stays, because package power
+    // is formed from it
+    std::vector<uint32_t> removed = {MVP_LIMIT_SHADOW(MVP_LIM_PEAK_CURRENT), MVP_LIMIT_SHADOW(MVP_LIM_CURRENT_HYST),
+                                     MVP_LIMIT_ACTIVE(MVP_LIM_PEAK_CURRENT), MVP_LIMIT_ACTIVE(MVP_LIM_CURRENT_HYST)};
+    if (!kCoreRailEn) removed.push_back(MVP_PKG_CURRENT);
     for (int c = 0; c < n; ++c) removed.push_back(MVP_CORE_REG(c, MVP_RES_CURRENT));
     for (uint32_t l0 : {l0_above, kPowerMax, l0_band}) {
       b.to_quiet();
@@ -1158,7 +1164,9 @@ MVP_TEST(power_current_throttle) {
 // A V/F group with GUARD 0 and CODE 0 up to RATIO_MIN lets the rail go to
 // code 0 with every core at RATIO_MIN. The current of every interval sampled
 // at code 0 must read 2^20 - 1, which also turns the peak-current throttle
-// on. The minimal build reads zero and never throttles.
+// on. The minimal build reads zero and never throttles. With per-core rails
+// the core codes go to 0 and the rail to HEADROOM, and every core's current
+// reads 2^20 - 1.
 MVP_TEST(power_current_rail_zero) {
   PowerBench::Options options;
   options.check_throttle = h.build().current_limit_en;
@@ -1187,7 +1195,11 @@ MVP_TEST(power_current_rail_zero) {
       return;
     }
     const Regulator& regulator = hh.plants().regulator;
-    if (regulator.present != 0 || !regulator.idle() || hh.rail_req()) watch->last_off = ports.cycle;
+    if (!kCoreRailEn && (regulator.present != 0 || !regulator.idle() || hh.rail_req())) watch->last_off = ports.cycle;
+    for (int c = 0; kCoreRailEn && c < n; ++c) {
+      const Regulator& own = hh.plants().core_regs[c];
+      if (own.present != 0 || !own.idle() || rail_ports::vreq(hh, c)) watch->last_off = ports.cycle;
+    }
     if (ports.cycle % kInterval == 5 && watch->last_off + 10 < ports.cycle) watch->zero.insert(ports.cycle / kInterval);
     if (!limit_en) {
       for (int c = 0; c < n; ++c) watch->throttled = watch->throttled || hh.throttle(c) != 0;
@@ -1212,12 +1224,15 @@ MVP_TEST(power_current_rail_zero) {
                                                MVP_FIELD_PUT(MVP_CORE_REQ_FLOOR, ratio_min) |
                                                MVP_FIELD_PUT(MVP_CORE_REQ_WEIGHT, 1));
 
-  // Code 0 up to RATIO_MIN, reset codes above it, GUARD 0
+  // Code 0 up to RATIO_MIN, reset codes above it, GUARD 0. With per-core
+  // rails the core codes go to 0 and the rail to HEADROOM.
   std::array<uint8_t, 64> codes{};
   for (unsigned r = 0; r < 64; ++r) codes[r] = r <= ratio_min ? 0 : static_cast<uint8_t>(100 + 2 * r);
+  const unsigned headroom = kCoreRailEn ? kHeadroomReset : 0;
   const uint32_t cfg = MVP_FIELD_PUT(MVP_VF_CFG_GUARD, 0) | MVP_FIELD_PUT(MVP_VF_CFG_VMAX, 240) |
-                       MVP_FIELD_PUT(MVP_VF_CFG_RATIO_MIN, ratio_min);
-  if (!h.model().vf_commit_ok(codes, 0, 240, ratio_min)) h.fail("model refuses the group with code 0 up to RATIO_MIN");
+                       MVP_FIELD_PUT(MVP_VF_CFG_RATIO_MIN, ratio_min) | MVP_FIELD_PUT(MVP_VF_CFG_HEADROOM, headroom);
+  if (!h.model().vf_commit_ok(codes, 0, 240, ratio_min, headroom))
+    h.fail("model refuses the group with code 0 up to RATIO_MIN");
   b.to_quiet();
   for (unsigned w = 0; w < MVP_VF_WORDS; ++w) {
     uint32_t word = 0;
@@ -1243,40 +1258,45 @@ MVP_TEST(power_current_rail_zero) {
 
   // Rail and per-core results at code 0
   uint32_t rail = h.read(MVP_RAIL_STATUS).data;
-  if (MVP_FIELD_GET(rail, MVP_RAIL_STATUS_ACK_CODE) != 0 || MVP_FIELD_GET(rail, MVP_RAIL_STATUS_TARGET_CODE) != 0 ||
-      (rail & MVP_RAIL_STATUS_PENDING_MASK))
-    h.fail("RAIL_STATUS 0x%08x, the rail was meant to rest at code 0", rail);
+  if (MVP_FIELD_GET(rail, MVP_RAIL_STATUS_ACK_CODE) != headroom ||
+      MVP_FIELD_GET(rail, MVP_RAIL_STATUS_TARGET_CODE) != headroom || (rail & MVP_RAIL_STATUS_PENDING_MASK))
+    h.fail("RAIL_STATUS 0x%08x, the rail was meant to rest at code %u", rail, headroom);
   for (int c = 0; c < n; ++c) {
     uint32_t dyn = h.read(MVP_CORE_REG(c, MVP_DYN_POWER)).data;
-    if (dyn != 0) h.fail("core %d: DYN_POWER 0x%05x at rail code 0", c, dyn);
+    if (dyn != 0) h.fail("core %d: DYN_POWER 0x%05x at code 0", c, dyn);
+    if (!kCoreRailEn) continue;
+    uint32_t vreg    = h.read(MVP_CORE_REG(c, MVP_VREG_STATUS)).data;
+    uint32_t current = h.read(MVP_CORE_REG(c, MVP_CORE_CURRENT)).data;
+    if ((vreg & 0xFFu) != 0) h.fail("core %d: VREG_STATUS 0x%08x, the core code was meant to rest at 0", c, vreg);
+    if (current != kPowerMax) h.fail("core %d: CURRENT 0x%05x at core code 0, expected 0x%05x", c, current, kPowerMax);
   }
   uint32_t cap = h.read(MVP_CAP_STATUS).data;
   status       = h.read(MVP_STATUS).data;
   bool cap_bit = (cap & MVP_CAP_STATUS_CURRENT_THROTTLE_MASK) != 0;
-  if (cap_bit != limit_en) h.fail("CAP_STATUS.CURRENT_THROTTLE %d at rail code 0, expected %d", cap_bit, limit_en);
+  if (cap_bit != limit_en) h.fail("CAP_STATUS.CURRENT_THROTTLE %d at code 0, expected %d", cap_bit, limit_en);
   if (((status & MVP_ST_CURRENT) != 0) != limit_en)
-    h.fail("STATUS.CURRENT %d at rail code 0, expected %d", (status & MVP_ST_CURRENT) != 0, limit_en);
+    h.fail("STATUS.CURRENT %d at code 0, expected %d", (status & MVP_ST_CURRENT) != 0, limit_en);
   for (int c = 0; c < n; ++c) {
     uint32_t cause = MVP_FIELD_GET(h.read(MVP_CORE_REG(c, MVP_THROTTLE_STATUS)).data, MVP_THROTTLE_STATUS_CAUSE);
-    if ((cause == 2) != limit_en) h.fail("core %d: THROTTLE_STATUS.CAUSE %u at rail code 0", c, cause);
+    if ((cause == 2) != limit_en) h.fail("core %d: THROTTLE_STATUS.CAUSE %u at code 0", c, cause);
   }
 
   // Every interval closed at code 0 against the datasheet's current
-  const uint32_t want_current = limit_en ? kPowerMax : 0;
+  const uint32_t want_current = limit_en || kCoreRailEn ? kPowerMax : 0;
   int            at_zero      = 0;
   for (const auto& [interval, result] : closed) {
     if (!watch->zero.count(interval)) continue;
     ++at_zero;
-    uint32_t model_current = b.model().current(result.first, 0);
+    uint32_t model_current = kCoreRailEn ? b.model().current_at(result.first, 0) : b.model().current(result.first, 0);
     if (model_current != want_current)
       h.fail("interval %" PRIu64 ": model current 0x%05x at code 0, datasheet 0x%05x", interval, model_current,
              want_current);
     if (result.second != want_current)
-      h.fail("interval %" PRIu64 ": PKG_CURRENT 0x%05x at rail code 0 (PKG_POWER 0x%05x), expected 0x%05x", interval,
+      h.fail("interval %" PRIu64 ": PKG_CURRENT 0x%05x at code 0 (PKG_POWER 0x%05x), expected 0x%05x", interval,
              result.second, result.first, want_current);
   }
-  h.info("%d intervals closed at rail code 0, PKG_CURRENT expected 0x%05x", at_zero, want_current);
-  if (at_zero < 4) h.fail("%d intervals closed at rail code 0, at least 4 needed", at_zero);
+  h.info("%d intervals closed at code 0, PKG_CURRENT expected 0x%05x", at_zero, want_current);
+  if (at_zero < 4) h.fail("%d intervals closed at code 0, at least 4 needed", at_zero);
 
   // Rail back above code 0
   for (int c = 0; c < n; ++c)
@@ -1301,19 +1321,23 @@ uint32_t core_request(unsigned ratio) {
          MVP_FIELD_PUT(MVP_CORE_REQ_WEIGHT, 1);
 }
 
-enum class AckPort { kRail, kRatio };
+enum class AckPort { kRail, kRatio, kCore };
 
-// Rising edges of the rail acknowledge and of core 0's ratio acknowledge,
-// each with the request as it was in the same cycle
+// Rising edges of the rail acknowledge and of core 0's ratio and core
+// regulator acknowledges, each with the request as it was in the same cycle
 struct AckEdges {
   bool     rail_req       = false;
   bool     rail_prev      = false;
   bool     ratio_req      = false;
   bool     ratio_prev     = false;
+  bool     core_req       = false;
+  bool     core_prev      = false;
   uint64_t rail_rise      = UINT64_MAX;
   bool     rail_with_req  = false;
   uint64_t ratio_rise     = UINT64_MAX;
   bool     ratio_with_req = false;
+  uint64_t core_rise      = UINT64_MAX;
+  bool     core_with_req  = false;
 };
 
 std::shared_ptr<AckEdges> watch_acks(Harness& h) {
@@ -1333,22 +1357,33 @@ std::shared_ptr<AckEdges> watch_acks(Harness& h) {
     edges->ratio_prev = ratio_ack;
     edges->rail_req   = hh.rail_req();
     edges->ratio_req  = hh.ratio_req(0);
+    if (!kCoreRailEn) return;
+    bool core_ack = !ports.in_reset && rail_ports::vack(hh, 0);
+    if (core_ack && !edges->core_prev) {
+      edges->core_rise     = ports.cycle;
+      edges->core_with_req = edges->core_req;
+    }
+    edges->core_prev = core_ack;
+    edges->core_req  = rail_ports::vreq(hh, 0);
   });
   return edges;
 }
 
-// Core 0 moves between two ratios with its rail or ratio acknowledge held
-// off, and the acknowledge comes in cycle 574, 0 or 1 next to the start of
-// interval m. Interval m uses the new code only when the acknowledge came in
-// cycle 574, and interval m + 1 always. The test fails when the other point
-// would give the same package power, because the check would then show
-// nothing. ACK_CODE or ACK_RATIO is read in the cycle of the acknowledge
-// (old value) or in the cycle after (new value).
+// Core 0 moves between two ratios with its rail, ratio or core regulator
+// acknowledge held off, and the acknowledge comes in cycle 574, 0 or 1 next
+// to the start of interval m. Interval m uses the new code only when the
+// acknowledge came in cycle 574, and interval m + 1 always. The test fails
+// when the other point would give the same package power, because the check
+// would then show nothing. ACK_CODE or ACK_RATIO is read in the cycle of the
+// acknowledge (old value) or in the cycle after (new value).
 void ack_at_interval_start(Harness& h, AckPort port) {
   PowerBench b(h, {});
   if (!b.ready()) return;
   Plants&    p    = h.plants();
   const bool rail = port == AckPort::kRail;
+  const bool core = port == AckPort::kCore;
+  // Regulator whose acknowledge is placed: the rail's or core 0's own
+  Regulator& regulator = core ? static_cast<Regulator&>(p.core_regs.at(0)) : p.regulator;
   h.set_watchdog(2'000'000);
   force_temps(h, 40.0, 70.0);
   if (!wait_boot(b)) return;
@@ -1357,6 +1392,8 @@ void ack_at_interval_start(Harness& h, AckPort port) {
   // Fast regulator slew so a held request is settled long before cycle 574
   p.regulator.slew_codes  = 4;
   p.regulator.slew_cycles = 1;
+  regulator.slew_codes    = 4;
+  regulator.slew_cycles   = 1;
 
   b.to_quiet();
   b.write(MVP_PERIOD, 0);
@@ -1369,7 +1406,7 @@ void ack_at_interval_start(Harness& h, AckPort port) {
   // Rail test: core 0 alone moves the rail. Ratio test: core 1 holds the
   // rail at the need of ratio 40, so core 0 moves without a rail change.
   const unsigned low  = 12;
-  const unsigned high = rail ? 40 : 30;
+  const unsigned high = rail || core ? 40 : 30;
   if (!rail) b.write(MVP_CORE_REG(1, MVP_CORE_REQ), core_request(40));
   b.write(MVP_CORE_REG(0, MVP_CORE_REQ), core_request(high));
   b.run(3);
@@ -1379,7 +1416,13 @@ void ack_at_interval_start(Harness& h, AckPort port) {
     unsigned target;
   };
   const std::vector<Case> cases = {{-1, low}, {-1, high}, {0, low}, {0, high}, {1, low}, {1, high}};
-  const char* field = rail ? "ACK_CODE" : "ACK_RATIO";
+  const char* field = rail || core ? "ACK_CODE" : "ACK_RATIO";
+  const char* what  = rail ? "rail" : core ? "core regulator" : "ratio";
+  auto status_field = [&](uint32_t data) -> unsigned {
+    if (rail) return MVP_FIELD_GET(data, MVP_RAIL_STATUS_ACK_CODE);
+    if (core) return data & 0xFFu;  // VREG_STATUS.ACK_CODE
+    return MVP_FIELD_GET(data, MVP_DVFS_STATUS_ACK_RATIO);
+  };
   int         round = 0;
   for (const Case& one : cases) {
     const bool read_after = round++ % 2 == 1;
@@ -1387,25 +1430,26 @@ void ack_at_interval_start(Harness& h, AckPort port) {
     // Request in mid-interval, after the bench's reads, with the acknowledge held off
     b.to_quiet();
     while (b.phase() < 260 || b.phase() > 500) b.step();
-    const uint32_t status_addr = rail ? MVP_RAIL_STATUS : MVP_CORE_REG(0, MVP_DVFS_STATUS);
-    const unsigned old_value   = rail ? MVP_FIELD_GET(h.read(status_addr).data, MVP_RAIL_STATUS_ACK_CODE)
-                                      : MVP_FIELD_GET(h.read(status_addr).data, MVP_DVFS_STATUS_ACK_RATIO);
-    if (rail) p.regulator.mode = AckMode::kNever;
+    const uint32_t status_addr = rail   ? MVP_RAIL_STATUS
+                                 : core ? MVP_CORE_REG(0, MVP_VREG_STATUS)
+                                        : MVP_CORE_REG(0, MVP_DVFS_STATUS);
+    const unsigned old_value   = status_field(h.read(status_addr).data);
+    if (rail || core) regulator.mode = AckMode::kNever;
     else p.clocks[0].mode = AckMode::kNever;
     b.write(MVP_CORE_REG(0, MVP_CORE_REQ), core_request(one.target));
     auto held = [&]() {
-      if (rail) return h.rail_req() && p.regulator.busy && p.regulator.present == p.regulator.target;
+      if (rail) return h.rail_req() && regulator.busy && regulator.present == regulator.target;
+      if (core) return rail_ports::vreq(h, 0) && regulator.busy && regulator.present == regulator.target;
       return h.ratio_req(0) && p.clocks[0].busy;
     };
     while (!held() && b.phase() < 540) b.step();
     if (!held()) {
-      h.fail("offset %d: %s request for ratio %u not up and held by cycle 540", one.offset, rail ? "rail" : "ratio",
-             one.target);
-      p.regulator.mode = AckMode::kNormal;
+      h.fail("offset %d: %s request for ratio %u not up and held by cycle 540", one.offset, what, one.target);
+      regulator.mode   = AckMode::kNormal;
       p.clocks[0].mode = AckMode::kNormal;
       continue;
     }
-    const unsigned new_value = rail ? h.rail_vcode() : h.ratio(0);
+    const unsigned new_value = rail ? h.rail_vcode() : core ? rail_ports::vcode(h, 0) : h.ratio(0);
     if (new_value == old_value) h.fail("offset %d: %s request at %u, already acknowledged", one.offset, field, new_value);
 
     // Acknowledge in cycle 574, 0 or 1 next to the start of interval m
@@ -1414,10 +1458,10 @@ void ack_at_interval_start(Harness& h, AckPort port) {
     while (b.now() + 1 < ack_cycle) h.step();
     if (!read_after) h.apb_begin(false, status_addr, 0, 0);
     h.step();
-    if (rail) {
-      p.regulator.ack_delay_min = 0;
-      p.regulator.ack_delay_max = 0;
-      p.regulator.mode          = AckMode::kNormal;
+    if (rail || core) {
+      regulator.ack_delay_min = 0;
+      regulator.ack_delay_max = 0;
+      regulator.mode          = AckMode::kNormal;
     } else {
       p.clocks[0].latency_min = 0;
       p.clocks[0].latency_max = 0;
@@ -1425,19 +1469,17 @@ void ack_at_interval_start(Harness& h, AckPort port) {
     }
     if (read_after) h.apb_begin(false, status_addr, 0, 0);
     while (h.apb_busy()) h.step();
-    p.regulator.ack_delay_min = 1;
-    p.regulator.ack_delay_max = 3;
-    p.clocks[0].latency_min   = 2;
-    p.clocks[0].latency_max   = 8;
+    regulator.ack_delay_min = 1;
+    regulator.ack_delay_max = 3;
+    p.clocks[0].latency_min = 2;
+    p.clocks[0].latency_max = 8;
 
-    const uint64_t rise     = rail ? edges->rail_rise : edges->ratio_rise;
-    const bool     with_req = rail ? edges->rail_with_req : edges->ratio_with_req;
+    const uint64_t rise     = rail ? edges->rail_rise : core ? edges->core_rise : edges->ratio_rise;
+    const bool     with_req = rail ? edges->rail_with_req : core ? edges->core_with_req : edges->ratio_with_req;
     if (rise != ack_cycle || !with_req)
       h.fail("offset %d: acknowledge first high in cycle %" PRIu64 " (request %s), aimed at %" PRIu64, one.offset,
              rise, with_req ? "high" : "low", ack_cycle);
-    const uint32_t read_data  = h.apb_last().data;
-    const unsigned read_value = rail ? MVP_FIELD_GET(read_data, MVP_RAIL_STATUS_ACK_CODE)
-                                     : MVP_FIELD_GET(read_data, MVP_DVFS_STATUS_ACK_RATIO);
+    const unsigned read_value = status_field(h.apb_last().data);
     const unsigned want_read  = read_after ? new_value : old_value;
     if (read_value != want_read)
       h.fail("offset %d: %s reads %u in cycle %" PRIu64 ", the acknowledge first high in cycle %" PRIu64
@@ -1451,7 +1493,9 @@ void ack_at_interval_start(Harness& h, AckPort port) {
       h.fail("offset %d: intervals %" PRIu64 " and %" PRIu64 " not both predicted and checkable", one.offset, m, m + 1);
       continue;
     }
-    auto value_of = [&](const OperatingPoint& point) { return rail ? point.vcode : point.ratio[0]; };
+    auto value_of = [&](const OperatingPoint& point) {
+      return rail ? point.vcode : core ? point.core_vcode[0] : point.ratio[0];
+    };
     const unsigned want_m = one.offset < 0 ? new_value : old_value;
     if (value_of(at_m->point) != want_m || value_of(after_m->point) != new_value)
       h.fail("offset %d: model takes %s %u for interval %" PRIu64 " and %u for the next, the datasheet %u and %u",
@@ -1459,12 +1503,17 @@ void ack_at_interval_start(Harness& h, AckPort port) {
 
     // The other point must change the results the bench compared
     OperatingPoint other = at_m->point;
-    if (rail) other.vcode = one.offset < 0 ? old_value : new_value;
-    else other.ratio[0] = one.offset < 0 ? old_value : new_value;
+    unsigned       swap  = one.offset < 0 ? old_value : new_value;
+    if (rail) other.vcode = swap;
+    else if (core) other.core_vcode[0] = swap;
+    else other.ratio[0] = swap;
     auto alternative = b.estimate_at(m, other);
-    bool differs = alternative && alternative->pkg_power != at_m->estimate.pkg_power &&
-                   alternative->cores[0].dyn != at_m->estimate.cores[0].dyn &&
-                   (!rail || alternative->cores[0].leak != at_m->estimate.cores[0].leak);
+    // With per-core rails the rail code reaches the package power only
+    bool core_point = !rail || !kCoreRailEn;
+    bool code_point = rail || core;
+    bool differs    = alternative && alternative->pkg_power != at_m->estimate.pkg_power;
+    if (differs && core_point) differs = alternative->cores[0].dyn != at_m->estimate.cores[0].dyn;
+    if (differs && core_point && code_point) differs = alternative->cores[0].leak != at_m->estimate.cores[0].leak;
     if (!differs)
       h.fail("offset %d: interval %" PRIu64 " gives the same results at %s %u and %u, so the check shows nothing",
              one.offset, m, field, old_value, new_value);
@@ -1474,12 +1523,17 @@ void ack_at_interval_start(Harness& h, AckPort port) {
            at_m->estimate.pkg_power, alternative ? alternative->pkg_power : 0, value_of(other));
   }
   b.run(1);
-  b.finish(rail ? "rail acknowledge at cycle 0" : "ratio acknowledge at cycle 0", 20);
+  b.finish(rail ? "rail acknowledge at cycle 0" : core ? "core regulator acknowledge at cycle 0" : "ratio acknowledge at cycle 0",
+           20);
 }
 
 MVP_TEST(power_rail_ack_cycle_zero) { ack_at_interval_start(h, AckPort::kRail); }
 
 MVP_TEST(power_ratio_ack_cycle_zero) { ack_at_interval_start(h, AckPort::kRatio); }
+
+#if MVP_CORE_RAIL_EN
+MVP_TEST(power_core_ack_cycle_zero) { ack_at_interval_start(h, AckPort::kCore); }
+#endif
 
 // ============================================================================
 // Current throttle level at reset
@@ -1513,9 +1567,7 @@ MVP_TEST(power_current_level_reset) {
   });
 
   RefInterval& m = b.model();
-  auto current_of = [&](uint32_t l0) {
-    return m.current(RefInterval::sat20(static_cast<uint64_t>(l0) * n), kBootVcode);
-  };
+  auto current_of = [&](uint32_t l0) { return leakage_current(m, l0, n); };
   const uint32_t l0_peak  = 0x3000 / static_cast<uint32_t>(n);
   const uint32_t l0_above = l0_peak + l0_peak / 4;
   const uint32_t l0_below = l0_peak - l0_peak / 4;

@@ -507,9 +507,14 @@ counters_residency_saturate    Each RES_* counter of two cores deposited 300 and
                                counts, counters absent and reading zero without RESIDENCY_EN
 counters_energy_wrap           ENERGY deposited and read back at once, ENERGY_HI captured across a
                                deposit, carries into the high half and into its top value, the wrap
-                               to zero and past zero with PKG_POWER at 2^20 - 1, pairs whose
-                               ENERGY_LO is read in cycle 559, 560 or 561
+                               to zero and past zero with PKG_POWER at 2^20 - 1 (with per-core
+                               rails the rail above 1 V), pairs whose ENERGY_LO is read in cycle
+                               559, 560 or 561
 plants_models                  Plant models on their own
+rail_plants                    The core regulator model on its own: slew and acknowledge, output
+                               held at the rail less the dropout, the low and high codes the
+                               checker uses, never and late modes, power and sensor count on the
+                               core's own voltage
 plants_reset_alone             Regulator and clock generator reset on their own, without the block:
                                acknowledge low and requests unseen in the reset, the acknowledged
                                point held, and a request still up at the end taken again, ignored

@@ -429,7 +429,7 @@ struct RefModel::State {
   bool     vf_due    = false;
   uint32_t status_tracked = 0;  // hardware bits the test reports
   uint32_t status_learned = 0;  // bits taken from STATUS reads
-  std::vector<int64_t> status_clears[11];
+  std::vector<int64_t> status_clears[12];
   // VF_TABLE_ERR and tracked bits as (first cycle a read sees it, set, clear)
   struct StatusEvent {
     int64_t  from;

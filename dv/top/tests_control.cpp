@@ -689,6 +689,13 @@ std::array<uint32_t, MVP_LIMIT_WORDS> quiet_limits(uint32_t budget_max) {
   return words;
 }
 
+// RMAX of a run: the highest ratio legal at VMAX, on the rail with per-core
+// rails
+unsigned rmax_of(const AllocInputs& in) {
+  if (!in.core_rail) return AllocModel::rmax(in);
+  return static_cast<unsigned>(std::max(0, AllocModel::highest_legal_rail(in, in.vmax)));
+}
+
 // Boot, then automatic mode with every core requesting the top ratio
 void start_auto(ControlBench& b, unsigned weight) {
   Harness& h = b.h;
@@ -959,10 +966,11 @@ MVP_TEST(control_review_top_code) {
   start_auto(b, 16);
   h.plants().set_activity_all(0.7);
 
-  // Ratios 20 to 30 at 0.75 V, which is the top code
+  // Ratios 20 to 30 at 0.75 V, which is the top code, the rail HEADROOM
+  // above it with per-core rails
   VfGroup group = VfGroup::reset_values();
   for (int r = 0; r < kRatios; ++r) group.code[r] = r < 20 ? 100 + 2 * r : r <= 30 ? 146 : std::min(255, 146 + 3 * (r - 30));
-  group.vmax = 150;
+  group.vmax = 150 + group.headroom;
   b.commit_vf(group);
   b.run_periods(6);
 
@@ -1039,7 +1047,7 @@ MVP_TEST(control_zero_leak_search) {
   ControlBench b(h);
   steady_plants(h, 60.0);
   constexpr unsigned kRounds   = 3;
-  constexpr unsigned kNearBoot = 125;
+  constexpr unsigned kNearBoot = 125 + (kCoreRailEn ? kHeadroomReset : 0);
   constexpr unsigned kAbove    = 75;
   b.set_period_m1(2);
   b.write(MVP_LEAK_L0, 0);
@@ -1070,8 +1078,7 @@ MVP_TEST(control_zero_leak_search) {
     if (held <= kNearBoot && want.rail >= held + kAbove) ++hits;
     for (int c = 0; c < b.cores(); ++c) {
       unsigned target = MVP_FIELD_GET(b.read(MVP_CORE_REG(c, MVP_DVFS_STATUS)).data, MVP_DVFS_STATUS_TARGET);
-      unsigned want_target =
-          std::min(std::max(want.ratio[c], period.in.ratio_min), AllocModel::rmax(period.in));
+      unsigned want_target = std::min(std::max(want.ratio[c], period.in.ratio_min), rmax_of(period.in));
       if (target != want_target)
         h.fail("round %u, core %d: DVFS_STATUS.TARGET %u, model allocation %u clamped to %u", round, c, target,
                want.ratio[c], want_target);
@@ -1175,11 +1182,13 @@ MVP_TEST(control_table_shapes) {
     std::vector<unsigned> edges;  // ratios whose cost sets the budgets
     unsigned              rmax;   // R(VMAX), from the table by hand
   };
+  // With per-core rails VMAX is raised by HEADROOM and GUARD kept within
+  // VMAX less HEADROOM, so every shape keeps its RMAX
   auto table = [](const std::function<unsigned(int)>& code, unsigned guard, unsigned vmax, unsigned ratio_min) {
     VfGroup group;
     for (int r = 0; r < kRatios; ++r) group.code[r] = std::min(255u, code(r));
-    group.guard     = guard;
-    group.vmax      = vmax;
+    group.guard     = kCoreRailEn ? std::min(guard, 240 - group.headroom) : guard;
+    group.vmax      = kCoreRailEn ? std::min(240u, vmax + group.headroom) : vmax;
     group.ratio_min = ratio_min;
     return group;
   };
@@ -1228,8 +1237,8 @@ MVP_TEST(control_table_shapes) {
       if (word != want) h.fail("%s: VF_ACTIVE[%u] 0x%08x, committed 0x%08x", shape.name, i, word, want);
     }
     const auto& adopted = b.periods().back();
-    if (AllocModel::rmax(adopted.in) != shape.rmax)
-      h.fail("%s: model RMAX %u, the table gives %u", shape.name, AllocModel::rmax(adopted.in), shape.rmax);
+    if (rmax_of(adopted.in) != shape.rmax)
+      h.fail("%s: model RMAX %u, the table gives %u", shape.name, rmax_of(adopted.in), shape.rmax);
 
     // Budgets at the cost of an edge ratio on every core, exact and with
     // the spare the split needs

@@ -867,8 +867,17 @@ uint64_t* energy_register(Harness& h) {
   return static_cast<uint64_t*>(var->datap());
 }
 
+// Package power with every core's leakage saturated at the boot point:
+// 2^20 - 1 on a shared rail, the saturated package current at the boot rail
+// code with per-core rails
+uint64_t saturated_package() {
+  if (!kCoreRailEn) return kPowerMax;
+  return RefInterval::rail_power(kPowerMax, kBootRailVcode);
+}
+
 // Leakage is driven to saturation on every core (COEF_V at its maximum and
-// V0 at zero), so the package power is 2^20 - 1. Counting from zero would
+// V0 at zero), so the package power is 2^20 - 1, or its per-core-rail
+// counterpart from saturated_package(). Counting from zero would
 // take 4,097 intervals per carry, so each of the two carries is reached from
 // a value deposited in cycle 100 of an interval. After 200 intervals the
 // counter stands 0x1000 below the next high half at the first carry and
@@ -884,11 +893,14 @@ MVP_TEST(power_energy_carry) {
   const int      kCarries         = 2;
   const uint64_t kRun             = 200;  // intervals from a deposit to its carry
   const uint64_t kDepositCycle    = 100;
-  const uint64_t kBelow[kCarries] = {0x1000, kPowerMax};
+  const uint64_t kStep            = saturated_package();
+  const uint64_t kBelow[kCarries] = {0x1000, kStep};
   h.set_watchdog(static_cast<uint64_t>(kCarries * (kRun + 10) + 40) * kInterval);
   force_temps(h, 40.0, 60.0);
   uint64_t* energy_q = energy_register(h);
   if (!energy_q) return;
+  // The step holds at the boot rail code only
+  if (kCoreRailEn && !wait_boot(b)) return;
 
   b.to_quiet();
   b.commit_limits(open_limits());
@@ -905,7 +917,7 @@ MVP_TEST(power_energy_carry) {
   b.on_close = [&](uint64_t interval, uint32_t pkg, uint32_t) {
     sum += pkg & MVP_POWER_MASK;
     energy_after[interval] = sum;
-    if (pkg == kPowerMax) ++saturated;
+    if (pkg == kStep) ++saturated;
   };
 
   // Deposit after the last interval's results are read, then read it back.
@@ -934,18 +946,18 @@ MVP_TEST(power_energy_carry) {
   uint64_t pairs = 0, carries = 0;
   for (int carry = 0; carry < kCarries; ++carry) {
     uint64_t high = (energy() >> 32) + 1;
-    deposit((high << 32) - kRun * kPowerMax - kBelow[carry]);
+    deposit((high << 32) - kRun * kStep - kBelow[carry]);
     const uint64_t deposit_interval = b.interval();
 
     // Run to the interval whose update carries, predicted from the model
     uint64_t limit = b.interval() + kRun + 10;
     while (b.interval() < limit) {
       uint64_t remaining = (high << 32) - energy();
-      if (remaining <= kPowerMax && b.phase() < 540 && b.phase() > kLastRead) break;
+      if (remaining <= kStep && b.phase() < 540 && b.phase() > kLastRead) break;
       b.step();
     }
     uint64_t remaining = (high << 32) - energy();
-    if (remaining > kPowerMax) {
+    if (remaining > kStep) {
       h.fail("carry %d not reached within the run: 0x%016" PRIx64 " short", carry, remaining);
       break;
     }

@@ -1075,13 +1075,16 @@ struct ThrottleChecker::Impl {
     }
     reads.erase(range.first, range.second);
 
-    // A capping run's change, compared in its own cycle
+    // A capping run's change, compared in its own cycle, or in the window
+    // that holds it with per-core rails
     const CapSegment& piece = segments[index];
-    if (piece.run && piece.start == x) {
+    if ((piece.run || piece.window) && piece.start == x) {
       int before = segments[index - 1].level;
-      if (before < 0 || piece.level < 0) {
+      int after  = piece.level;
+      if (piece.window) after = index + 1 < segments.size() ? segments[index + 1].level : -1;
+      if (before < 0 || after < 0) {
         ++figures.windows_open;
-      } else if (before != piece.level) {
+      } else if (before != after) {
         ++figures.windows;
         int offset           = static_cast<int>(x - piece.boundary);
         figures.window_first = std::min(figures.window_first, offset);

@@ -33,7 +33,7 @@ struct ThrottleFigures {
   uint64_t reads      = 0;  // THROTTLE_STATUS reads
   uint64_t causes_predicted = 0;  // of them, with one cause predicted
   std::array<uint64_t, 5> cause_cycles{};  // exact cycles by expected cause
-  uint64_t windows    = 0;  // cap level changes compared in their cycle
+  uint64_t windows    = 0;  // cap level changes compared in their cycle, or window with per-core rails
   uint64_t windows_open = 0;  // capping runs with the level before or after unknown
   int      window_first = INT_MAX;  // earliest and latest change, cycles after the boundary
   int      window_last  = 0;

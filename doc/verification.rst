@@ -306,7 +306,8 @@ rail_reset_mid_handshake       Block reset in mid core-regulator handshake with 
                                mid-handshake with its request taken again, acknowledged at once or
                                lost (a fault, then a block reset)
 rail_random                    Random targets, plant latencies, V/F commits (HEADROOM 0 to 16 and
-                               40) and mode changes over 60 control periods
+                               40, and groups with VMAX less HEADROOM above 232 that are refused)
+                               and mode changes over 60 control periods
 rail_option_off                Without per-core rails: new ports at zero while ``core_vack_i``
                                toggles, VREG_TIMEOUT, VREG_FAULT, VREG_STATUS and CURRENT read zero
                                and take writes without PSLVERR, HEADROOM, ID.CORE_RAIL_EN and

@@ -1228,10 +1228,13 @@ MVP_TEST(rail_random) {
       random_latencies(h);
     } else if (action == 6 && !pending) {
       Group g = random_group(p, active);
-      if (p.uniform(0, 4) == 0) {
+      int kind = p.uniform(0, 5);
+      if (kind == 0) {
         g.headroom = 40;  // a large HEADROOM, taken or refused by the check
-
         g.vmax     = 200;
+      } else if (kind == 1) {
+        g.headroom = p.uniform(0, 7);  // VMAX less HEADROOM above 232, refused
+        g.vmax     = 240;
       }
       bool ok = commit_ok(g, active);
       if (commit_group(h, g, ok)) {

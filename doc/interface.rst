@@ -535,9 +535,10 @@ A VF commit is checked when it is written. The table must be non-decreasing
 ``CODE[RATIO_MIN] + GUARD + HEADROOM`` must not exceed ``VMAX``, and VMAX
 must not exceed the reset VMAX (240), which is the highest rail code the
 block ever requests. Ratio 0 must also fit both the active and the shadow
-group under the lower VMAX:
-``max(ACTIVE.CODE[0] + ACTIVE.GUARD + ACTIVE.HEADROOM,
-SHADOW.CODE[0] + SHADOW.GUARD + SHADOW.HEADROOM)`` must not exceed
+group under the lower VMAX, with the larger HEADROOM of the two, because an
+adoption applies both groups at once:
+``max(ACTIVE.CODE[0] + ACTIVE.GUARD, SHADOW.CODE[0] + SHADOW.GUARD) +
+max(ACTIVE.HEADROOM, SHADOW.HEADROOM)`` must not exceed
 ``min(ACTIVE.VMAX, SHADOW.VMAX)``. Sums do not wrap.
 
 With ``CORE_RAIL_EN`` two more checks apply. HEADROOM must not exceed VMAX,
@@ -1608,8 +1609,8 @@ Cost
 ''''
 
 The cost I(r, i) of core i at ratio r is its current in the current format
-(8 fraction bits, amperes). It does not depend on the rail code. With POWER_SCALE
-taken as an integer with 8 fraction bits:
+(8 fraction bits, amperes). It does not depend on the rail code. With
+POWER_SCALE taken as an integer with 8 fraction bits:
 
 #. k_i = max(0, L(S_i) - 16) and S16_i = S_i >> k_i, where L is the bit
    length (zero for zero), as for the estimator,
@@ -1619,8 +1620,9 @@ taken as an integer with 8 fraction bits:
 #. Il = floor(T16_i x H(r) x 2^j_i / 2^12), the leakage current,
 #. I(r, i) = min(2^20 - 1, Id + Il) for r of 1 or more, and I(0, i) = 0.
 
-Id is the estimator's dynamic power at core code V(r) divided by the core
-voltage, V(r) x 5 mV. I(r, i) does not decrease as r rises. A core at ratio 0
+Id follows the estimator's dynamic power at core code V(r) divided by the
+core voltage V(r) x 5 mV, with its own rounding. I(r, i) does not decrease as
+r rises. A core at ratio 0
 is costed at zero, as in release 1.0, and the sequencer runs it at RATIO_MIN.
 
 Current budget
@@ -1721,21 +1723,22 @@ A run whose budget arrives within 300 cycles of MF therefore publishes within
 or more intervals (PERIOD_M1 of 2 or more).
 
 With ``CORE_RAIL_EN`` a run makes at most 17 requests, and 128 more when it
-builds the H table. The build comes first, and the leakage unit's requests
-are not spaced, so any request can wait behind them. The latest cycles below
-hold while the leakage unit makes at most 48 requests in an interval.
+builds the H table. The build comes first, and any request can wait behind
+the leakage unit's. In the table below L is the largest number of requests
+the leakage unit makes in one interval, and the last column takes L = 48,
+three per core at 16 cores.
 
-======================================== =================== =================
-Event                                    Latest cycle        At 16 cores
-======================================== =================== =================
-MF, no table build                       start + 2N + 50     start + 82
-MF, with a table build                   start + 2N + 260    start + 292
-Target set published                     budget + 45N + 400  budget + 1,120
-======================================== =================== =================
+======================================== ========================== ============
+Event                                    Latest cycle               At 16 cores
+======================================== ========================== ============
+MF, no table build                       start + 2N + 40 + L        start + 120
+MF, with a table build                   start + 2N + 150 + 2L      start + 278
+Target set published                     budget + 42N + 380 + 3L    budget + 1,196
+======================================== ========================== ============
 
 With the capping controller's answer 8 cycles after MF, a run with a table
-build publishes within 1,420 cycles at 16 cores, inside a control period of
-three intervals. A run that has not published by
+build publishes within 1,482 cycles at 16 cores and L = 48, inside a control
+period of three intervals (1,725 cycles). A run that has not published by
 the next boundary is abandoned there, and a new run starts from the new held
 set. With a shorter period a run can be abandoned every time, and the
 sequencer then keeps the last target set it was given (the boot ratio after

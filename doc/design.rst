@@ -275,29 +275,36 @@ worst setup slack of -98.2 ps on the allocator's freed-budget update, against
 ``mvp_alloc_seq`` asserts each of the four facts, and ``make formal-alloc``
 proves them at two cores with the leakage unit's spacing as the assumption.
 
-With ``CORE_RAIL_EN`` the allocator keeps its sequence, per-core state,
-share pipeline and final check, and works in current. Three submodules take
-the place of the cost and leakage pipelines. ``mvp_alloc_current`` costs one
-core at one ratio per cycle in six stages with one multiply per stage: the
-operands (the core code of the ratio from the table, H of the ratio and the
-normalized activity sum and temperature factor), then the code times the
-ratio beside the leakage product, then the scaled factor, then the activity
-product, then the dynamic current, then the saturated sum. The cost leaves
-from a register, so the freed-budget update of ``mvp_alloc_cores`` sees no
-new logic in front of its compare, and a fit turn lasts nine cycles instead
-of five. ``mvp_alloc_volt`` turns the budget into the current budget of the
-code under test on two 28x8 multipliers, forms the code times the charge
-against 200 times the budget in two registered steps, which the sequencer
-waits for before each test in watts, and divides by 200 two bits a cycle to
-round MF and the granted sum up to the power format. ``mvp_alloc_htable``
-builds the 64-entry H table on the evaluator. It posts one request a cycle,
-the exponent fraction and then the reciprocal of each entry, forms the next
-entry's operands while the present one posts, keeps the scale of each posted
-entry in a four-deep queue until its results return, and writes the running
-maximum. The table sits behind its own clock gate and loads only during a
-build, which the prep phase waits for. The search runs over ratios, so the
-sequencer holds ratio bounds and looks up the rail code of the ratio under
-test through the table's group port, and it takes at most six trials.
+With ``CORE_RAIL_EN`` the allocator keeps its sequence, per-core state, share
+pipeline and final check, and works in current. Three submodules take the
+place of the cost and leakage pipelines. ``mvp_alloc_current`` costs one core
+at one ratio per cycle in six stages with one multiply per stage: the operands
+(the core code of the ratio from the table, H of the ratio and the normalized
+activity sum and temperature factor), then the code times the ratio beside the
+leakage product, then the scaled factor, then the activity product, then the
+dynamic current, then the saturated sum. The cost leaves from a register, so
+the freed-budget update of ``mvp_alloc_cores`` sees no new logic in front of
+its compare, and a fit turn lasts nine cycles instead of five.
+``mvp_alloc_volt`` turns the budget into the current budget of the code under
+test on two 28x8 multipliers, forms the code times the charge against 200
+times the budget in two registered steps, which the sequencer waits for before
+each test in watts, and divides by 200 two bits a cycle to round MF and the
+granted sum up to the power format. ``mvp_alloc_htable`` builds the 64-entry H
+table on the evaluator. It posts one request a cycle, the exponent fraction
+and then the reciprocal of each entry, forms the next entry's operands while
+the present one posts, keeps the scale of each posted entry in a four-deep
+queue until its results return, and writes the running maximum. The table sits
+behind its own clock gate and loads only during a build, which the prep phase
+waits for. The search runs over ratios, so the sequencer holds ratio bounds
+and looks up the rail code of the ratio under test through the table's group
+port, and it takes at most six trials. With per-core rails every post waits
+for a free request register instead of resting on the spacing of the leakage
+unit's requests, and ``make formal-alloc`` proves the rail structure's own
+invariants at two cores (no cost issued during a table build, no request
+overwritten before the evaluator takes it, at most four entries in the table's
+queue). The generation bit of the request tag still tells a run's responses
+from those of the run before, which holds while the leakage unit leaves the
+evaluator free once within every control period.
 
 The worst run measured by ``make test-alloc`` at 16 cores with per-core rails
 takes 1,366 cycles from the start to the publication of the target set,
@@ -306,9 +313,21 @@ the table, and its budget came 163 cycles after MF. With a table build, the
 capping controller's 8-cycle answer and the leakage unit posting 48 requests
 back to back in every interval, the longest run took 1,270 cycles. The bench
 checks every run against 1,725 cycles and against the latest cycles of the
-interface datasheet, which add up to 47N + 668 cycles (1,420 at 16 cores).
-The evaluator serves at most 145 allocator requests in a run, 128 of them
-for a table build.
+interface datasheet, which add up to 1,482 cycles at 16 cores. Without
+leakage-unit requests the latest publication measured was the budget plus 999
+cycles at 16 cores, 518 at four and 441 at two, and the latest MF with a table
+build the start plus 182. The evaluator serves at most 145 allocator requests
+in a run, 128 of them for a table build.
+
+The allocator with per-core rails was synthesized on its own at 16 cores by
+the flow's synthesis step with ``MVP_TOP=mvp_budget_alloc`` and timed at the
+slow corner like ``make synth``. It has 41,459 cells against about 23,400
+for the shared-rail allocator, mostly the H table with its read multiplexer
+and the new multipliers, and a worst setup slack of +79.1 ps on the step
+core to the granted sum, a path of the shared-rail design. The table build's
+17x17 product (+84.1 ps) and the current pipeline's leakage product
+(+91.2 ps) follow. The size table below still gives the shared-rail unit,
+and ``make synth`` of the whole block has not been rerun.
 
 The capping controller evaluates its three loops on one shared multiplier in
 turn, takes the minimum, clamps it, and updates the trims four cycles later.
@@ -416,15 +435,22 @@ the larger HEADROOM, the code lookups take the higher need of the two groups,
 and the headroom tests take the larger HEADROOM. The switch waits for every
 core at its worst case, so a handshake past its timeout no longer holds the
 adoption off unless its core would be illegal under the new group. A frozen
-core is not lowered below the cap to fit its frozen code, because that would
-need a search per core; the adoption waits for its fault to clear instead.
+core's goal is limited by a linear scan down from its present ratio through
+the same code lookups, one ratio per lookup, because its code cannot follow
+the need. This replaces a search per core and takes at most 64 lookups for a
+core that is rare and already faulted.
 
-The state added per core is about 44 bits: acknowledged and requested code
+The state added per core is about 50 bits: acknowledged and requested code
 (16), pending and timed-out flags, an eight-bit tick count, a two-bit boot
-count, the timeout pulse, and the looked-up code with its ratio and a valid
-bit (15). The handshake bits load only on an issue, an acknowledge, a tick
+count, the timeout pulse, the looked-up code with its ratio and a valid bit
+(15), and the six-bit goal limit of the adoption. The handshake bits load only on an issue, an acknowledge, a tick
 while waiting or a boot step, and the looked-up code only on its write, each
-group behind its own clock gate.
+group behind its own clock gate. In a flat generic Yosys synthesis of
+``mvp_dvfs_seq`` alone (``read_slang``, then ``synth -flatten``) the
+sequencer comes to 7,091 cells at 4 cores without the option and 12,200 with
+it, and to 11,545 and 24,865 cells at 16 cores. The option therefore adds
+about 680 cells per core and 2,400 shared, mostly the eight-bit compares of
+the rules, the two maxima over the cores and the timeout tick counters.
 
 The internal signals that hold the per-core state are listed below for
 the proofs and the testbench, and keep their names.
@@ -439,8 +465,13 @@ Signal (in ``mvp_dvfs_seq.g_vreg.u_vreg``)            Meaning
 ``code_low``, ``code_high``                           v and u of the invariant
 ``target_code``, ``target_valid``                     Core code target and its valid bit
 ``adopt_free_o``, ``adopt_ready_o``                   Adoption may start, core ready to switch
+``limit_q``, ``goal``                                  Adoption limit, goal under the limit
 ``rail_target_q``, ``top_code_q``, ``held_top_q``     Rail target and its first stage
 ===================================================== =========================================
+
+The adoption flags are ``adopting_q`` and ``vf_adopt_q`` in
+``mvp_dvfs_seq``, and the lookup state of each code (``code_q``, ``ratio_q``
+and ``fresh_q``) is in ``u_vreg.u_codes``.
 
 Register File
 =============

@@ -36,6 +36,7 @@ module mvp_dvfs_vreg
     output logic       [NUM_CORES-1:0] core_vreq_o,
     output logic       [NUM_CORES-1:0] core_timeout_o,
     output core_vreg_t [NUM_CORES-1:0] core_vreg_status_o,
+    output ratio_t     [NUM_CORES-1:0] goal_o,
     output logic       [NUM_CORES-1:0] idle_o,
     output logic       [NUM_CORES-1:0] boot_done_o,
     output logic       [NUM_CORES-1:0] ratio_rise_ok_o,
@@ -92,6 +93,11 @@ module mvp_dvfs_vreg
     return (a < b) ? a : b;
   endfunction
 
+  // A code fits a room, the rail code less HEADROOM with its borrow on top
+  function automatic logic fits(input vcode_t code, input need_t room);
+    return !room[VcodeW] && (code <= room[VcodeW-1:0]);
+  endfunction
+
   // ==========================================================================
   // Headroom and limits
   // ==========================================================================
@@ -104,24 +110,60 @@ module mvp_dvfs_vreg
   assign vmax_limit = (adopting_i && (vf_shadow_i.vmax < vf_active_i.vmax)) ? vf_shadow_i.vmax :
       vf_active_i.vmax;
 
+  // Room under the acknowledged rail, formed once for every core
+  need_t ack_room;
+
+  assign ack_room = need_t'(rail_ack_i) - need_t'(headroom);
+
   // ==========================================================================
   // Core code targets
   // ==========================================================================
   // The highest ratio each core may run at, and the ratio its code target
   // is looked up for. While adopting no ratio rises, so the code target is
-  // the need of the lower of the goal and the present ratio.
+  // the need of the lower of the goal and the present ratio. A frozen core
+  // cannot move its code, so while adopting its goal is limited, one ratio
+  // at a time, until its lower code covers the need.
   ratio_t [NUM_CORES-1:0] frequency;
+  vcode_t [NUM_CORES-1:0] code_low;
+  ratio_t [NUM_CORES-1:0] goal;
+  ratio_t [NUM_CORES-1:0] limit_q;
   ratio_t [NUM_CORES-1:0] key_ratio;
   vcode_t [NUM_CORES-1:0] target_code;
   logic   [NUM_CORES-1:0] target_valid;
+  logic   [NUM_CORES-1:0] limit_step;
+  logic                   limit_clk;
 
   always_comb begin
     for (int core = 0; core < NUM_CORES; core++) begin
       frequency[core] = (ratio_req_i[core] > ratio_ack_i[core]) ? ratio_req_i[core] :
           ratio_ack_i[core];
-      key_ratio[core] = goal_i[core];
-      if (adopting_i && (frequency[core] < goal_i[core])) begin
+      goal[core] = (limit_q[core] < goal_i[core]) ? limit_q[core] : goal_i[core];
+      key_ratio[core] = goal[core];
+      if (adopting_i && (frequency[core] < goal[core])) begin
         key_ratio[core] = frequency[core];
+      end
+      limit_step[core] = adopting_i && core_fault_i[core] && target_valid[core] &&
+          (target_code[core] > code_low[core]) && (key_ratio[core] != '0);
+    end
+  end
+
+  mvp_clock_gate u_limit_gate (
+      .clk_i    (clk_i),
+      .en_i     (table_change_i || (|limit_step)),
+      .test_en_i(1'b0),
+      .clk_o    (limit_clk)
+  );
+
+  always_ff @(posedge limit_clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      limit_q <= '1;
+    end else begin
+      for (int core = 0; core < NUM_CORES; core++) begin
+        if (table_change_i) begin
+          limit_q[core] <= '1;
+        end else if (limit_step[core]) begin
+          limit_q[core] <= key_ratio[core] - ratio_t'(1);
+        end
       end
     end
   end
@@ -201,9 +243,6 @@ module mvp_dvfs_vreg
   logic   [NUM_CORES-1:0] boot_issue;
   logic   [NUM_CORES-1:0] boot_done;
   vcode_t [NUM_CORES-1:0] code_high;
-  vcode_t [NUM_CORES-1:0] code_low;
-  need_t  [NUM_CORES-1:0] target_room;
-  need_t  [NUM_CORES-1:0] high_room;
 
   // A timeout pulse freezes the core like the fault bit it sets
   assign frozen = core_fault_i | timeout_q;
@@ -216,19 +255,17 @@ module mvp_dvfs_vreg
       lower_pending[core] = pending[core] && (req_code[core] < ack_code[core]);
       code_high[core] = pending[core] ? vcode_max(ack_code[core], req_code[core]) : ack_code[core];
       code_low[core] = pending[core] ? vcode_min(ack_code[core], req_code[core]) : ack_code[core];
-      target_room[core] = need_t'(target_code[core]) + need_t'(headroom);
-      high_room[core] = need_t'(code_high[core]) + need_t'(headroom);
 
       // Core code increase, under the acknowledged rail with no lower rail
       // request outstanding or issued
       raise[core] = act_i && idle[core] && target_valid[core] && !frozen[core] &&
           !fault_hold_i && (target_code[core] > ack_code[core]) &&
-          (target_room[core] <= need_t'(rail_ack_i)) && !rail_lower_pending_i && !rail_lower_i;
+          fits(target_code[core], ack_room) && !rail_lower_pending_i && !rail_lower_i;
 
       // Core code decrease, once no ratio of the core is above its goal
       lower[core] = act_i && idle[core] && target_valid[core] && !frozen[core] &&
           !clk_timed_out_i[core] && (target_code[core] < ack_code[core]) &&
-          (frequency[core] <= goal_i[core]);
+          (frequency[core] <= goal[core]);
 
       boot_issue[core] = (boot_safe_i || boot_final_i) && idle[core] && !boot_done[core] &&
           !frozen[core];
@@ -242,8 +279,8 @@ module mvp_dvfs_vreg
       // core is legal under both groups at its worst case
       adopt_free_o[core] = idle[core] || timed_out[core];
       adopt_ready_o[core] = adopt_free_o[core] && target_valid[core] &&
-          (frequency[core] <= goal_i[core]) && (code_low[core] >= target_code[core]) &&
-          (high_room[core] <= need_t'(rail_ack_i));
+          (frequency[core] <= goal[core]) && (code_low[core] >= target_code[core]) &&
+          fits(code_high[core], ack_room);
     end
   end
 
@@ -413,11 +450,14 @@ module mvp_dvfs_vreg
   end
 
   // Every core's higher code plus HEADROOM fits under the target
-  logic [NUM_CORES-1:0] fits_target;
+  need_t                 target_room;
+  logic  [NUM_CORES-1:0] fits_target;
+
+  assign target_room = need_t'(rail_target_q) - need_t'(headroom);
 
   always_comb begin
     for (int core = 0; core < NUM_CORES; core++) begin
-      fits_target[core] = high_room[core] <= need_t'(rail_target_q);
+      fits_target[core] = fits(code_high[core], target_room);
     end
   end
 
@@ -435,6 +475,7 @@ module mvp_dvfs_vreg
   assign core_vcode_o = req_code;
   assign core_vreq_o = pending;
   assign core_timeout_o = timeout_q;
+  assign goal_o = goal;
   assign idle_o = idle;
   assign boot_done_o = boot_done;
 
@@ -475,6 +516,18 @@ module mvp_dvfs_vreg
                 boot_final_i,
                 clk_i, rst_ni)
   end
+`endif
+
+  // ==========================================================================
+  // Cover points
+  // ==========================================================================
+`ifndef SYNTHESIS
+  // Timeouts, late acknowledges, the frozen core's limit and decreases
+  `MVP_COVER(c_vreg_timeout, |core_timeout_o, clk_i, rst_ni)
+  `MVP_COVER(c_vreg_late_ack, |(acked & timed_out), clk_i, rst_ni)
+  `MVP_COVER(c_vreg_limit_step, |limit_step, clk_i, rst_ni)
+  `MVP_COVER(c_vreg_adopt_past_timeout, adopting_i && (|(pending & timed_out)), clk_i, rst_ni)
+  `MVP_COVER(c_vreg_lower_after_cut, |(lower & ~pending), clk_i, rst_ni)
 `endif
 
 endmodule

@@ -29,7 +29,7 @@ constexpr int      kLatency       = RefModel::kDroopLatency;
 constexpr uint64_t kCurrentUpdate = 560;  // interval results and current throttle
 constexpr uint64_t kCurrentStart  = 561;  // first cycle of a changed current request
 constexpr uint64_t kCapSource     = 8;    // run start to the new cap request
-constexpr uint64_t kLatestTableMf = 260;  // latest MF after start + 2N with an H table build
+constexpr uint64_t kLatestTableMf = 150;  // latest MF with an H table build, start + 2N + 150 + 2L
 
 // Capping run start D after its boundary (Interface Datasheet, Capping,
 // Timing and reset), by core count from kMinCores, with some CORE_REQ.WEIGHT
@@ -684,7 +684,9 @@ struct ThrottleChecker::Impl {
       window.boundary = boundary;
       segments.push_back(window);
       CapSegment next;
-      next.start     = boundary + 1 + 2 * static_cast<uint64_t>(n) + kLatestTableMf + kCapSource + 1;
+      // L, the leakage unit's requests in an interval, is three per core
+      const uint64_t leak_requests = 3 * static_cast<uint64_t>(n);
+      next.start = boundary + 1 + 2 * static_cast<uint64_t>(n) + kLatestTableMf + 2 * leak_requests + kCapSource + 1;
       next.level     = run.level;
       next.predicted = run.level >= 0;
       next.boundary  = boundary;

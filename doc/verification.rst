@@ -196,6 +196,22 @@ clear after a commit. After a reset of the block the model starts again with
 zero trims, cap level 0, the reset limit group and V/F group and a zero held
 set at the boundary in cycle 0.
 
+With per-core rails the interval model also takes each core's ACK_CODE of
+VREG_STATUS in cycle 0, rebuilt from the core regulator ports in the same
+way, and predicts each core's current, temperature factor and the package
+power at the rail. The control model then allocates in current. Two of its
+held inputs are not readable, so the bench rebuilds them. Each core's
+temperature factor comes from TEMP_STATUS.TEMP in cycle 0 of the held
+interval with LEAK_L0, LEAK_COEF and LEAK_REF as they were then. The held
+rail floor is the lowest rail code of the active group, raised to the
+acknowledged rail code when a STATUS read eight cycles after the boundary
+shows REG_FAULT. No control test faults a core regulator or a clock, so the
+floor these raise is not rebuilt. The interface datasheet gives the capping
+run start D for the shared rail only, and the latest MF cycle of a run that
+builds the H table, so with per-core rails the droop checker allows either
+cap level from t + 8 of the shared-rail D up to eight cycles after that
+latest MF, and compares the level exactly outside that window.
+
 The interface datasheet gives only the latest cycle of the publication, so
 control_reset_mid_run places its resets from the run before. The cap level
 change on ``throttle_o`` of that run follows its budget, and the rise of

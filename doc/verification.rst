@@ -209,8 +209,9 @@ shows REG_FAULT. No control test faults a core regulator or a clock, so the
 floor these raise is not rebuilt. The interface datasheet gives the capping
 run start D for the shared rail only, and the latest MF cycle of a run that
 builds the H table, so with per-core rails the droop checker allows either
-cap level from t + 8 of the shared-rail D up to eight cycles after that
-latest MF, and compares the level exactly outside that window.
+cap level from cycle b + 9, eight cycles after the earliest run start, to
+eight cycles after that latest MF, and compares the level exactly outside
+that window.
 
 The interface datasheet gives only the latest cycle of the publication, so
 control_reset_mid_run places its resets from the run before. The cap level

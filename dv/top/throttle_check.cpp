@@ -671,15 +671,15 @@ struct ThrottleChecker::Impl {
   }
 
   // The run of a boundary changes the cap request in cycle t + 8 and in no
-  // other cycle. With per-core rails the datasheet bounds t only, from
-  // t = D of the shared rail to the latest MF of a run that builds the H
-  // table, so the request is either level in between.
+  // other cycle. With per-core rails the datasheet gives only the latest
+  // MF, that of a run that builds the H table, so from the run's first
+  // cycle b + 1 to then the request is either level.
   void place_run(uint64_t boundary) {
     const CapSegment&  last = segments.back();
     PackageModel::Run  run  = package.run(boundary, last.level);
     if (kCoreRailEn) {
       CapSegment window;
-      window.start    = run.start + kCapSource;
+      window.start    = boundary + 1 + kCapSource;
       window.window   = true;
       window.boundary = boundary;
       segments.push_back(window);

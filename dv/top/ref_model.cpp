@@ -773,7 +773,8 @@ bool RefModel::vf_commit_ok(const std::array<uint8_t, kRatios>& codes, unsigned 
 
   // Ratio 0 must fit both groups under the lower VMAX, so an adoption never
   // has to raise the rail above either
-  unsigned need = std::max<unsigned>(active.code[0] + active.guard + active.headroom, codes[0] + guard + headroom);
+  unsigned need = std::max<unsigned>(active.code[0] + active.guard, codes[0] + guard) +
+                  std::max<unsigned>(active.headroom, headroom);
   return need <= std::min(active.vmax, vmax);
 }
 

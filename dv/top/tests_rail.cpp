@@ -84,7 +84,8 @@ bool commit_ok(const Group& g, const Group& active) {
   }
   if (g.vmax > 240) return false;
   if (g.codes[g.ratio_min & 63] + g.guard > g.vmax) return false;
-  unsigned need = std::max(active.codes[0] + active.guard + active.headroom, g.codes[0] + g.guard + g.headroom);
+  // Ratio 0 of both groups with the larger HEADROOM, as an adoption applies
+  unsigned need = std::max(active.codes[0] + active.guard, g.codes[0] + g.guard) + std::max(active.headroom, g.headroom);
   if (need > std::min(active.vmax, g.vmax)) return false;
   if (g.codes[g.ratio_min & 63] + g.guard + g.headroom > g.vmax) return false;
   if (g.headroom > g.vmax) return false;

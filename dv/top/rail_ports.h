@@ -19,32 +19,8 @@ constexpr unsigned kBootCoreVcode = 120;
 constexpr unsigned kHeadroomReset = 8;
 constexpr unsigned kBootRailVcode = kCoreRailEn ? kBootCoreVcode + kHeadroomReset : kBootCoreVcode;
 
-// The core-regulator registers are in the map once the C header lists
-// them, which it does together with the register file that decodes them
-#ifdef MVP_VREG_TIMEOUT
-constexpr bool kRailRegsMapped = true;
-#else
-constexpr bool kRailRegsMapped = false;
-#endif
-
-// Offsets of the per-core-rail registers where the C header lacks them
-#ifndef MVP_VREG_STATUS
-#define MVP_VREG_STATUS 0x54u
-#endif
-#ifndef MVP_CORE_CURRENT
-#ifdef MVP_CURRENT
+// Per-core CURRENT, named apart from the package current
 #define MVP_CORE_CURRENT MVP_CURRENT
-#else
-#define MVP_CORE_CURRENT 0x58u
-#endif
-#endif
-#ifndef MVP_VF_CFG_HEADROOM_MASK
-#define MVP_VF_CFG_HEADROOM_MASK  0xFF000000u
-#define MVP_VF_CFG_HEADROOM_SHIFT 24
-#endif
-#ifndef MVP_VREG_FAULT
-#define MVP_VREG_FAULT 0x048u
-#endif
 
 namespace rail_ports {
 

@@ -64,14 +64,11 @@ constexpr uint32_t kCoreVregStatus     = MVP_VREG_STATUS;
 constexpr uint32_t kCoreCurrent        = MVP_CORE_CURRENT;
 
 // Per-core rails
-#ifndef MVP_VREG_TIMEOUT
-#define MVP_VREG_TIMEOUT 0x044u
-#endif
 constexpr uint32_t kRegVregTimeout     = MVP_VREG_TIMEOUT;
 constexpr uint32_t kRegVregFault       = MVP_VREG_FAULT;
-constexpr uint32_t kVregTimeoutMask    = 0x0000FFFFu;
-constexpr uint32_t kVregTimeoutReset   = 0x00002000u;
-constexpr uint32_t kIdCoreRailBit      = 1u << 10;
+constexpr uint32_t kVregTimeoutMask    = MVP_VREG_TIMEOUT_TIMEOUT_MASK;
+constexpr uint32_t kVregTimeoutReset   = MVP_VREG_TIMEOUT_RESET;
+constexpr uint32_t kIdCoreRailBit      = MVP_ID_CORE_RAIL_EN_MASK;
 constexpr unsigned kStatusBits         = kCoreRailEn ? 12 : 11;
 
 // Plain global RW registers: offset, field mask and reset value
@@ -141,7 +138,7 @@ constexpr uint32_t kCoreReqMask   = MVP_CORE_REQ_RATIO_MASK | MVP_CORE_REQ_FLOOR
 constexpr uint32_t kCoreReqReset  = MVP_CORE_REQ_RESET;
 constexpr uint32_t kSensorStatusReset = MVP_SENSOR_STATUS_RESET;
 constexpr uint32_t kDvfsStatusReset   = MVP_DVFS_STATUS_RESET;
-constexpr uint32_t kRailStatusReset   = kCoreRailEn ? 0x00808080u : MVP_RAIL_STATUS_RESET;
+constexpr uint32_t kRailStatusReset   = kCoreRailEn ? MVP_RAIL_STATUS_RESET_CORE_RAIL : MVP_RAIL_STATUS_RESET;
 
 constexpr unsigned kGuardReset    = MVP_FIELD_GET(MVP_VF_CFG_RESET, MVP_VF_CFG_GUARD);
 constexpr unsigned kVmaxReset     = MVP_FIELD_GET(MVP_VF_CFG_RESET, MVP_VF_CFG_VMAX);
@@ -521,7 +518,6 @@ Decoded decode(uint32_t addr, const BuildConfig& build) {
       case kCoreSnapStatus: d.kind = Kind::SnapStatus; d.access = Access::Ro; return d;
       case kCoreVregStatus:
       case kCoreCurrent:
-        if (!kRailRegsMapped) return d;
         d.kind    = offset == kCoreVregStatus ? Kind::VregStatus : Kind::CoreCurrent;
         d.access  = Access::Ro;
         d.removed = !kCoreRailEn;
@@ -595,7 +591,6 @@ Decoded decode(uint32_t addr, const BuildConfig& build) {
     return d;
   }
 
-  if (!kRailRegsMapped && (addr == kRegVregTimeout || addr == kRegVregFault)) return d;
   switch (addr) {
     case kRegId: d.kind = Kind::Id; d.access = Access::Ro; return d;
     case kRegCtrl: d.kind = Kind::Ctrl; d.access = Access::Rw; return d;
@@ -1175,7 +1170,7 @@ uint32_t RefModel::reset_value(uint32_t addr) const {
     case Kind::CoreReq: return kCoreReqReset;
     case Kind::SensorStatus: return kSensorStatusReset;
     case Kind::DvfsStatus: return kDvfsStatusReset;
-    case Kind::VregStatus: return 0x00787878u;
+    case Kind::VregStatus: return MVP_VREG_STATUS_RESET;
     case Kind::VregTimeout: return kVregTimeoutReset;
     default: return 0;
   }

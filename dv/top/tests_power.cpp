@@ -1279,7 +1279,8 @@ MVP_TEST(power_current_rail_zero) {
     if (!kCoreRailEn) continue;
     uint32_t vreg    = h.read(MVP_CORE_REG(c, MVP_VREG_STATUS)).data;
     uint32_t current = h.read(MVP_CORE_REG(c, MVP_CORE_CURRENT)).data;
-    if ((vreg & 0xFFu) != 0) h.fail("core %d: VREG_STATUS 0x%08x, the core code was meant to rest at 0", c, vreg);
+    if (MVP_FIELD_GET(vreg, MVP_VREG_STATUS_ACK_CODE) != 0)
+      h.fail("core %d: VREG_STATUS 0x%08x, the core code was meant to rest at 0", c, vreg);
     if (current != kPowerMax) h.fail("core %d: CURRENT 0x%05x at core code 0, expected 0x%05x", c, current, kPowerMax);
   }
   uint32_t cap = h.read(MVP_CAP_STATUS).data;
@@ -1432,7 +1433,7 @@ void ack_at_interval_start(Harness& h, AckPort port) {
   const char* what  = rail ? "rail" : core ? "core regulator" : "ratio";
   auto status_field = [&](uint32_t data) -> unsigned {
     if (rail) return MVP_FIELD_GET(data, MVP_RAIL_STATUS_ACK_CODE);
-    if (core) return data & 0xFFu;  // VREG_STATUS.ACK_CODE
+    if (core) return MVP_FIELD_GET(data, MVP_VREG_STATUS_ACK_CODE);
     return MVP_FIELD_GET(data, MVP_DVFS_STATUS_ACK_RATIO);
   };
   int         round = 0;

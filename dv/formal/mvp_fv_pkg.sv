@@ -65,4 +65,42 @@ package mvp_fv_pkg;
     return low > high || codes[low] <= codes[high];
   endfunction
 
+  // ==========================================================================
+  // V/F groups with per-core rails
+  // ==========================================================================
+  // Core code and headroom sums are nine bits, so they never wrap
+  function automatic need_t rail_need(vf_group_t group, ratio_t ratio_code);
+    return code_need(group, ratio_code) + need_t'(group.headroom);
+  endfunction
+
+  // A group the register file can hold as active with per-core rails
+  function automatic logic rails_group_legal(vf_group_t group);
+    return vf_rising(group.codes) && rail_need(group, group.ratio_min) <= need_t'(group.vmax)
+        && rail_need(group, '0) <= need_t'(group.vmax) && group.vmax <= VmaxReset
+        && group.headroom <= group.vmax
+        && group.vmax - group.headroom <= ResyncCoreVcode;
+  endfunction
+
+  // Commit check with per-core rails
+  function automatic logic rails_commit_ok(vf_group_t shadow, vf_group_t active);
+    logic              ok;
+    logic [VcodeW+1:0] zero_need;
+    logic [VcodeW+1:0] zero_limit;
+
+    ok = vf_rising(shadow.codes);
+    ok &= rail_need(shadow, shadow.ratio_min) <= need_t'(shadow.vmax);
+    ok &= shadow.vmax <= VmaxReset;
+    ok &= shadow.headroom <= shadow.vmax;
+    ok &= shadow.vmax - shadow.headroom <= ResyncCoreVcode;
+
+    // An adoption applies the higher need and the larger HEADROOM at once
+    zero_need  = code_need(active, '0) > code_need(shadow, '0)
+        ? (VcodeW+2)'(code_need(active, '0)) : (VcodeW+2)'(code_need(shadow, '0));
+    zero_need += active.headroom > shadow.headroom
+        ? (VcodeW+2)'(active.headroom) : (VcodeW+2)'(shadow.headroom);
+    zero_limit = active.vmax < shadow.vmax ? (VcodeW+2)'(active.vmax) : (VcodeW+2)'(shadow.vmax);
+    ok &= zero_need <= zero_limit;
+    return ok;
+  endfunction
+
 endpackage

@@ -325,8 +325,11 @@ rail_clear_with_late_ack       A late core regulator acknowledge first high in t
                                code, TIMED_OUT and the bit stay clear, and the next core code
                                request is for the target written after it
 rail_timeouts                  A rail timeout with ratio and core code decreases taken and every
-                               rise held, then a clock timeout on one core with its code decreases
-                               and every rail decrease held and the other cores at their targets
+                               rise held, then a clock timeout on one core: no core code request
+                               below its code and no rail request below that code plus HEADROOM,
+                               while the other cores fall in two steps and the rail is lowered
+                               after each to their largest code or the timed-out core's code,
+                               whichever is higher, plus HEADROOM
 rail_review_p1                 Reset values VMAX 240, HEADROOM 8, GUARD 4, the group with HEADROOM 2
                                and CODE[63] 234 refused, and the largest accepted groups (VMAX 240
                                with HEADROOM 8, VMAX 232 with HEADROOM 0) with core 0 at ratio 63
@@ -354,7 +357,10 @@ dvfs_random                    Random targets with slew and acknowledge delays
 dvfs_reg_fault                 Regulator acknowledge that never comes, STATUS.REG_FAULT read clear
                                in the cycle after the timeout and ``irq_o`` rising three cycles
                                after it, safe state, fault clear and late acknowledge
-dvfs_clk_fault                 Clock acknowledge that never comes and one that comes late, rail held.
+dvfs_clk_fault                 Clock acknowledge that never comes and one that comes late. On one
+                               shared rail every rail decrease is held. With per-core rails core 0
+                               takes no core code decrease and the rail comes down to core 0's
+                               code plus HEADROOM when core 1 falls, and no lower.
                                CLK_TIMEOUT has P = 2, so TIMED_OUT and CLK_FAULT are read in the
                                cycle that tells the two phases apart and must agree with ``irq_o``
                                on one of them

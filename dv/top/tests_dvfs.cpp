@@ -629,10 +629,12 @@ MVP_TEST(dvfs_reg_timer_saturates) {
   if (h.irq()) h.fail("irq_o high after the acknowledge");
 }
 
-// A clock acknowledge that never comes: CLK_FAULT and TIMED_OUT, no rail
-// decrease until it arrives; then a late acknowledge past the timeout
+// A clock acknowledge that never comes: CLK_FAULT and TIMED_OUT, and until
+// it arrives a shared rail held, or per-core rails lowered no further than
+// the core's code plus HEADROOM; then a late acknowledge past the timeout
 MVP_TEST(dvfs_clk_fault) {
-  Plants& p = h.plants();
+  Plants&   p = h.plants();
+  RefModel& m = h.model();
   // Core 2 takes the late acknowledge, or core 1 once it has fallen when
   // there are only two cores
   const int late = std::min(2, h.build().num_cores - 1);
@@ -645,6 +647,7 @@ MVP_TEST(dvfs_clk_fault) {
   request(h, 1, 40);
   settle(h);
   const unsigned high_code = p.regulator.present;
+  const unsigned code0     = core_target(m, 0);
 
   // Decrease that the clock never acknowledges
   auto irq         = watch_irq(h);
@@ -664,15 +667,66 @@ MVP_TEST(dvfs_clk_fault) {
                      {{open, false, core_reg(0, kDvfsStatus), 0}, {open + 3, false, kRegStatus, 0}}, kStClkFault,
                      0);
 
-  // Core 1 falls; the rail would be free to fall to core 0's acknowledged
-  // need, but a timed-out handshake blocks every rail decrease
+  // Core 1 falls. On one shared rail a timed-out handshake blocks every rail
+  // decrease. With per-core rails only core 0's code decreases wait, and the
+  // rail comes down to the larger of core 0's code and the other cores'
+  // codes, plus HEADROOM.
   request(h, 1, kBootRatio);
-  for (int i = 0; i < 1500; ++i) {
-    h.step();
-    if (h.rail_req() && h.rail_vcode() < high_code) {
-      h.fail("rail lowered to %u while core 0 is timed out", h.rail_vcode());
-      break;
+  if (!h.build().core_rail_en) {
+    for (int i = 0; i < 1500; ++i) {
+      h.step();
+      if (h.rail_req() && h.rail_vcode() < high_code) {
+        h.fail("rail lowered to %u while core 0 is timed out", h.rail_vcode());
+        break;
+      }
     }
+  } else {
+    const int      n    = h.build().num_cores;
+    const unsigned room = m.headroom();
+    unsigned       want = code0;
+    for (int c = 1; c < n; ++c) want = std::max(want, core_target(m, c));
+    want += room;
+    if (want >= high_code) return h.fail("test setup: rail %u expected after the fall, from %u", want, high_code);
+    if (h.port_ack_core(0) != code0 || h.core_vreq(0))
+      h.fail("core 0: core code %u, request %d at the clock timeout, expected %u and idle", h.port_ack_core(0),
+             h.core_vreq(0), code0);
+
+    // Watched until the clock acknowledge, each kind reported once
+    struct ClockWatch {
+      bool on        = true;
+      bool code_seen = false;
+      bool rail_seen = false;
+    };
+    auto clock_watch = std::make_shared<ClockWatch>();
+    h.add_checker([clock_watch, code0, room](Harness& hh) {
+      if (!clock_watch->on) return;
+      if (hh.ratio_ack(0)) {
+        clock_watch->on = false;
+        return;
+      }
+      if (hh.core_vreq(0) && hh.core_vcode(0) < code0 && !clock_watch->code_seen) {
+        clock_watch->code_seen = true;
+        hh.fail("core 0: core code decrease to %u during its clock timeout", hh.core_vcode(0));
+      }
+      if (hh.rail_req() && hh.rail_vcode() < code0 + room && !clock_watch->rail_seen) {
+        clock_watch->rail_seen = true;
+        hh.fail("rail request at %u during the clock timeout on core 0, below its code %u plus HEADROOM %u",
+                hh.rail_vcode(), code0, room);
+      }
+    });
+
+    if (h.wait_until([want](Harness& hh) { return !hh.ratio_req(1) && !hh.rail_req() && hh.port_ack_rail() == want; },
+                     20000, "the rail down to core 0's code plus HEADROOM")) {
+      h.step(500);
+      if (h.rail_req() || h.port_ack_rail() != want)
+        h.fail("rail moved from %u during the clock timeout (request %d at %u)", want, h.rail_req(), h.rail_vcode());
+      h.info("rail lowered from %u to %u past the timed-out core 0 at core code %u", high_code, want, code0);
+    } else {
+      h.info("rail acknowledged at %u, expected %u", h.port_ack_rail(), want);
+    }
+    if (!(h.read(core_reg(0, kDvfsStatus)).data & kTimedOutBit))
+      h.fail("core 0: TIMED_OUT clear before the acknowledge");
+    if (!clock_watch->on) h.fail("core 0: clock acknowledge seen while the plant held it");
   }
   if (p.clocks[1].present != kBootRatio) h.fail("core 1 decrease not completed");
 

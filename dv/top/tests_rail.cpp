@@ -855,59 +855,102 @@ MVP_TEST(rail_timeouts) {
   settle(h);
 
   // Clock timeout on one core: its code decreases wait for the acknowledge,
-  // and so does every rail decrease; other cores carry on
-  int slow = p.uniform(0, n - 1);
+  // and the rail comes down past it only as far as its code plus HEADROOM
+  int slow  = p.uniform(0, n - 1);
+  int other = (slow + 1) % n;
   for (int c = 0; c < n; ++c) request(h, c, c == slow ? 30 : 45);
   settle(h);
+  const unsigned room      = m.headroom();
+  const unsigned slow_code = core_target(m, slow);
+  const unsigned rail_high = h.port_ack_rail();
   h.write(kRegDvfsTimeout, MVP_FIELD_PUT(MVP_DVFS_TIMEOUT_REG, 0x2000) | MVP_FIELD_PUT(MVP_DVFS_TIMEOUT_CLK, 100));
-  p.clocks[slow].mode       = AckMode::kLate;
-  p.clocks[slow].late_delay = 4000;
+  p.clocks[slow].mode = AckMode::kNever;
   request(h, slow, 8);
   if (!h.wait_until([&](Harness& hh) { return (hh.read(core_reg(slow, kDvfsStatus)).data & MVP_DVFS_STATUS_TIMED_OUT_MASK) != 0; },
                     3000, "DVFS_STATUS.TIMED_OUT"))
     return;
-  unsigned slow_code = h.port_ack_core(slow);
-  unsigned rail_ack  = h.port_ack_rail();
-  // Each kind is reported once
-  bool clock_watch = true, code_seen = false, rail_seen = false;
-  h.add_checker([&](Harness& hh) {
-    if (!clock_watch) return;
-    if (hh.core_vreq(slow) && hh.core_vcode(slow) < slow_code && !code_seen) {
-      code_seen = true;
+  if (h.port_ack_core(slow) != slow_code || h.core_vreq(slow))
+    h.fail("core %d: core code %u, request %d at the clock timeout, expected %u and idle", slow, h.port_ack_core(slow),
+           h.core_vreq(slow), slow_code);
+
+  // Watched until the clock acknowledge, each kind reported once
+  struct ClockWatch {
+    bool on        = true;
+    bool code_seen = false;
+    bool rail_seen = false;
+  };
+  auto clock_watch = std::make_shared<ClockWatch>();
+  h.add_checker([clock_watch, slow, slow_code, room](Harness& hh) {
+    if (!clock_watch->on) return;
+    if (hh.ratio_ack(slow)) {
+      clock_watch->on = false;
+      return;
+    }
+    if (hh.core_vreq(slow) && hh.core_vcode(slow) < slow_code && !clock_watch->code_seen) {
+      clock_watch->code_seen = true;
       hh.fail("core %d: core code decrease to %u during its clock timeout", slow, hh.core_vcode(slow));
     }
-    if (hh.rail_req() && hh.rail_vcode() < rail_ack && !rail_seen) {
-      rail_seen = true;
-      hh.fail("rail decrease from %u to %u during a clock timeout on core %d", rail_ack, hh.rail_vcode(), slow);
+    if (hh.rail_req() && hh.rail_vcode() < slow_code + room && !clock_watch->rail_seen) {
+      clock_watch->rail_seen = true;
+      hh.fail("rail request at %u during the clock timeout on core %d, below its code %u plus HEADROOM %u",
+              hh.rail_vcode(), slow, slow_code, room);
     }
   });
-  // Every other core falls, so the rail target falls to the slow core's
-  // code plus HEADROOM
-  int others = 0;
-  for (int c = 0; c < n; ++c) {
-    if (c == slow) continue;
-    request(h, c, 8);
+
+  // The other cores fall in two steps, first with one of them still above
+  // the slow core's code, then all below it. The rail must follow down to
+  // the larger of the slow core's code and the other cores' codes, plus
+  // HEADROOM.
+  const unsigned other_ratio[2] = {38, 8};
+  unsigned       rail_before    = rail_high;
+  for (int round = 0; round < 2; ++round) {
+    for (int c = 0; c < n; ++c) {
+      if (c != slow) request(h, c, c == other ? other_ratio[round] : 8);
+    }
+    unsigned want = slow_code;
+    for (int c = 0; c < n; ++c) {
+      if (c != slow) want = std::max(want, core_target(m, c));
+    }
+    want += room;
+    if (want >= rail_before) return h.fail("test setup: rail %u expected after the fall, from %u", want, rail_before);
+    bool lowered = h.wait_until(
+        [&](Harness& hh) {
+          for (int c = 0; c < n; ++c) {
+            if (c == slow) continue;
+            if (hh.port_ack_ratio(c) != hh.model().target(c) || hh.ratio_req(c)) return false;
+            if (hh.port_ack_core(c) != core_target(hh.model(), c) || hh.core_vreq(c)) return false;
+          }
+          return !hh.rail_req() && hh.port_ack_rail() == want;
+        },
+        30000, "the other cores and the rail during the clock timeout");
+    if (!lowered) {
+      dump(h);
+      h.info("rail acknowledged at %u, expected %u", h.port_ack_rail(), want);
+      break;
+    }
+    h.step(300);
+    if (h.rail_req() || h.port_ack_rail() != want)
+      h.fail("rail moved from %u during the clock timeout (request %d at %u)", want, h.rail_req(), h.rail_vcode());
+    h.info("rail lowered from %u to %u past the timed-out core %d at core code %u", rail_before, want, slow, slow_code);
+    rail_before = want;
   }
-  h.wait_until(
-      [&](Harness& hh) {
-        for (int c = 0; c < n; ++c) {
-          if (c == slow) continue;
-          if (hh.port_ack_ratio(c) != hh.model().target(c) || hh.ratio_req(c)) return false;
-          if (hh.port_ack_core(c) != core_target(hh.model(), c) || hh.core_vreq(c)) return false;
-        }
-        return true;
-      },
-      30000, "the other cores during the clock timeout");
-  for (int c = 0; c < n; ++c) {
-    if (c != slow && h.port_ack_ratio(c) == m.target(c) && h.port_ack_core(c) == core_target(m, c)) ++others;
-  }
-  if (h.port_ack_rail() < rail_ack) h.fail("rail acknowledged at %u, below %u, during the clock timeout", h.port_ack_rail(), rail_ack);
-  h.info("%d other cores reached their ratios during the clock timeout", others);
-  if (others != n - 1) h.fail("only %d of %d other cores reached their ratios", others, n - 1);
-  h.wait_until([&](Harness& hh) { return hh.port_ack_ratio(slow) == 8 || hh.plants().clocks[slow].present == 8; }, 6000,
-               "the late clock acknowledge");
-  clock_watch = false;
+
+  // Still timed out, with the core code held and its target below it
+  uint32_t dvfs = h.read(core_reg(slow, kDvfsStatus)).data;
+  uint32_t vreg = vreg_status(h, slow);
+  uint32_t held = slow_code | (slow_code << rails::kReqShift) | (core_target(m, slow) << rails::kTargetShift);
+  if (!(dvfs & MVP_DVFS_STATUS_TIMED_OUT_MASK)) h.fail("core %d: TIMED_OUT clear before the acknowledge", slow);
+  if (vreg != held) h.fail("core %d: VREG_STATUS 0x%08x during the clock timeout, expected 0x%08x", slow, vreg, held);
+  if (!clock_watch->on) h.fail("core %d: clock acknowledge seen while the plant held it", slow);
+
+  // Late acknowledge, then the core code and the rail come down
   p.clocks[slow].mode = AckMode::kNormal;
+  h.wait_until([&](Harness& hh) { return hh.port_ack_ratio(slow) == hh.model().target(slow); }, 6000,
+               "the late clock acknowledge");
+  clock_watch->on = false;
+  h.step(4);
+  if (h.read(core_reg(slow, kDvfsStatus)).data & MVP_DVFS_STATUS_TIMED_OUT_MASK)
+    h.fail("core %d: TIMED_OUT still set after the acknowledge", slow);
   h.write(kRegStatus, kStClkFault);
   settle(h);
 }

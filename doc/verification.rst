@@ -90,9 +90,15 @@ runs these plant models, which keep running through reset:
   number of cycles that loses a request,
 * a clock generator per core with acknowledge latency, never and late modes,
   and the same reset of its own,
+* with per-core rails, a core regulator per core fed from the rail, with its
+  own slew, acknowledge latency and dropout, the same never, late and reset
+  modes, and an output at the lower of its code and the real rail less the
+  dropout (2 to 5 codes at random),
 * core power from activity, voltage and frequency, and a thermal RC per core,
+  at the core regulator's output with per-core rails and at the rail without,
 * the rail's second-order droop response to current steps, which drives every
-  core's 63-bit sensor code, with bubbles, all-ones and all-zeros injected,
+  core's 63-bit sensor code, with bubbles, all-ones and all-zeros injected.
+  With per-core rails each sensor sees its core's own voltage and tracks it,
 * a snapshot wrapper per core that latches its counts at the request, keeps
   one waiting snapshot, and can be prompt, slow by a set delay, silent,
   stalled, saturated, reset on its own after a set beat, late in every
@@ -110,9 +116,35 @@ Register offsets, masks and reset values come from the C header
   dwell rules of the interface datasheet and compares ``throttle_o`` in
   every cycle, and LEVEL, CAUSE and STRETCH at every THROTTLE_STATUS read.
   It records the latency of every trip.
-* The invariant checker compares each core's real ratio with the real rail
-  code of the plants every cycle, against the bare table code and against
-  the table code plus the guard band (from BOOT_DONE).
+* The invariant checker compares each core's real ratio with its real
+  voltage code every cycle, against the bare table code and against the
+  table code plus the guard band (from BOOT_DONE). The real ratio is the
+  higher of the clock generator's present, latched and requested ratio, and
+  the real voltage the lower of the regulator's present, latched and
+  requested code, of the core regulator with per-core rails and of the rail
+  without. With per-core rails it also checks the headroom part in every
+  cycle: each core's highest core code (present, latched or requested) plus
+  HEADROOM at or below the lowest real rail code. Until the switch of an
+  adoption is seen either V/F group may hold, and in the resynchronization
+  the lower of the tables and of the HEADROOM values before and after the
+  reset apply. Each test prints the core-cycles checked for each part, and
+  ``test-top-*`` sums them over the shards.
+* With per-core rails a port view runs from BOOT_DONE. It takes the
+  acknowledged rail code, core codes and ratios from the handshake ports and
+  checks both parts on them with the codes requested in each cycle. It
+  fails a core code rise issued while a lower rail request is outstanding or
+  above the acknowledged rail less HEADROOM, and a ratio rise issued while a
+  lower core code request is outstanding or above the acknowledged core
+  code.
+* The handshake checker holds every request's code until its acknowledge,
+  fails a withdrawn request and a request raised while its acknowledge is
+  high, on the rail, every clock and, with per-core rails, every core
+  regulator. It follows the resynchronization at the ports, two handshakes
+  per step: the rail at 240, with per-core rails every core code at 232,
+  every ratio at 8, with per-core rails every core code at 120, then the
+  rail at the boot code (128 with per-core rails, 120 without). Without
+  per-core rails it fails any cycle with ``core_vreq_o`` or ``core_vcode_o``
+  not zero.
 * The telemetry model predicts ``snap_req_o`` and ``snap_ready_o`` of every core
   every cycle, the drained and discarded beats, the stall counts and each
   core's stale flag, and the thermal filter, trips, shutdown and thermal
@@ -185,6 +217,23 @@ clear after a commit. After a reset of the block the model starts again with
 zero trims, cap level 0, the reset limit group and V/F group and a zero held
 set at the boundary in cycle 0.
 
+With per-core rails the interval model also takes each core's ACK_CODE of
+VREG_STATUS in cycle 0, rebuilt from the core regulator ports in the same
+way, and predicts each core's current, temperature factor and the package
+power at the rail. The control model then allocates in current. Two of its
+held inputs are not readable, so the bench rebuilds them. Each core's
+temperature factor comes from TEMP_STATUS.TEMP in cycle 0 of the held
+interval with LEAK_L0, LEAK_COEF and LEAK_REF as they were then. The held
+rail floor is the lowest rail code of the active group, raised to the
+acknowledged rail code when a STATUS read eight cycles after the boundary
+shows REG_FAULT. No control test faults a core regulator or a clock, so the
+floor these raise is not rebuilt. The interface datasheet gives the capping
+run start D for the shared rail only, and the latest MF cycle of a run that
+builds the H table, so with per-core rails the droop checker allows either
+cap level from cycle b + 9, eight cycles after the earliest run start, to
+eight cycles after that latest MF, and compares the level exactly outside
+that window.
+
 The interface datasheet gives only the latest cycle of the publication, so
 control_reset_mid_run places its resets from the run before. The cap level
 change on ``throttle_o`` of that run follows its budget, and the rise of
@@ -210,14 +259,20 @@ Builds
 Every top-level test runs in each of the four builds below. The mixed builds
 take each option without the other, each at a core count of its own.
 
-==================== ============= ==================== ================
-Target               ``NUM_CORES`` ``CURRENT_LIMIT_EN`` ``RESIDENCY_EN``
-==================== ============= ==================== ================
-``test-top-default`` 16            1                    1
-``test-top-minimal`` 4             0                    0
-``test-top-two``     2             1                    0
-``test-top-odd``     7             0                    1
-==================== ============= ==================== ================
+==================== ============= ==================== ================ ================
+Target               ``NUM_CORES`` ``CURRENT_LIMIT_EN`` ``RESIDENCY_EN`` ``CORE_RAIL_EN``
+==================== ============= ==================== ================ ================
+``test-top-default`` 16            1                    1                1
+``test-top-minimal`` 4             0                    0                0
+``test-top-two``     2             1                    0                0
+``test-top-odd``     7             0                    1                1
+==================== ============= ==================== ================ ================
+
+The tests named rail_* run in the builds with per-core rails, except
+rail_option_off, which runs in the builds without them. The existing tests
+take the rail structure from the build: with per-core rails the rail target
+is the largest core code target plus HEADROOM, the boot rail code 128 and
+RAIL_STATUS resets to 0x00808080.
 
 A test whose roles need more cores than a build has moves them onto the
 cores the build has and prints the form it runs. With two cores
@@ -246,16 +301,66 @@ droop_codes                    Bubbled, all-ones and all-zeros codes, saturated 
 droop_release                  Release time and dwell, expected cycles by hand
 droop_reset                    Reset in mid-droop, access in the first cycle after
 dvfs_trip_mid_transition       Trip in the middle of a frequency transition
+rail_trip_each_phase           A trip forced in each phase of a three-level transition of the
+                               tripping core (rail, core code and ratio going up, ratio, core code
+                               and rail going down), latency 3 cycles on every trip
 throttle_merge                 Droop trips, hot trips, the cap throttle rising and falling, and the
                                peak-current throttle in the default build, overlapping on every
                                core, ``throttle_o`` in every cycle and CAUSE at every read against
                                the merge, every cap level against the cap throttle rule
 dvfs_targets                   Software requests with clamping
+rail_targets_order             Targets up, down and mixed on every core at once in software mode,
+                               with the order rail, core code, ratio going up and ratio, core code,
+                               rail going down checked from the first request and acknowledge of
+                               each; then floors moved in automatic mode, every core at its
+                               DVFS_STATUS target with its core code and the rail by rule
+rail_core_reg_dead             One core regulator that never acknowledges: VREG_STATUS.TIMED_OUT
+                               within 4 cycles of VREG_TIMEOUT, VREG_FAULT of that core only,
+                               STATUS.CORE_FAULT and ``irq_o``, no new core code request and no
+                               ratio rise on it, a ratio decrease taken, the other cores at their
+                               targets and the rail above its requested code plus HEADROOM; then a
+                               W1C clear with TIMED_OUT kept and the late acknowledge taken
+rail_clear_with_late_ack       A late core regulator acknowledge first high in the access cycle of
+                               the W1C clear of the core's VREG_FAULT bit: ACK_CODE takes the late
+                               code, TIMED_OUT and the bit stay clear, and the next core code
+                               request is for the target written after it
+rail_timeouts                  A rail timeout with ratio and core code decreases taken and every
+                               rise held, then a clock timeout on one core: no core code request
+                               below its code and no rail request below that code plus HEADROOM,
+                               while the other cores fall in two steps and the rail is lowered
+                               after each to their largest code or the timed-out core's code,
+                               whichever is higher, plus HEADROOM
+rail_review_p1                 Reset values VMAX 240, HEADROOM 8, GUARD 4, the group with HEADROOM 2
+                               and CODE[63] 234 refused, and the largest accepted groups (VMAX 240
+                               with HEADROOM 8, VMAX 232 with HEADROOM 0) with core 0 at ratio 63
+                               through two resets with the plants running
+rail_review_p2a                The adoption that raises CODE[25] from 172 to 176 with a cut to ratio
+                               25 in its rail rise: core 0's real code at or above both groups' need
+                               from the cut to the switch, 180 after it
+rail_review_p2b                A dead core regulator with its request at 226 during a commit that
+                               raises HEADROOM from 6 to 12, with a late acknowledge while the fault
+                               is set: adopted within three control periods with VMAX 240, pending
+                               with VMAX 236 until the fault is cleared, the rail above every core
+                               code plus 12 when adopted
+rail_reset_mid_handshake       Block reset in mid core-regulator handshake with the first access
+                               in the first cycle after it, then a core regulator's own reset in
+                               mid-handshake with its request taken again, acknowledged at once or
+                               lost (a fault, then a block reset)
+rail_random                    Random targets, plant latencies, V/F commits (HEADROOM 0 to 16 and
+                               40, and groups with VMAX less HEADROOM above 232 that are refused)
+                               and mode changes over 60 control periods
+rail_option_off                Without per-core rails: new ports at zero while ``core_vack_i``
+                               toggles, VREG_TIMEOUT, VREG_FAULT, VREG_STATUS and CURRENT read zero
+                               and take writes without PSLVERR, HEADROOM, ID.CORE_RAIL_EN and
+                               CORE_FAULT zero
 dvfs_random                    Random targets with slew and acknowledge delays
 dvfs_reg_fault                 Regulator acknowledge that never comes, STATUS.REG_FAULT read clear
                                in the cycle after the timeout and ``irq_o`` rising three cycles
                                after it, safe state, fault clear and late acknowledge
-dvfs_clk_fault                 Clock acknowledge that never comes and one that comes late, rail held.
+dvfs_clk_fault                 Clock acknowledge that never comes and one that comes late. On one
+                               shared rail every rail decrease is held. With per-core rails core 0
+                               takes no core code decrease and the rail comes down to core 0's
+                               code plus HEADROOM when core 1 falls, and no lower.
                                CLK_TIMEOUT has P = 2, so TIMED_OUT and CLK_FAULT are read in the
                                cycle that tells the two phases apart and must agree with ``irq_o``
                                on one of them
@@ -368,21 +473,33 @@ power_reset_first_intervals    Reset values in interval 0 and the results of int
                                after the power-on reset and resets in every stage of an interval
 power_current_rail_zero        Rail acknowledged at code 0 under a group with GUARD 0 and CODE 0 up
                                to RATIO_MIN, PKG_CURRENT at 2^20 - 1 and the current throttle on,
-                               zero current and no throttle without CURRENT_LIMIT_EN
+                               zero current and no throttle without CURRENT_LIMIT_EN. With
+                               CORE_RAIL_EN every core code rests at 0, the rail at HEADROOM and
+                               each core's CURRENT at 2^20 - 1
 power_rail_ack_cycle_zero      Rail acknowledge first high in cycle 574, 0 or 1 next to an interval
                                start, the rail rising and falling. Only the one in cycle 574
                                counts for the interval (*Interval Path*), ACK_CODE changes in the
                                cycle after the acknowledge (*Handshakes*), and the package, average
                                and held-set results match that one operating point
 power_ratio_ack_cycle_zero     The same for a ratio acknowledge and ACK_RATIO, with the rail held
+power_core_ack_cycle_zero      Builds with CORE_RAIL_EN only. The same for core 0's core regulator
+                               acknowledge and VREG_STATUS.ACK_CODE, and the rail test there checks
+                               that the rail code reaches only the package power
 power_current_level_reset      THROTTLE_CFG never written, so the current throttle requests the reset
                                CURRENT_LEVEL of 4 on ``throttle_o`` in every cycle, with
                                THROTTLE_STATUS and CAP_STATUS in step. Without CURRENT_LIMIT_EN
                                THROTTLE_CFG reads 0x10 and the source never throttles
+power_core_codes_exact         Builds with CORE_RAIL_EN only. Software targets spread the cores over
+                               the ratio range, so they run at different core codes. Every interval
+                               result, each core's held CURRENT and ENERGY are exact, and ENERGY
+                               equals the sum of the model's PKG_POWER estimates every interval
 control_cap_target             The capping-loop target: 30% to 100% step under the short limit, peak,
-                               settling and steady mean printed
+                               settling and steady mean printed. With CORE_RAIL_EN the limit is
+                               placed from the package power at the rail, 8 codes above the core
+                               code of ratio 63
 control_alloc_exact            Random requests, floors, weights, limits, gains and leakage, every
-                               control result against the model
+                               control result against the model, in current and in watts with
+                               CORE_RAIL_EN
 control_floor_conflict         Short limit below the cost of the core floors
 control_clamp_same_period      Budget clamped at the minimum feasible budget of its own period
 control_long_loop              Long window of four intervals with its limit binding, LIMITING_LOOP
@@ -390,6 +507,10 @@ control_long_loop              Long window of four intervals with its limit bind
 control_review_ratio30         Equal cores stay at ratio 30 over periods
 control_review_top_code        Ratios 20 to 30 at the top code, budget for ratio 25 everywhere
 control_review_steep_leakage   Leakage doubling per 100 mV, no rail swing
+rail_activity_spread           Builds with CORE_RAIL_EN only. Cores from 5% to 100% activity in
+                               automatic mode under a BUDGET_MAX near half the full power. Once every
+                               handshake is idle the core codes differ and the rail sits at the
+                               highest core code plus HEADROOM
 control_mode_changes           Mode switches in mid-transition, table adoption and a regulator fault
                                under the allocator
 control_table_shapes           V/F tables with flat runs, one step at the top, one code for every
@@ -431,9 +552,14 @@ counters_residency_saturate    Each RES_* counter of two cores deposited 300 and
                                counts, counters absent and reading zero without RESIDENCY_EN
 counters_energy_wrap           ENERGY deposited and read back at once, ENERGY_HI captured across a
                                deposit, carries into the high half and into its top value, the wrap
-                               to zero and past zero with PKG_POWER at 2^20 - 1, pairs whose
-                               ENERGY_LO is read in cycle 559, 560 or 561
+                               to zero and past zero with PKG_POWER at 2^20 - 1 (with per-core
+                               rails the rail above 1 V), pairs whose ENERGY_LO is read in cycle
+                               559, 560 or 561
 plants_models                  Plant models on their own
+rail_plants                    The core regulator model on its own: slew and acknowledge, output
+                               held at the rail less the dropout, the low and high codes the
+                               checker uses, never and late modes, power and sensor count on the
+                               core's own voltage
 plants_reset_alone             Regulator and clock generator reset on their own, without the block:
                                acknowledge low and requests unseen in the reset, the acknowledged
                                point held, and a request still up at the end taken again, ignored

@@ -16,6 +16,8 @@
 #include "func_eval_model.h"
 #include "harness.h"
 #include "plants.h"
+#include "rail_ports.h"
+#include "ref_interval.h"
 #include "ref_control.h"
 #include "snap_model.h"
 
@@ -32,7 +34,7 @@ constexpr uint64_t kResultRead   = 1400;  // after the latest publication at 16 
 constexpr uint64_t kAverageRead  = 561;   // first cycle showing the new averages
 constexpr uint64_t kHeldRead     = 8;
 constexpr int      kDetail       = 8;
-constexpr unsigned kBootCode     = 120;
+constexpr unsigned kBootCode     = kBootRailVcode;
 
 constexpr uint32_t kCoreReqReset = MVP_CORE_REQ_RESET;
 constexpr uint32_t kStFloor      = MVP_ST_FLOOR_CONFLICT;
@@ -65,6 +67,7 @@ class Timeline {
 struct VfGroup {
   std::array<unsigned, kRatios> code{};
   unsigned guard = 4, vmax = 240, ratio_min = 8;
+  unsigned headroom = kCoreRailEn ? kHeadroomReset : 0;
   static VfGroup reset_values() {
     VfGroup group;
     for (int r = 0; r < kRatios; ++r) group.code[r] = 100 + 2 * r;
@@ -89,6 +92,7 @@ class ControlBench {
     uint32_t              budget = 0, granted = 0, min_feasible = 0, cap_status = 0, status = 0;
     std::vector<unsigned> ratio;
     uint32_t              dyn_sum = 0, leak_sum = 0;  // of the held set
+    bool                  reg_fault = false;  // STATUS.REG_FAULT just after the boundary
   };
 
   explicit ControlBench(Harness& harness)
@@ -134,6 +138,9 @@ class ControlBench {
     period_history_ = Timeline{};
     window_         = Timeline{};
     leak_coef_      = Timeline{};
+    leak_l0_        = Timeline{};
+    leak_ref_       = Timeline{};
+    interval_temps_.clear();
     for (auto& history : core_req_) history = Timeline{};
     index_          = 0;
     last_short_     = 0;
@@ -213,7 +220,8 @@ class ControlBench {
       write(MVP_VF_SHADOW(i), word);
     }
     write(MVP_VF_CFG_SHADOW, MVP_FIELD_PUT(MVP_VF_CFG_GUARD, group.guard) | MVP_FIELD_PUT(MVP_VF_CFG_VMAX, group.vmax) |
-                                 MVP_FIELD_PUT(MVP_VF_CFG_RATIO_MIN, group.ratio_min));
+                                 MVP_FIELD_PUT(MVP_VF_CFG_RATIO_MIN, group.ratio_min) |
+                                 MVP_FIELD_PUT(MVP_VF_CFG_HEADROOM, group.headroom));
     write(MVP_COMMIT, MVP_COMMIT_VF_MASK);
 
     // A refused table leaves COMMIT.VF clear, and the active group stays
@@ -245,6 +253,12 @@ class ControlBench {
   uint32_t cost_everywhere(const Period& period, unsigned ratio, unsigned vcode_held) const {
     AllocInputs in = period.in;
     in.held_vcode  = vcode_held;
+    if (in.core_rail) {
+      HTable   table = model_.h_table(in);
+      uint64_t total = 0;
+      for (int i = 0; i < n_; ++i) total += model_.core_current(in, table, i, ratio);
+      return AllocModel::watts_up(total, std::max(AllocModel::rail_need(in, ratio), AllocModel::lowest_rail(in)));
+    }
     unsigned code  = AllocModel::need(in, ratio);
     uint64_t cost  = model_.leakage_at(in, code);
     for (int i = 0; i < n_; ++i) cost += AllocModel::dynamic_power(in.act_sum[i], code, ratio, in.power_scale);
@@ -332,6 +346,20 @@ class ControlBench {
     rail_req_prev_  = hh.rail_req();
     rail_code_prev_ = hh.rail_vcode();
 
+    // Filtered temperatures of cycle 0, for the held temperature factors
+    if (kCoreRailEn && cycle >= 1 && (cycle - 1) % kInterval == 0) {
+      std::vector<unsigned> temps(n_, 0);
+      bool                  known = true;
+      for (int c = 0; c < n_; ++c) {
+        uint32_t mask  = 0;
+        uint32_t value = hh.telemetry().temp_status(c, cycle - 1, &mask);
+        temps[c]       = MVP_FIELD_GET(value, MVP_TEMP_STATUS_TEMP);
+        known          = known && (mask & MVP_TEMP_STATUS_TEMP_MASK);
+      }
+      if (known) interval_temps_[cycle - 1] = temps;
+      while (interval_temps_.size() > 64) interval_temps_.erase(interval_temps_.begin());
+    }
+
     // Interval starts; the index wraps on PERIOD_M1 of the last cycle
     if (cycle % kInterval == 0 && cycle != 0) {
       unsigned limit = period_m1_in(cycle - 1);
@@ -401,6 +429,8 @@ class ControlBench {
     if (addr == MVP_PERIOD) period_history_.set(t.cycle, t.data);
     if (addr == MVP_WINDOW_CFG) window_.set(t.cycle, t.data);
     if (addr == MVP_LEAK_COEF) leak_coef_.set(t.cycle, t.data);
+    if (addr == MVP_LEAK_L0) leak_l0_.set(t.cycle, t.data);
+    if (addr == MVP_LEAK_REF) leak_ref_.set(t.cycle, t.data);
     if (addr >= MVP_CORE_BASE) {
       uint32_t core = (addr - MVP_CORE_BASE) / MVP_CORE_STRIDE;
       if ((addr - MVP_CORE_BASE) % MVP_CORE_STRIDE == MVP_CORE_REQ && core < static_cast<uint32_t>(n_))
@@ -416,6 +446,7 @@ class ControlBench {
       vf_shadow_.guard     = MVP_FIELD_GET(t.data, MVP_VF_CFG_GUARD);
       vf_shadow_.vmax      = MVP_FIELD_GET(t.data, MVP_VF_CFG_VMAX);
       vf_shadow_.ratio_min = MVP_FIELD_GET(t.data, MVP_VF_CFG_RATIO_MIN);
+      vf_shadow_.headroom  = kCoreRailEn ? MVP_FIELD_GET(t.data, MVP_VF_CFG_HEADROOM) : 0;
     }
     if (addr == MVP_COMMIT && (t.data & MVP_COMMIT_LIMITS_MASK)) {
       limit_history_.push_back({t.cycle, LimitGroup::from_words(limit_shadow_)});
@@ -438,6 +469,7 @@ class ControlBench {
     held_pending_ = false;
     Period& p     = pending_period_;
     p.in.resize(n_);
+    if (kCoreRailEn) p.reg_fault = (h.read(MVP_STATUS).data & MVP_ST_REG_FAULT) != 0;
     for (int c = 0; c < n_; ++c) {
       uint64_t low  = h.read(MVP_CORE_REG(c, MVP_ACT_SUM_LO)).data;
       uint64_t high = h.read(MVP_CORE_REG(c, MVP_ACT_SUM_HI)).data & MVP_ACT_SUM_HI_MASK;
@@ -480,10 +512,42 @@ class ControlBench {
     p.in.guard     = p.group.guard;
     p.in.vmax      = p.group.vmax;
     p.in.ratio_min = p.group.ratio_min;
+    if (kCoreRailEn && !rail_inputs(p)) return;
     p.want         = control_period(model_, cap_, p.in, p.held, p.limits);
     report(p);
     p.checked = true;
     periods_.push_back(p);
+  }
+
+  // Per-core rails: the held temperature factors from the temperatures and
+  // leakage registers of cycle 0 of the held interval, V0 as the run
+  // samples it, and the rail floor, which a rail fault raises to the
+  // acknowledged rail code. No test here faults a core regulator or a clock.
+  bool rail_inputs(Period& p) {
+    p.in.core_rail  = true;
+    p.in.headroom   = p.group.headroom;
+    p.in.rail_floor = AllocModel::need(p.in, p.in.ratio_min) + p.in.headroom;
+    if (p.reg_fault) p.in.rail_floor = std::max(p.in.rail_floor, ack_code_at(p.boundary));
+    p.in.v0         = MVP_FIELD_GET(leak_ref_.at(p.boundary + 1, MVP_LEAK_REF_RESET), MVP_LEAK_REF_V0);
+    p.in.temp_factor.assign(n_, 0);
+    if (p.boundary == 0) return true;
+
+    uint64_t start = p.boundary - kInterval;
+    auto     temps = interval_temps_.find(start);
+    if (temps == interval_temps_.end()) {
+      mismatch("temperatures", "boundary %" PRIu64 ": filtered temperatures of cycle 0 of the held interval not "
+               "known, period left unchecked", p.boundary);
+      return false;
+    }
+    IntervalConfig config;
+    uint32_t       coef = leak_coef_.at(start, 0);
+    uint32_t       ref  = leak_ref_.at(start, MVP_LEAK_REF_RESET);
+    config.l0           = MVP_FIELD_GET(leak_l0_.at(start, MVP_LEAK_L0_RESET), MVP_LEAK_L0_L0);
+    config.coef_t       = static_cast<int16_t>(MVP_FIELD_GET(coef, MVP_LEAK_COEF_COEF_T));
+    config.t0           = MVP_FIELD_GET(ref, MVP_LEAK_REF_T0);
+    for (int c = 0; c < n_; ++c)
+      p.in.temp_factor[c] = interval_.exp2_scaled(config.l0, RefInterval::temp_exponent(temps->second[c], config));
+    return true;
   }
 
   void report(const Period& p) {
@@ -533,6 +597,7 @@ class ControlBench {
 
   int           n_;
   FuncEvalModel evaluator_;
+  RefInterval   interval_{n_, false, kCoreRailEn};
   AllocModel    model_;
   CapModel      cap_;
 
@@ -551,6 +616,9 @@ class ControlBench {
   Timeline                             period_history_;
   Timeline                             window_;
   Timeline                             leak_coef_;
+  Timeline                             leak_l0_;
+  Timeline                             leak_ref_;
+  std::map<uint64_t, std::vector<unsigned>> interval_temps_;  // TEMP_STATUS.TEMP in cycle 0, by cycle
   std::array<Timeline, 16>             core_req_;
   std::array<uint32_t, MVP_LIMIT_WORDS> limit_words_{};
   std::array<uint32_t, MVP_LIMIT_WORDS> limit_shadow_{};
@@ -591,7 +659,9 @@ void equal_cores(Harness& h) {
   for (int c = 1; c < p.num_cores; ++c) p.snaps[c].rate = p.snaps[0].rate;
 }
 
-// Predicted package power at a ratio and rail code from the plant's event rates
+// Predicted package power at a ratio and core code from the plant's event
+// rates. With per-core rails the package power is taken at the rail,
+// HEADROOM above the core code.
 double predicted_power(Harness& h, double activity, unsigned weight, unsigned vcode, unsigned ratio, uint32_t l0) {
   Plants& p     = h.plants();
   double  total = 0.0;
@@ -601,6 +671,7 @@ double predicted_power(Harness& h, double activity, unsigned weight, unsigned vc
     total += AllocModel::dynamic_power(static_cast<uint64_t>(sum), vcode, ratio, 0x100);
     total += l0;
   }
+  if (kCoreRailEn) total *= static_cast<double>(vcode + kHeadroomReset) / vcode;
   return total;
 }
 
@@ -616,6 +687,13 @@ std::array<uint32_t, MVP_LIMIT_WORDS> quiet_limits(uint32_t budget_max) {
   words[MVP_LIM_PEAK_CURRENT]  = kPowerMax;
   words[MVP_LIM_BUDGET_MAX]    = budget_max;
   return words;
+}
+
+// RMAX of a run: the highest ratio legal at VMAX, on the rail with per-core
+// rails
+unsigned rmax_of(const AllocInputs& in) {
+  if (!in.core_rail) return AllocModel::rmax(in);
+  return static_cast<unsigned>(std::max(0, AllocModel::highest_legal_rail(in, in.vmax)));
 }
 
 // Boot, then automatic mode with every core requesting the top ratio
@@ -644,9 +722,11 @@ MVP_TEST(control_cap_target) {
   uint32_t limit    = static_cast<uint32_t>((low + high / 2) / 2);
   uint32_t margin   = limit / 128;
   h.info("capping target: short limit 0x%05x (%.1f W), margin 0x%03x, power at 30%% %.1f W and at 100%% %.1f W "
-         "at ratio 63 and code 230, %d cores, event weights %u, POWER_SCALE 0x100, L0 0x200, SHORT_SHIFT 8, "
+         "at ratio 63 and %s, %d cores, event weights %u, POWER_SCALE 0x100, L0 0x200, SHORT_SHIFT 8, "
          "PERIOD_M1 7, KP 31, KI 0x1000",
-         limit, limit / 256.0, margin, low / 256.0, high / 256.0, b.cores(), kWeight);
+         limit, limit / 256.0, margin, low / 256.0, high / 256.0,
+         kCoreRailEn ? "core code 230 on per-core rails, rail code 238" : "code 230 on a shared rail", b.cores(),
+         kWeight);
 
   // Warm-up with a short window so the average starts the step settled
   b.write(MVP_WINDOW_CFG, (MVP_WINDOW_CFG_RESET & ~MVP_WINDOW_CFG_SHORT_SHIFT_MASK) | 2);
@@ -886,10 +966,11 @@ MVP_TEST(control_review_top_code) {
   start_auto(b, 16);
   h.plants().set_activity_all(0.7);
 
-  // Ratios 20 to 30 at 0.75 V, which is the top code
+  // Ratios 20 to 30 at 0.75 V, which is the top code, the rail HEADROOM
+  // above it with per-core rails
   VfGroup group = VfGroup::reset_values();
   for (int r = 0; r < kRatios; ++r) group.code[r] = r < 20 ? 100 + 2 * r : r <= 30 ? 146 : std::min(255, 146 + 3 * (r - 30));
-  group.vmax = 150;
+  group.vmax = 150 + group.headroom;
   b.commit_vf(group);
   b.run_periods(6);
 
@@ -966,7 +1047,7 @@ MVP_TEST(control_zero_leak_search) {
   ControlBench b(h);
   steady_plants(h, 60.0);
   constexpr unsigned kRounds   = 3;
-  constexpr unsigned kNearBoot = 125;
+  constexpr unsigned kNearBoot = 125 + (kCoreRailEn ? kHeadroomReset : 0);
   constexpr unsigned kAbove    = 75;
   b.set_period_m1(2);
   b.write(MVP_LEAK_L0, 0);
@@ -997,8 +1078,7 @@ MVP_TEST(control_zero_leak_search) {
     if (held <= kNearBoot && want.rail >= held + kAbove) ++hits;
     for (int c = 0; c < b.cores(); ++c) {
       unsigned target = MVP_FIELD_GET(b.read(MVP_CORE_REG(c, MVP_DVFS_STATUS)).data, MVP_DVFS_STATUS_TARGET);
-      unsigned want_target =
-          std::min(std::max(want.ratio[c], period.in.ratio_min), AllocModel::rmax(period.in));
+      unsigned want_target = std::min(std::max(want.ratio[c], period.in.ratio_min), rmax_of(period.in));
       if (target != want_target)
         h.fail("round %u, core %d: DVFS_STATUS.TARGET %u, model allocation %u clamped to %u", round, c, target,
                want.ratio[c], want_target);
@@ -1102,11 +1182,13 @@ MVP_TEST(control_table_shapes) {
     std::vector<unsigned> edges;  // ratios whose cost sets the budgets
     unsigned              rmax;   // R(VMAX), from the table by hand
   };
+  // With per-core rails VMAX is raised by HEADROOM and GUARD kept within
+  // VMAX less HEADROOM, so every shape keeps its RMAX
   auto table = [](const std::function<unsigned(int)>& code, unsigned guard, unsigned vmax, unsigned ratio_min) {
     VfGroup group;
     for (int r = 0; r < kRatios; ++r) group.code[r] = std::min(255u, code(r));
-    group.guard     = guard;
-    group.vmax      = vmax;
+    group.guard     = kCoreRailEn ? std::min(guard, 240 - group.headroom) : guard;
+    group.vmax      = kCoreRailEn ? std::min(240u, vmax + group.headroom) : vmax;
     group.ratio_min = ratio_min;
     return group;
   };
@@ -1155,8 +1237,8 @@ MVP_TEST(control_table_shapes) {
       if (word != want) h.fail("%s: VF_ACTIVE[%u] 0x%08x, committed 0x%08x", shape.name, i, word, want);
     }
     const auto& adopted = b.periods().back();
-    if (AllocModel::rmax(adopted.in) != shape.rmax)
-      h.fail("%s: model RMAX %u, the table gives %u", shape.name, AllocModel::rmax(adopted.in), shape.rmax);
+    if (rmax_of(adopted.in) != shape.rmax)
+      h.fail("%s: model RMAX %u, the table gives %u", shape.name, rmax_of(adopted.in), shape.rmax);
 
     // Budgets at the cost of an edge ratio on every core, exact and with
     // the spare the split needs

@@ -13,6 +13,7 @@
 #include <vector>
 
 #include "harness.h"
+#include "rail_ports.h"
 #include "ref_control.h"
 #include "ref_interval.h"
 #include "ref_model.h"
@@ -28,6 +29,7 @@ constexpr int      kLatency       = RefModel::kDroopLatency;
 constexpr uint64_t kCurrentUpdate = 560;  // interval results and current throttle
 constexpr uint64_t kCurrentStart  = 561;  // first cycle of a changed current request
 constexpr uint64_t kCapSource     = 8;    // run start to the new cap request
+constexpr uint64_t kLatestTableMf = 150;  // latest MF with an H table build, start + 2N + 150 + 2L
 
 // Capping run start D after its boundary (Interface Datasheet, Capping,
 // Timing and reset), by core count from kMinCores, with some CORE_REQ.WEIGHT
@@ -163,7 +165,8 @@ class PackageModel {
       : h(harness),
         n(harness.build().num_cores),
         current_en(harness.build().current_limit_en),
-        interval(harness.build().num_cores, harness.build().current_limit_en),
+        interval(harness.build().num_cores, harness.build().current_limit_en, kCoreRailEn),
+        core_codes(harness.build().num_cores),
         alloc([this](uint16_t arg) { return interval.evaluator().eval(FuncEvalModel::kExp2, arg); },
               [this](uint16_t arg) { return interval.evaluator().eval(FuncEvalModel::kRecip, arg); }) {}
 
@@ -182,10 +185,12 @@ class PackageModel {
     pending_groups = 0;
     core_weight.assign(n, MVP_FIELD_GET(MVP_CORE_REQ_RESET, MVP_CORE_REQ_WEIGHT));
 
-    ack_vcode = RefModel::kBootVcode;
+    ack_vcode = kBootRailVcode;
     ack_ratio.assign(n, RefModel::kBootRatio);
     rail_both = false;
     ratio_both.assign(n, false);
+    core_codes.reset();
+    core_codes.update(h);
     show_ports();
 
     intervals.clear();
@@ -229,6 +234,7 @@ class PackageModel {
       if (core_both && !ratio_both[c]) ack_ratio[c] = ratio_shown[c];
       ratio_both[c] = core_both;
     }
+    core_codes.update(h);
     show_ports();
   }
 
@@ -239,7 +245,7 @@ class PackageModel {
       if (pending_groups & MVP_COMMIT_WEIGHTS_MASK) weight_active = weight_shadow;
       if (pending_groups & MVP_COMMIT_LIMITS_MASK) limit_active = limit_shadow;
       pending_groups = 0;
-      interval.boundary();
+      interval.boundary(rail_floor());
       held_known          = last_known;
       held_averages_known = averages_known;
       held_max_temp       = 0;
@@ -248,8 +254,9 @@ class PackageModel {
     }
 
     Pending& next     = intervals[now / kInterval];
-    next.sample.vcode = ack_vcode;
-    next.sample.ratio = ack_ratio;
+    next.sample.vcode      = ack_vcode;
+    next.sample.ratio      = ack_ratio;
+    next.sample.core_vcode = core_codes.acked();
     next.sample.temp.assign(n, 0);
     for (int c = 0; c < n; ++c) {
       uint32_t known = 0;
@@ -368,6 +375,12 @@ class PackageModel {
     }
   }
 
+  // Rail floor of a sequencer without faults, from the active group
+  unsigned rail_floor() const {
+    const RefModel& m = h.model();
+    return m.table_code(m.ratio_min()) + m.guard() + m.headroom();
+  }
+
   // Interval settings as they are now
   IntervalConfig config() const {
     const RefModel& m      = h.model();
@@ -401,11 +414,17 @@ class PackageModel {
     in.held_vcode  = held.vcode;
     in.power_scale = MVP_FIELD_GET(m.plain_reg(MVP_WINDOW_CFG), MVP_WINDOW_CFG_POWER_SCALE);
     in.coef_v      = signed16(MVP_FIELD_GET(m.plain_reg(MVP_LEAK_COEF), MVP_LEAK_COEF_COEF_V));
+    in.v0          = MVP_FIELD_GET(m.plain_reg(MVP_LEAK_REF), MVP_LEAK_REF_V0);
+    in.core_rail   = kCoreRailEn;
+    for (int c = 0; c < n; ++c) in.temp_factor[c] = held.cores[c].temp_factor;
 
+    // The rail floor is the one held at the boundary, under the active group
     for (int r = 0; r < AllocInputs::kRatios; ++r) in.code[r] = m.table_code(static_cast<unsigned>(r));
     in.guard       = m.guard();
     in.vmax        = m.vmax();
     in.ratio_min   = m.ratio_min();
+    in.headroom    = m.headroom();
+    in.rail_floor  = held.rail_floor;
     uint32_t value = alloc.min_feasible(in);
     if (!m.vf_pending()) return value;
 
@@ -413,6 +432,7 @@ class PackageModel {
     in.guard     = m.shadow_guard();
     in.vmax      = m.shadow_vmax();
     in.ratio_min = m.shadow_ratio_min();
+    in.headroom  = m.shadow_headroom();
     if (alloc.min_feasible(in) != value) return std::nullopt;
     return value;
   }
@@ -420,8 +440,9 @@ class PackageModel {
   Harness&    h;
   int         n;
   bool        current_en;
-  RefInterval interval;
-  AllocModel  alloc;
+  RefInterval     interval;
+  CoreCodeTracker core_codes;
+  AllocModel      alloc;
   CapModel    cap;
   bool        cap_known = true;
 
@@ -434,10 +455,10 @@ class PackageModel {
   std::vector<unsigned>                 core_weight;
 
   // Acknowledged operating point and the handshake ports of the last cycle
-  unsigned              ack_vcode = RefModel::kBootVcode;
+  unsigned              ack_vcode = kBootRailVcode;
   std::vector<unsigned> ack_ratio;
   bool                  rail_req_shown  = false;
-  unsigned              rail_code_shown = RefModel::kBootVcode;
+  unsigned              rail_code_shown = kBootRailVcode;
   bool                  rail_both       = false;
   std::vector<bool>     ratio_req_shown;
   std::vector<unsigned> ratio_shown;
@@ -480,6 +501,7 @@ struct ThrottleChecker::Impl {
     int      level     = -1;  // -1 until predicted or read
     bool     predicted = false;
     bool     run       = false;  // starts with a run's change cycle
+    bool     window    = false;  // the change falls somewhere in it
     uint64_t boundary  = 0;
   };
 
@@ -633,8 +655,15 @@ struct ThrottleChecker::Impl {
   }
 
   Mask cap_mask(size_t index) const {
-    int level = segments[index].level;
-    return level < 0 ? 0xFFu : only(static_cast<unsigned>(level));
+    const CapSegment& piece = segments[index];
+    if (piece.window) {
+      if (index == 0 || index + 1 >= segments.size()) return 0xFFu;
+      int before = segments[index - 1].level;
+      int after  = segments[index + 1].level;
+      if (before < 0 || after < 0) return 0xFFu;
+      return static_cast<Mask>(only(static_cast<unsigned>(before)) | only(static_cast<unsigned>(after)));
+    }
+    return piece.level < 0 ? 0xFFu : only(static_cast<unsigned>(piece.level));
   }
 
   bool decided(const Record& record) const {
@@ -642,10 +671,28 @@ struct ThrottleChecker::Impl {
   }
 
   // The run of a boundary changes the cap request in cycle t + 8 and in no
-  // other cycle
+  // other cycle. With per-core rails the datasheet gives only the latest
+  // MF, that of a run that builds the H table, so from the run's first
+  // cycle b + 1 to then the request is either level.
   void place_run(uint64_t boundary) {
     const CapSegment&  last = segments.back();
     PackageModel::Run  run  = package.run(boundary, last.level);
+    if (kCoreRailEn) {
+      CapSegment window;
+      window.start    = boundary + 1 + kCapSource;
+      window.window   = true;
+      window.boundary = boundary;
+      segments.push_back(window);
+      CapSegment next;
+      // L, the leakage unit's requests in an interval, is three per core
+      const uint64_t leak_requests = 3 * static_cast<uint64_t>(n);
+      next.start = boundary + 1 + 2 * static_cast<uint64_t>(n) + kLatestTableMf + 2 * leak_requests + kCapSource + 1;
+      next.level     = run.level;
+      next.predicted = run.level >= 0;
+      next.boundary  = boundary;
+      segments.push_back(next);
+      return;
+    }
     CapSegment         next;
     next.start     = run.start + kCapSource;
     next.level     = run.level;
@@ -658,6 +705,7 @@ struct ThrottleChecker::Impl {
   void learn_cap(uint64_t cycle, unsigned level) {
     if (segments.empty() || cycle < segments.front().start) return;
     CapSegment& piece = segments[segment_of(cycle)];
+    if (piece.window) return;
     if (piece.level >= 0 && piece.level != static_cast<int>(level))
       h.fail("CAP_STATUS.CAP_LEVEL %u in cycle %" PRIu64 ", %s %d from cycle %" PRIu64, level, cycle,
              piece.predicted ? "the capping model gives" : "another read showed", piece.level, piece.start);
@@ -1029,13 +1077,16 @@ struct ThrottleChecker::Impl {
     }
     reads.erase(range.first, range.second);
 
-    // A capping run's change, compared in its own cycle
+    // A capping run's change, compared in its own cycle, or in the window
+    // that holds it with per-core rails
     const CapSegment& piece = segments[index];
-    if (piece.run && piece.start == x) {
+    if ((piece.run || piece.window) && piece.start == x) {
       int before = segments[index - 1].level;
-      if (before < 0 || piece.level < 0) {
+      int after  = piece.level;
+      if (piece.window) after = index + 1 < segments.size() ? segments[index + 1].level : -1;
+      if (before < 0 || after < 0) {
         ++figures.windows_open;
-      } else if (before != piece.level) {
+      } else if (before != after) {
         ++figures.windows;
         int offset           = static_cast<int>(x - piece.boundary);
         figures.window_first = std::min(figures.window_first, offset);

@@ -466,9 +466,15 @@ power_core_codes_exact         Builds with CORE_RAIL_EN only. Software targets s
                                result, each core's held CURRENT and ENERGY are exact, and ENERGY
                                equals the sum of the model's PKG_POWER estimates every interval
 control_cap_target             The capping-loop target: 30% to 100% step under the short limit, peak,
-                               settling and steady mean printed. With CORE_RAIL_EN the limit is
+                               settling and steady mean printed. SHORT_MARGIN is 1/128 of the limit,
+                               KP 31 and KI 0x1000 in every build. With CORE_RAIL_EN the limit is
                                placed from the package power at the rail, 8 codes above the core
-                               code of ratio 63
+                               code of ratio 63, and LEAK_COEF.COEF_V is 0x058A, the plant's
+                               leakage slope, whose leakage at code 230 enters the limit. At
+                               COEF_V 0 the leakage current falls as the core code rises, so the
+                               non-decreasing H table costs every ratio at the current of ratio 0.
+                               The grant then buys about 15% less power than GRANTED_SUM shows,
+                               and the loop settles 0.45% below its setpoint, outside the 1% band
 control_alloc_exact            Random requests, floors, weights, limits, gains and leakage, every
                                control result against the model, in current and in watts with
                                CORE_RAIL_EN

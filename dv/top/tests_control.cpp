@@ -715,25 +715,38 @@ MVP_TEST(control_cap_target) {
   steady_plants(h, 60.0);
   h.plants().set_activity_all(0.3);
 
+  // With per-core rails COEF_V follows the plant, 3 per volt in base e. At
+  // COEF_V 0 the leakage current falls with the core code, the allocator's
+  // non-decreasing H table then costs every ratio at the current of ratio 0,
+  // and the grant buys about 15% less power than it claims.
+  constexpr uint32_t kL0       = 0x200;
+  constexpr unsigned kCoefV    = kCoreRailEn ? 0x058A : 0;
+  constexpr unsigned kTopCode  = 230;
+  const unsigned     v0        = MVP_FIELD_GET(MVP_LEAK_REF_RESET, MVP_LEAK_REF_V0);
+  const double       leak_gain = std::exp2(kCoefV / 65536.0 * (static_cast<double>(kTopCode) - v0));
+  const uint32_t     leak_top  = static_cast<uint32_t>(kL0 * leak_gain);
+  if (kCoefV != 0) b.write(MVP_LEAK_COEF, MVP_FIELD_PUT(MVP_LEAK_COEF_COEF_V, kCoefV));
+
   // Limit between the power at 30% and half the power at 100%, top point
   constexpr unsigned kWeight = 16;
-  double   low      = predicted_power(h, 0.3, kWeight, 230, 63, 0x200);
-  double   high     = predicted_power(h, 1.0, kWeight, 230, 63, 0x200);
+  constexpr unsigned kKi     = 0x1000;
+  double   low      = predicted_power(h, 0.3, kWeight, kTopCode, 63, leak_top);
+  double   high     = predicted_power(h, 1.0, kWeight, kTopCode, 63, leak_top);
   uint32_t limit    = static_cast<uint32_t>((low + high / 2) / 2);
   uint32_t margin   = limit / 128;
   h.info("capping target: short limit 0x%05x (%.1f W), margin 0x%03x, power at 30%% %.1f W and at 100%% %.1f W "
-         "at ratio 63 and %s, %d cores, event weights %u, POWER_SCALE 0x100, L0 0x200, SHORT_SHIFT 8, "
-         "PERIOD_M1 7, KP 31, KI 0x1000",
+         "at ratio 63 and %s, %d cores, event weights %u, POWER_SCALE 0x100, L0 0x%03x, COEF_V 0x%04x "
+         "(leakage 0x%03x at code %u), SHORT_SHIFT 8, PERIOD_M1 7, KP 31, KI 0x%04x",
          limit, limit / 256.0, margin, low / 256.0, high / 256.0,
          kCoreRailEn ? "core code 230 on per-core rails, rail code 238" : "code 230 on a shared rail", b.cores(),
-         kWeight);
+         kWeight, kL0, kCoefV, leak_top, kTopCode, kKi);
 
   // Warm-up with a short window so the average starts the step settled
   b.write(MVP_WINDOW_CFG, (MVP_WINDOW_CFG_RESET & ~MVP_WINDOW_CFG_SHORT_SHIFT_MASK) | 2);
   auto words = quiet_limits(0x19000);
   words[MVP_LIM_SHORT_LIMIT]  = limit;
   words[MVP_LIM_SHORT_MARGIN] = margin;
-  words[MVP_LIM_SHORT_GAIN]   = gain(0x1F00, 0x1000);
+  words[MVP_LIM_SHORT_GAIN]   = gain(0x1F00, kKi);
   b.commit_limits(words);
   start_auto(b, kWeight);
   b.run_periods(8);

@@ -17,4 +17,4 @@ lint_off -rule UNUSEDPARAM -file "*/rtl/mvp_pkg.sv"
 lint_off -rule UNUSEDSIGNAL -file "*/rtl/mvp_pcu.sv" -match "*'apb_pprot_i'*"
 
 // The lock bit acts inside the register file only.
-lint_off -rule UNUSEDSIGNAL -file "*/rtl/mvp_pcu.sv" -match "*'cfg'[186]*"
+lint_off -rule UNUSEDSIGNAL -file "*/rtl/mvp_pcu.sv" -match "*'cfg'[202]*"

@@ -74,6 +74,9 @@ Port               Dir   Width     Description
 ``shutdown_req_o`` out   1         Shutdown request, held until reset
 ================== ===== ========= ===========================================
 
+Without ``CORE_RAIL_EN`` the core regulator outputs are held at zero and
+``core_vack_i`` is ignored.
+
 The core regulator ports exist in every build. Each core's ``core_vreq_o``,
 ``core_vcode_o`` and ``core_vack_i`` form a four-phase handshake with the
 rules of the rail's (see *Handshakes*). Without ``CORE_RAIL_EN`` the two
@@ -103,9 +106,11 @@ Reset
 ``rst_ni`` resets every control register of the block. It must be held low
 across at least one rising edge of ``clk_i``. While it is asserted,
 ``apb_pready_o``, ``snap_ready_o``, ``snap_req_o``, ``ratio_req_o``,
-``rail_req_o``, ``irq_o`` and ``shutdown_req_o`` are low, ``stretch_o`` and
-``throttle_o`` are zero, ``ratio_o`` holds the boot ratio (8) and
-``rail_vcode_o`` holds the boot code (120, or 128 with ``CORE_RAIL_EN``). No
+``rail_req_o``, ``core_vreq_o``, ``irq_o`` and ``shutdown_req_o`` are low,
+``stretch_o`` and ``throttle_o`` are zero, ``ratio_o`` holds the boot ratio
+(8), ``rail_vcode_o`` holds the boot code (120, or 128 with
+``CORE_RAIL_EN``) and ``core_vcode_o`` holds the boot core code (120 with
+``CORE_RAIL_EN``, zero without). No
 port accepts a transfer while the block is in reset. The first APB access
 after reset completes normally, including one whose setup cycle is the first
 cycle after ``rst_ni`` rises. An access held through reset completes one

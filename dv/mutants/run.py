@@ -41,13 +41,13 @@ RTL_LIST = os.path.join(ROOT, "rtl", "mvp_pcu.f")
 # Gold and gate are read alike, except that the gate accepts an out-of-range
 # select, which Verilator builds and slang refuses by default
 EQY_CONFIG = """[gold]
-read_slang -DSYNTHESIS -I {root}/rtl --top {top} {gold}
+read_slang -DSYNTHESIS -I {root}/rtl --top {top} {params} {gold}
 prep -top {top}
 memory_map
 opt_clean
 
 [gate]
-read_slang -Wno-error=range-oob -DSYNTHESIS -I {copy}/rtl --top {top} {gate}
+read_slang -Wno-error=range-oob -DSYNTHESIS -I {copy}/rtl --top {top} {params} {gate}
 prep -top {top}
 memory_map
 opt_clean
@@ -66,11 +66,14 @@ def rtl_sources(base):
 
 
 def prove(copy, proof):
-    """Runs eqy on the mutated module against the original; True when proved."""
+    """Runs eqy on the mutated module against the original; True when proved.
+    A NAME=VALUE word of the proof column sets a parameter of the module."""
     top, *extra = proof.split()
+    params = " ".join("-G " + word for word in extra if "=" in word)
+    extra = [word for word in extra if "=" not in word]
     config = os.path.join(copy, "equiv.eqy")
     with open(config, "w") as handle:
-        handle.write(EQY_CONFIG.format(root=ROOT, copy=copy, top=top,
+        handle.write(EQY_CONFIG.format(root=ROOT, copy=copy, top=top, params=params,
                                        gold=rtl_sources(ROOT), gate=rtl_sources(copy)))
         for name in extra:
             with open(os.path.join(ROOT, "dv", "mutants", name)) as sections:

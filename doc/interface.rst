@@ -117,18 +117,20 @@ cycle after ``rst_ni`` rises. An access held through reset completes one
 cycle later than an access with its own setup, because its first cycle after
 reset stands in for the setup cycle.
 
-Reset does not reach the regulator, the clock generators or the cores. The
+Reset does not reach the regulator, the core regulators, the clock generators
+or the cores. The
 sequencer therefore resynchronizes with them after reset (see *Resynchronization after reset*),
 and the telemetry input realigns the snapshot framing (see *Snapshots*).
 
-A regulator or clock generator that is reset on its own is seen by the block
-only through its acknowledge. A request that it loses stays up, times out and
+A regulator, core regulator or clock generator that is reset on its own is
+seen by the block only through its acknowledge. A request that it loses stays up, times out and
 raises its fault as any missing acknowledge does, and a later acknowledge of
 that request is still taken. The frequency and voltage invariant rests on the
 acknowledged state, so while it is in reset a regulator must hold the rail at
-or above its last acknowledged code, and a clock generator its clock at or
-below its last acknowledged ratio. Either holds its acknowledge low while in
-reset. Software can restore a lost handshake only by a reset of the block.
+or above its last acknowledged code, a core regulator its output between the
+lower and the higher of its last acknowledged and its last requested code,
+and a clock generator its clock at or below its last acknowledged ratio. Each
+holds its acknowledge low while in reset. Software can restore a lost handshake only by a reset of the block.
 
 Timebase
 ========

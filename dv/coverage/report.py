@@ -52,12 +52,17 @@ def read_info(path, sources, record):
             arm = (name, int(match.group(5)), match.group(6))
             seen[arm] += 1
             points[(*arm, seen[arm])] = 0 if match.group(7) == "-" else int(match.group(7))
+    return points
+
+
+def check_measured(points, sources, record):
+    """Every RTL file with procedural code must have records in some build.
+    A build option can leave a module out of one build, but not of all."""
     procedural = {name for name, full in sources.items()
                   if re.search(r"\balways_(ff|comb)\b", open(full, encoding="utf-8").read())}
     missing = sorted(procedural - {point[0] for point in points})
     if missing:
-        raise CoverageError(f"{path} has no {record} record of {' '.join(missing)}")
-    return points
+        raise CoverageError(f"no build has a {record} record of {' '.join(missing)}")
 
 
 def read_cover_points(folder):
@@ -161,6 +166,8 @@ def main():
                       for build in args.builds)
         branches = merge(read_info(os.path.join(build, "branches.info"), sources, "BRDA")
                          for build in args.builds)
+        check_measured(lines, sources, "DA")
+        check_measured(branches, sources, "BRDA")
         covers = merge(read_cover_points(os.path.join(build, "annotated")) for build in args.builds)
         excluded = apply_exclusions(args.exclusions, sources, {**lines, **branches}, covers)
     except (OSError, re.error, CoverageError) as error:

@@ -324,6 +324,12 @@ rail_clear_with_late_ack       A late core regulator acknowledge first high in t
                                the W1C clear of the core's VREG_FAULT bit: ACK_CODE takes the late
                                code, TIMED_OUT and the bit stay clear, and the next core code
                                request is for the target written after it
+rail_adopt_past_timeout        A core regulator request timed out with VREG_TIMEOUT 100: the W1C
+                               clear of its VREG_FAULT bit in the cycle of the hardware set leaves
+                               the bit set, then a group needing 10 codes more at the frozen
+                               core's ratio is adopted with the request outstanding, that ratio
+                               lowered step by step to the one its held code covers, and the late
+                               acknowledge a control period later, then every level at its target
 rail_timeouts                  A rail timeout with ratio and core code decreases taken and every
                                rise held, then a clock timeout on one core: no core code request
                                below its code and no rail request below that code plus HEADROOM,

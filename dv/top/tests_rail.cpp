@@ -777,6 +777,139 @@ MVP_TEST(rail_clear_with_late_ack) {
          static_cast<unsigned long long>(t), first_code);
 }
 
+// A core regulator request timed out across a V/F adoption. The W1C clear
+// of the core's VREG_FAULT bit falls in the cycle the timeout sets it, then a
+// group that needs more core code at the frozen core's ratio than its held
+// code is adopted by lowering that ratio, and the late acknowledge arrives a
+// control period after the adoption started
+MVP_TEST(rail_adopt_past_timeout) {
+  wait_boot(h);
+  Plants&   p    = h.plants();
+  RefModel& m    = h.model();
+  int       n    = h.build().num_cores;
+  int       dead = p.uniform(0, n - 1);
+  constexpr unsigned kTimeout      = 100;  // below 128, so the tick is one cycle
+  constexpr unsigned kStartRatio   = 20;
+  constexpr unsigned kDeadRatio    = 40;
+  const uint64_t     period_cycles = 8 * RefModel::kIntervalCycles;
+
+  Group old_group = reset_group();
+  if (h.read(kVfCfgActive).data != cfg_word(old_group)) h.fail("VF_CFG_ACTIVE not at its reset value");
+  for (int c = 0; c < n; ++c) request(h, c, kStartRatio);
+  if (!settle(h)) return;
+
+  // Core code rise on the dead regulator, timed at the ports
+  h.write(rails::kVregTimeout, kTimeout);
+  p.core_regs[dead].mode = AckMode::kNever;
+  request(h, dead, kDeadRatio);
+  if (!h.wait_until([&](Harness& hh) { return hh.core_vreq(dead); }, 20000, "the dead core's code request")) return;
+  uint64_t rise = h.cycles_since_reset();
+  unsigned hung = h.core_vcode(dead);
+  unsigned held = h.port_ack_core(dead);
+  if (hung != old_group.need(kDeadRatio)) h.fail("core %d: core code request at %u, need %u", dead, hung, old_group.need(kDeadRatio));
+  if (held != old_group.need(kStartRatio)) h.fail("core %d: acknowledged core code %u, need %u", dead, held, old_group.need(kStartRatio));
+
+  // The hardware set of the VREG_FAULT bit is made in cycle rise + kTimeout,
+  // the cycle TIMED_OUT first reads set, so the W1C access goes there. A read
+  // returns its access cycle's state two cycles before it completes.
+  const uint64_t collide = rise + kTimeout;
+  auto           run_to  = [&](uint64_t cycle) {
+    while (h.cycles_since_reset() < cycle) h.step();
+  };
+  if (h.cycles_since_reset() + 1 > collide - 3) return h.fail("request rise seen too late to time the clear");
+  run_to(collide - 4);
+  uint32_t before = vreg_status(h, dead);
+  if (!(before & rails::kPendingBit) || (before & rails::kTimedOutBit) || rails::req_code(before) != hung)
+    h.fail("VREG_STATUS 0x%08x three cycles before the timeout, request at %u", before, hung);
+  if (h.cycles_since_reset() != collide - 1)
+    return h.fail("clear cannot start in cycle %llu", static_cast<unsigned long long>(collide - 1));
+  h.apb_begin(true, rails::kVregFault, 1u << dead);
+  h.step();
+  if (h.cycles_since_reset() != collide) h.fail("clear access not in cycle %llu", static_cast<unsigned long long>(collide));
+  while (h.apb_busy()) h.step();
+  if (h.apb_last().slverr) h.fail("VREG_FAULT clear refused");
+  uint32_t fault = h.read(rails::kVregFault).data;
+  uint32_t vreg  = vreg_status(h, dead);
+  if (fault != (1u << dead))
+    h.fail("VREG_FAULT 0x%08x after a clear in the cycle of the hardware set, expected core %d set", fault, dead);
+  if (!(vreg & rails::kTimedOutBit) || !(vreg & rails::kPendingBit))
+    h.fail("VREG_STATUS 0x%08x after the timeout, request at %u outstanding", vreg, hung);
+  if (!(h.read(kRegStatus).data & kStCoreFault)) h.fail("STATUS.CORE_FAULT clear after the timeout");
+  h.info("core %d: request at %u rose in cycle %llu, VREG_FAULT clear written in cycle %llu, reads 0x%08x", dead, hung,
+         static_cast<unsigned long long>(rise), static_cast<unsigned long long>(collide), fault);
+  h.write(rails::kVregTimeout, rails::kVregTimeoutReset);
+
+  // Frozen core watched at the ports
+  Group next = reset_group();
+  for (unsigned r = 0; r < 64; ++r) next.codes[r] = static_cast<uint8_t>(110 + 2 * r);
+  unsigned limit = kStartRatio;
+  while (limit > 0 && std::max(old_group.need(limit), next.need(limit)) > held) --limit;
+  if (std::max(old_group.need(kStartRatio), next.need(kStartRatio)) <= held)
+    return h.fail("new group needs no more than the held code at ratio %u", kStartRatio);
+  unsigned lowest    = kStartRatio;
+  unsigned last_req  = kStartRatio;
+  int      decreases = 0;
+  bool     prev_req  = false;
+  bool     watching  = true;
+  h.add_checker([&](Harness& hh) {
+    if (!watching) return;
+    if (hh.core_vreq(dead) && hh.core_vcode(dead) != hung) hh.fail("frozen core %d: new core code request", dead);
+    bool req = hh.ratio_req(dead);
+    if (req && !prev_req) {
+      unsigned ratio = hh.ratio(dead);
+      if (ratio >= last_req) hh.fail("frozen core %d: ratio request %u after %u", dead, ratio, last_req);
+      last_req = ratio;
+      lowest   = std::min(lowest, ratio);
+      ++decreases;
+    }
+    prev_req = req;
+  });
+
+  // Adoption with the request outstanding
+  if (!commit_group(h, next, commit_ok(next, old_group))) return;
+  uint64_t commit_cycle = h.cycle();
+  uint64_t adopt_start  = 0;
+  bool     adopted      = false;
+  while (!adopted && h.cycle() - commit_cycle < 3 * period_cycles) {
+    if (!adopt_start && (h.read(kRegRailStatus).data & kAdoptingBit)) {
+      adopt_start = h.cycle();
+      if (!h.core_vreq(dead) || h.port_ack_core(dead) != held) h.fail("dead core's request ended before the adoption");
+    }
+    adopted = !(h.read(kRegCommit).data & MVP_COMMIT_VF_MASK);
+  }
+  if (!adopted) return h.fail("group not adopted within three control periods with the held code covering ratio %u", limit);
+  if (!adopt_start) h.fail("RAIL_STATUS.ADOPTING never read set before the switch");
+  if (!h.core_vreq(dead) || h.port_ack_core(dead) != held) h.fail("dead core acknowledged before the switch");
+  uint32_t cfg = h.read(kVfCfgActive).data;
+  if (cfg != cfg_word(next)) h.fail("VF_CFG_ACTIVE 0x%08x after adoption, committed 0x%08x", cfg, cfg_word(next));
+  h.wait_until([&](Harness& hh) { return !hh.ratio_req(dead) && hh.plants().clocks[dead].idle(); }, 4000,
+               "the frozen core's clock handshake");
+  if (h.plants().clocks[dead].present != limit)
+    h.fail("frozen core %d at ratio %u after the adoption, held code %u covers ratio %u", dead,
+           h.plants().clocks[dead].present, held, limit);
+  if (lowest != limit) h.fail("frozen core %d: lowest ratio request %u, expected %u", dead, lowest, limit);
+  h.info("core %d: ratio %u to %u in %d requests, adopted %llu cycles after the commit with the fault set", dead,
+         kStartRatio, lowest, decreases, static_cast<unsigned long long>(h.cycle() - commit_cycle));
+
+  // Clear and late acknowledge, a control period after the adoption started
+  if (h.cycle() < adopt_start + period_cycles) h.step(static_cast<int>(adopt_start + period_cycles - h.cycle()));
+  if (h.plants().clocks[dead].present != limit || h.ratio_req(dead)) h.fail("frozen core %d moved after the switch", dead);
+  if (h.read(rails::kVregFault).data != (1u << dead)) h.fail("VREG_FAULT changed while the core was frozen");
+  h.write(rails::kVregFault, 1u << dead);
+  h.write(kRegStatus, kStCoreFault);
+  watching = false;
+  if (h.read(rails::kVregFault).data != 0) h.fail("VREG_FAULT not cleared by W1C");
+  p.core_regs[dead].mode = AckMode::kNormal;
+  if (!h.wait_until([&](Harness& hh) { return hh.port_ack_core(dead) == hung; }, 20000, "the late acknowledge")) return;
+  settle(h);
+  vreg = vreg_status(h, dead);
+  if (vreg & rails::kTimedOutBit) h.fail("VREG_STATUS.TIMED_OUT set after the late acknowledge");
+  if (h.read(rails::kVregFault).data != 0) h.fail("VREG_FAULT set again after the late acknowledge");
+  if (h.plants().core_regs[dead].present != next.need(m.target(dead)))
+    h.fail("core %d settled at core code %u, need %u", dead, h.plants().core_regs[dead].present,
+           next.need(m.target(dead)));
+}
+
 // A rail timeout, then a clock timeout on one core, each with the blocked and
 // the allowed requests checked at the ports
 MVP_TEST(rail_timeouts) {

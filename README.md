@@ -1,12 +1,16 @@
 # Murnavo-PCU
 
 Murnavo-PCU is the droop-response and power-capping controller of a compute
-tile of up to 16 cores on one shared voltage rail. It is written in
-SystemVerilog for one clock at 575 MHz, with a C++ Verilator testbench. This
-is release 1.0, whose ID register reads VERSION 1. Every feature of the
-requirements is in the RTL, and the top-level tests run in the default and
-minimal builds and at 2 and 7 cores. What is not met or not measured is
-listed under Known Issues, among it the layout of the register file. The droop path
+tile of up to 16 cores on one shared voltage rail, with an integrated
+regulator per core as a build option. It is written in SystemVerilog for one
+clock at 575 MHz, with a C++ Verilator testbench. This is release 1.0, whose
+ID register reads VERSION 1, with per-core rails from integrated regulators
+added behind `CORE_RAIL_EN` (on by default). Every feature of the
+requirements and the per-core rails are in the RTL, and the top-level tests
+run in four builds, two with each rail structure. The closure runs of the
+per-core rails (synthesis, layout, gate-level simulation and enable
+activity) have not been made, so release 1.1 is not yet called. What is not
+met or not measured is listed under Known Issues. The droop path
 takes each core from a sensor trip to a clock stretch in three cycles, the
 interval path estimates every core's power each microsecond from 24
 activity counts, and the control path holds package power over two windows
@@ -39,8 +43,9 @@ rail voltage.
       |   |   |               |           +----+--------+   +------+---------+
       |   |   |               | current, thermal, cap             | targets
       |   |   |       +-------v-------------------------+   +------v---------+
-      |   |   +------>|        mvp_throttle_arb         |   |  mvp_dvfs_seq  |--> ratio, rail
-      |   |           +---------------------------------+   +----------------+    handshakes
+      |   |   +------>|        mvp_throttle_arb         |   |  mvp_dvfs_seq  |--> ratio, rail and
+      |   |           +---------------------------------+   +----------------+    core regulator
+      |   |                                                                       handshakes
       |   |                 stretch_o[N], throttle_o[N]
       +---+-- status, results    mvp_timebase: 575-cycle interval, control period
 ```
@@ -76,13 +81,26 @@ rail voltage.
   regulator and clock-generator timeouts with a safe state, V/F table
   adoption at a boundary, and a resynchronization after reset. Software
   mode takes CORE_REQ ratios, automatic mode the allocator's targets.
+- Per-core rails (`CORE_RAIL_EN`): an integrated regulator per core behind
+  the shared rail, with its own handshake (`core_vcode_o`, `core_vreq_o`,
+  `core_vack_i`). The sequencer runs three levels per core in the order rail,
+  core code, ratio going up and the reverse going down, keeps every core's
+  code plus HEADROOM under the rail, freezes only the core whose regulator
+  times out (VREG_FAULT), adopts a V/F group under both groups' limits and
+  resynchronizes in five steps after reset. The estimator scales each core at
+  its own voltage, the leakage unit forms per-core currents, package current
+  and the package power at the rail, and the allocator costs every core in
+  current with a leakage-current table and searches the rail code from the
+  sequencer's rail floor.
 - Clock gates on register groups that hold outside their work, and every
   register enable is the condition that loads it. The droop path's positions
   and the sequencer's targets load on configuration write strobes from the
   register file.
-- Build options `CURRENT_LIMIT_EN` and `RESIDENCY_EN`, and `NUM_CORES` from
-  2 to 16. The top-level tests run at 16, 4, 2 and 7 cores with both options,
-  neither, and each one alone.
+- Build options `CURRENT_LIMIT_EN`, `RESIDENCY_EN` and `CORE_RAIL_EN`, and
+  `NUM_CORES` from 2 to 16. The top-level tests run in four builds: 16 cores
+  with all three options (default), 4 cores with none (minimal), 2 cores with
+  `CURRENT_LIMIT_EN` only and 7 cores with `RESIDENCY_EN` and
+  `CORE_RAIL_EN`.
 
 ## Layout
 
@@ -106,9 +124,11 @@ make -j"$(nproc)" --output-sync=target \
 ```
 
 `make test` runs the unit tests and the top-level tests in four builds: 16
-cores with both options (`test-top-default`), 4 cores with neither
+cores with all three options (`test-top-default`), 4 cores with none
 (`test-top-minimal`), 2 cores with `CURRENT_LIMIT_EN` only (`test-top-two`)
-and 7 cores with `RESIDENCY_EN` only (`test-top-odd`). Each build runs its
+and 7 cores with `RESIDENCY_EN` and `CORE_RAIL_EN` (`test-top-odd`). Lint
+and elab run in the same four builds, and the sequencer's and allocator's
+unit tests in both rail structures. Each build runs its
 tests in eight shards side by side, and `TOP_TESTS=a,b` runs a named list in
 one process. Verilator models are compiled through ccache when it is
 installed, with the cache in the build folder. `make format` formats the RTL
@@ -142,34 +162,39 @@ cycle in steady state.
 ## Measured Results
 
 Every target of the requirements stands below beside its measured figure and
-the make target that printed it, on seed 1. The top-level tests run 100 tests
-in each of four builds: 16 cores with both options (default), 4 cores with
-neither (minimal), 2 cores with `CURRENT_LIMIT_EN` only and 7 cores with
-`RESIDENCY_EN` only.
+the make target that printed it, on seed 1. The top-level tests run in four
+builds: 16 cores with all three options (default, 114 tests), 4 cores with
+none (minimal, 101 tests), 2 cores with `CURRENT_LIMIT_EN` only (101 tests)
+and 7 cores with `RESIDENCY_EN` and `CORE_RAIL_EN` (114 tests). Rows marked
+*release 1.0* were measured on the release 1.0 RTL, before per-core rails,
+and have not been measured again.
 
 | Target | Requirement | Measured | Make target |
 |---|---|---|---|
-| Droop latency, sample to `stretch_o` and `throttle_o` | within 3 cycles, every time | min 3, max 3 cycles in every build, over 25,325 trips (16 cores), 6,524 (4 cores), 3,737 (2 cores) and 11,106 (7 cores), checked in every test | `make test-top-default`, `-minimal`, `-two`, `-odd` |
-| Frequency and voltage invariant in simulation | every cycle | held over 45,679,280 core-cycles at 16 cores, 11,124,312 at 4, 5,561,224 at 2 and 19,531,127 at 7, with the guard band from BOOT_DONE | `make test-top-default`, `-minimal`, `-two`, `-odd` |
+| Droop latency, sample to `stretch_o` and `throttle_o` | within 3 cycles, every time | min 3, max 3 cycles in every build, over 25,380 trips (16 cores), 6,532 (4 cores), 3,743 (2 cores) and 11,405 (7 cores), checked in every test, and in each of the six phases of a three-level transition (rail_trip_each_phase) | `make test-top-default`, `-minimal`, `-two`, `-odd` |
+| Frequency and voltage invariant in simulation | every cycle | held over 57,050,496 core-cycles at 16 cores, 11,182,660 at 4, 5,573,470 at 2 and 24,200,792 at 7, with the guard band from BOOT_DONE; with per-core rails the frequency part is checked at each core's own code | `make test-top-default`, `-minimal`, `-two`, `-odd` |
+| Headroom part of the invariant, per-core rails | every cycle | each core's code plus HEADROOM under the rail in all 57,050,496 core-cycles at 16 cores and 24,200,792 at 7, on the plants' real operating point and on the acknowledged codes at the ports | `make test-top-default`, `-odd` |
 | Function evaluator, 2^x, all 65,536 inputs | faithful | 0 not faithful, 16.73% rounded to next-nearest, max error 0.960 ulp | `make test-func-eval` |
 | Function evaluator, 1/x, all 65,536 inputs | faithful | 0 not faithful, 15.80% rounded to next-nearest, max error 0.978 ulp | `make test-func-eval` |
-| Estimator bit-exact against the model, with leakage, package power and current, averages and energy | bit-exact | 4,365 register values over 93 intervals, each against one value | `make test-top-default` (power_estimator_exact) |
-| Energy counter equals the sum of interval estimates | every interval | 410 intervals checked, with two carries into the high half reached from values deposited 200 intervals short of each | `make test-top-default` (power_energy_carry) |
-| Granted sum never above the package budget | every control period | every control period of every control test and every allocator run | `make test-top-default`, `make test-alloc` |
-| Capping loop, 30% to 100% step, short window 256 us, control period 8 us, 16 cores, limit 165.3 W | peak at most +5%, within 2% in 12 periods, steady mean within 1% below | peak +0.14%, within 2% after 3.5 periods, steady mean -0.78% | `make test-top-default` (control_cap_target) |
-| Capping loop, 4 cores, limit 39.8 W | as above | peak +0.08%, within 2% after 3.4 periods, steady mean -0.36% | `make test-top-minimal` (control_cap_target) |
-| Capping loop, 2 and 7 cores | as above | 2 cores: peak +0.14%, 3.4 periods, mean -0.36%; 7 cores: peak +0.19%, 3.5 periods, mean -0.75% | `make test-top-two`, `make test-top-odd` (control_cap_target) |
-| Enable activity, 16 cores, steady state with no trips | at most 15% of flop bits per cycle | 7.16% of 18,188 flop bits (1,302.9 bits per cycle) | `make activity` |
-| Droop latency by SymbiYosys, 2 cores | proved | `stretch_o` and `throttle_o` proved unbounded (PDR) at the top level with both options, and on the droop path in both the default and the minimal build | `make formal` |
-| Frequency and voltage invariant by SymbiYosys, 2 cores | proved | proved unbounded (k-induction) on the sequencer with any V/F group the commit check accepts, shadow writes, commits and adoption at any boundary | `make formal` |
-| Frequency and voltage invariant at the top level, 2 cores | proved | proved unbounded (k-induction) on `mvp_pcu` with an APB master bound only by the APB4 rules | `make formal-extra` |
-| Coverage, top-level tests, default and minimal builds | 90% of lines and branches, and the test plan's cover points | lines 1,291 of 1,293 (99.8%), branches 996 of 1,006 (99.0%), 113 of 113 cover points hit, none excluded | `make coverage` |
-| Mutants | 30 one-line faults, each killed or proved, at most two waived | 32 active rows: 27 killed, 3 proved equivalent by eqy (M15, M25, M29), 2 waived as equivalent without proof (M24, M28); 6 rows dropped (3 lines gone, 3 do not build) | `make mutants` |
-| Full design at 16 cores, ASAP7, slow corner, before placement | clean at 1,739 ps | 122,876 cells, worst setup slack +83.1 ps, no timing exception, 57 endpoints within 10% of the period | `make synth` |
-| Layout, unit by unit at 4 cores, WC and BC corners | every net routed, no router DRC violation, no negative setup or hold slack | 13 of 14 units routed clean at both corners, worst setup +59.1 ps (allocator, WC), worst hold +23.6 ps (leakage unit, BC); nine on the present RTL and port budgets, the allocator without three sequencer waits that no input reaches, and four on the same RTL with an earlier budget file; the register file not routed after four attempts, best 4,233 violations at 80% of the first detailed-routing pass (design datasheet, *Layout*) | `make pnr` |
-| 4-core netlist from unknown state in Icarus | every control output known after reset | every control output known in all 9,265 samples over two control periods | `make gls` |
-| 4-core netlist under the top-level harness | one top-level test passes | `dvfs_targets` and `droop_rail` pass, droop latency 3 cycles over 315 trips | `make gls-top` |
-| CI: lint, test, elab, formal, coverage and mutants on 8 cores | 30 minutes | passed in 642 s (10 min 42 s) on a clean clone with an empty HOME, with no other work on the machine (953 s in an earlier run beside two layout flows) | `.ci/run` |
+| Estimator bit-exact against the model, with leakage, package power and current, averages and energy | bit-exact | 5,325 register values over 93 intervals (power_estimator_exact), and 4,912 over 59 intervals with 16 different core codes in one interval, each core's CURRENT included (power_core_codes_exact), default build with per-core rails | `make test-top-default` |
+| Energy counter equals the sum of interval estimates | every interval | 412 intervals checked, with two carries into the high half reached from deposited values (power_energy_carry), and 59 intervals with per-core rails (power_core_codes_exact) | `make test-top-default` |
+| Granted sum never above the package budget | every control period | every control period of every control test and every allocator run; 49 control periods bit-exact against the model with per-core rails (control_alloc_exact) | `make test-top-default`, `make test-alloc` |
+| Allocator run with per-core rails, 16 cores, table build included | within a control period of three intervals (1,725 cycles) | worst run 1,366 cycles | `make test-alloc` |
+| Capping loop, 30% to 100% step, short window 256 us, control period 8 us, 16 cores, per-core rails, limit 198.8 W | peak at most +5%, within 2% in 12 periods, steady mean within 1% below | peak -0.04%, within 2% after 2.2 periods, steady mean -0.81% | `make test-top-default` (control_cap_target) |
+| Capping loop, 7 cores, per-core rails, limit 87.9 W | as above | peak +0.30%, within 2% after 2.1 periods, steady mean -0.59% | `make test-top-odd` (control_cap_target) |
+| Capping loop, shared rail, 4 cores (limit 39.8 W) and 2 cores (limit 20.0 W) | as above | 4 cores: peak +0.08%, 3.4 periods, mean -0.36%; 2 cores: peak +0.14%, 3.4 periods, mean -0.36% | `make test-top-minimal`, `make test-top-two` (control_cap_target) |
+| Enable activity, 16 cores, steady state with no trips | at most 15% of flop bits per cycle | *release 1.0*: 7.16% of 18,188 flop bits (1,302.9 bits per cycle); not measured with per-core rails | `make activity` |
+| Droop latency by SymbiYosys, 2 cores | proved | `stretch_o` and `throttle_o` proved unbounded (PDR) at the top level with both options and the shared rail, and on the droop path in both the default and the minimal build | `make formal` |
+| Frequency and voltage invariant by SymbiYosys, 2 cores, shared rail | proved | proved unbounded (k-induction) on the sequencer with `CORE_RAIL_EN = 0`, any V/F group the commit check accepts, shadow writes, commits and adoption at any boundary | `make formal` |
+| Both invariant parts by SymbiYosys, 2 cores, per-core rails | proved | proved unbounded (k-induction) on the sequencer with `CORE_RAIL_EN = 1`, any group the commit check accepts, free shadow writes, commits, boundaries, timeouts and VREG_FAULT bits, plants bound only by the handshake rules | `make formal` (dvfs_rails.prove) |
+| Frequency and voltage invariant at the top level, 2 cores | proved | *release 1.0*: proved unbounded (k-induction) on `mvp_pcu` with the shared rail and an APB master bound only by the APB4 rules; not run with per-core rails | `make formal-extra` |
+| Coverage, top-level tests, default and minimal builds | 90% of lines and branches, and the test plan's cover points | @COVERAGE@ | `make coverage` |
+| Mutants | 30 one-line faults, each killed or proved, at most two waived | @MUTANTS@ | `make mutants` |
+| Full design at 16 cores, ASAP7, slow corner, before placement | clean at 1,739 ps | *release 1.0*: 122,876 cells, worst setup slack +83.1 ps, no timing exception; not run with per-core rails | `make synth` |
+| Layout, unit by unit at 4 cores, WC and BC corners | every net routed, no router DRC violation, no negative setup or hold slack | @LAYOUT@ | `make pnr` |
+| 4-core netlist from unknown state in Icarus | every control output known after reset | *release 1.0*: every control output known in all 9,265 samples over two control periods; not run with per-core rails | `make gls` |
+| 4-core netlist under the top-level harness | one top-level test passes | *release 1.0*: `dvfs_targets` and `droop_rail` pass, droop latency 3 cycles over 315 trips; not run with per-core rails | `make gls-top` |
+| CI: lint, test, elab, formal, coverage and mutants on 8 cores | 30 minutes | @CI@ | `.ci/run` |
 
 Sizes per unit (`make gates`, `make synth-hier`) and the layout of each unit
 are in the design datasheet.
@@ -178,20 +203,54 @@ are in the design datasheet.
 
 These are open. Each line gives the reason.
 
-- Layout: the register file has not been routed after four attempts, at 20%
-  utilization, at 12%, at 12% with a placement density of 0.30, and with its
-  pins spread over two layers each way and a band free of cells inside the
-  die edge. Each was stopped in detailed routing with thousands of violations
-  although global routing showed no overflow, the best with 4,233 at 80% of
-  the first pass. The fourth attempt showed that the violations do not come
-  from the crowding of pins. Nine of the other thirteen units were routed
-  clean on the present RTL and port budgets, the allocator without three
-  sequencer waits that no input reaches (a SymbiYosys miter outside the make
-  targets showed the outputs equal). The capping controller, estimator,
-  window monitor and held set were routed clean on the same RTL with an
-  earlier budget file, because their new runs did not finish in time. Layout is unit by unit, so the top's own
-  logic (7 cells) and the wiring between units are not laid out, and the port
-  budgets come from the synthesis timing of the 4-core netlist.
+- Per-core rails are in the RTL and tested at the top level in two builds,
+  but their closure has not been run: `make synth` at 16 cores, `make pnr`
+  of the units they change (sequencer, register file, estimator, leakage
+  unit, window monitor, held set, allocator), `make gls` and `make gls-top`
+  on a new 4-core netlist, `make activity` with per-core rails and the
+  top-level invariant proof of both parts (`make formal-extra`). The rows
+  marked *release 1.0* above are therefore not figures of the present RTL,
+  and release 1.1 is not called. The option grew the units more than the
+  plan expected: the sequencer's generic gates went from 7,091 to 12,200 at 4
+  cores and from 11,545 to 24,865 at 16 (about 50 bits of handshake and
+  status state per core, against about 20 in the plan), and the allocator
+  alone came to 41,459 cells at 16 cores (+79.1 ps in a synthesis of the unit
+  alone), against about 23,400 before. No timing run of the whole design
+  has been made with them.
+@LAYOUT_ISSUE@
+- With per-core rails the allocator's leakage-current table H(r) is made
+  non-decreasing by a running maximum. With LEAK_COEF.COEF_V below about
+  1/(V(0) ln 2) per code (0x038D for the reset table), and at its reset value
+  0, leakage current falls with the code and the running maximum charges every
+  ratio the leakage current of ratio 0, up to V(r)/V(0) times too much. The
+  capping loop then settles below its setpoint by that error over KP (0.46%
+  in the 16-core capping test with COEF_V at 0, a steady mean of -1.22%
+  against the 1% band). The capping tests with per-core rails therefore set
+  COEF_V to the plants' leakage slope (0x058A), and the shared-rail builds
+  keep it at 0.
+- With per-core rails a core at ratio 0 is costed at zero, leakage included,
+  as in release 1.0, so the granted sum is never above the budget and the
+  release 1.0 exception does not arise. The cores still run at RATIO_MIN and
+  draw their leakage, which the minimum feasible budget covers.
+- The interface datasheet gives only the latest cycle of the minimum feasible
+  budget with per-core rails, not the exact start of the capping run, so the
+  throttle checker accepts either cap level from the run's first possible
+  cycle to eight cycles after that latest one. It predicts the cap level in
+  1,938 of 1,990 capping runs at 16 cores and 1,913 of 1,925 at 7.
+- The held temperature factors and the rail floor have no register, so the
+  top-level control tests rebuild them from the leakage registers, the
+  temperatures and the active group, and no top-level control test compares
+  an allocation with a faulted core regulator or clock (a raised rail floor)
+  with the model. `make test-alloc` covers the rail floor at the unit.
+- Two per-core-rail timing points are not seen at the ports and are not told
+  apart at the top level: a core-regulator timeout pulse in the same cycle as
+  a software clear of its VREG_FAULT bit, and the cycle of the capping run
+  start noted above. rail_review_p2b judges "adopted" and "stays pending"
+  from the datasheet's adoption rules for a group that the faulted core fits
+  and one it does not, and both outcomes are seen in every run so far.
+- `mvp_dvfs_seq.sv` is 1,167 lines with its assertions, proof invariants and
+  cover points, past the size at which the style splits a module, because
+  the shared-rail sequencer and the per-core-rail wiring share its rules.
 - `make gls-top` runs the netlist with the platform's combinational cell
   models but its own models of the three sequential cells
   (`syn/seq_cells_verilator.v`), because Verilator updates the platform's
@@ -199,55 +258,51 @@ These are open. Each line gives the reason.
 - Coverage: `make coverage` counts Verilator's line and branch points over the
   top-level tests of the default and minimal builds only, so continuous
   assignments, condition terms and toggles are not measured, and the 2-core
-  and 7-core builds are not measured at all. Verilator counts a cover point
-  once over every instance, so a per-core point shows the event on some core.
-  DROOP_COUNT1, DROOP_COUNT2, the residency counters and the energy counter
-  reach their ends in the tests only by a deposit from the testbench, because
-  counting up to 2^32 takes 7.5 s of block time.
+  and 7-core builds are not measured at all. A module that a build option
+  leaves out is measured in the build that has it. Verilator counts a cover
+  point once over every instance, so a per-core point shows the event on some
+  core. DROOP_COUNT1, DROOP_COUNT2, the residency counters and the energy
+  counter reach their ends in the tests only by a deposit from the testbench,
+  because counting up to 2^32 takes 7.5 s of block time.@COVER_ISSUE@
 - Formal: every proof runs at two cores. The top-level invariant proof runs
-  only in `make formal-extra` (about fifteen minutes), so in CI the
-  sequencer-level proof stands for it. The invariant proofs assume the
-  rising-table lemma at the ratios the sequencer holds, which `vf_rising.lemma`
-  proves on its own. The proofs read a model of the clock-gate cell that must
-  be kept in step with the RTL.
+  only in `make formal-extra` (about fifteen minutes), with the shared rail,
+  so in CI the sequencer-level proofs stand for it. The invariant proofs
+  assume the rising-table lemma at the ratios the sequencer holds, which
+  `vf_rising.lemma` proves on its own. The proofs read a model of the
+  clock-gate cell that must be kept in step with the RTL. The per-core-rail
+  proof's lemmas on the core regulator unit's internals are bound in from
+  `dv/formal/mvp_fv_vreg_lemmas.sv`, because Verilator resolves no
+  hierarchical name below the sequencer's rail generate block.
 - The allocator posts its weight reciprocal without a check of its request
   register, because the leakage unit never requests in two consecutive
   cycles. Three other waits of its sequencer can never be taken, which
   assertions state and `make formal` proves at two cores under the leakage
   unit's spacing as an assumption. They hold the two lines and one of the
-  branches that `make coverage` leaves uncovered, and they stay in the RTL
-  because the 16-core synthesis without them came out at -98.2 ps on the
-  allocator's freed-budget update, against +83.1 ps with them. The allocator
-  was laid out without them (design datasheet, *Layout*).
+  branches that `make coverage` leaves uncovered in it, and they stay in the
+  RTL because the 16-core synthesis without them came out at -98.2 ps on the
+  allocator's freed-budget update, against +83.1 ps with them (release 1.0).
+  The per-core-rail allocator's latest-cycle bounds in the design datasheet
+  are measured with a margin, not proved.
 - A collision of the evaluator's two clients in one cycle cannot be seen at
   the ports, so only `make test-func-eval` checks its arbitration.
 - Mutants: two survivors are waived as equivalent without an eqy proof (M24
   and M28), the two waivers the requirements allow. M24 depends on the
   datasheet's rule that a reset covers a clock edge, and M28 on the leakage
-  unit holding the package power from cycle 558. The eqy proofs of M15, M25
-  and M29 rest on the induction step, because eqy's sat strategy checks no
-  base case once a partition holds a flop.
+  unit holding the package power from cycle 558. The eqy proofs of M15, M25,
+  M29 and M42 rest on the induction step, because eqy's sat strategy checks
+  no base case once a partition holds a flop.
 - The capping-loop target is met with SHORT_MARGIN at 1/128 of the limit.
   With a margin of 1/256 of the limit the 4-core build's steady mean came out
-  0.03% above the limit in that run.
-- The granted sum is above the package budget when the leakage at the chosen
-  rail code alone is above it. Every ratio is then 0, and the sequencer still
-  runs RATIO_MIN. The interface datasheet states this exception to the rule
-  that the quantized budgets never sum above the budget, and the tests check
-  the rule everywhere else.
-- The throttle checker that runs in every top-level test predicts the cap and
-  current throttle levels from its own models and compares `throttle_o`
-  exactly in 45,235,472 of 45,667,552 core-cycles at 16 cores. The rest lie
-  in regs_random_traffic after a random V/F commit whose adoption cycle the
-  test does not know, where `throttle_o` is only held at or above the droop
-  level. No test writes DWELL in a cycle where the old and new value give
-  different outputs, so the cycle from which a DWELL write applies is
-  compared but not told apart.
-- The clock timeout with a tick of more than one cycle is checked against its
-  earliest and latest cycle, because the phase of the shared tick is not seen
-  at the ports. The tests of a regulator or clock generator reset on its own
-  judge PENDING and TIMED_OUT only up to the acknowledge.
-- The mapped cells per unit of `make synth-hier` in the design datasheet
-  predate this release's register-file wrapper and were not measured again.
-  The allocator's layout is from its RTL without the three sequencer waits
-  (see the first item).
+  0.03% above the limit in a release 1.0 run.
+- The throttle checker that runs in every top-level test compares
+  `throttle_o` exactly in 56,632,736 of 57,037,264 core-cycles at 16 cores.
+  The rest lie in regs_random_traffic after a random V/F commit whose
+  adoption cycle the test does not know, where `throttle_o` is only held at
+  or above the droop level. No test writes DWELL in a cycle where the old and
+  new value give different outputs, so the cycle from which a DWELL write
+  applies is compared but not told apart.
+- The clock and core-regulator timeouts with a tick of more than one cycle
+  are checked against their earliest and latest cycle, because the phase of
+  the shared tick is not seen at the ports. The tests of a regulator or clock
+  generator reset on its own judge PENDING and TIMED_OUT only up to the
+  acknowledge.

@@ -458,27 +458,29 @@ by ``make gates`` after ``synth -noabc`` with the hierarchy kept. The mapped
 cells come from ``make synth-hier``, which keeps every module, so no logic is
 optimized across a unit boundary and its total is above the flat netlist of
 ``make synth``. The generic count of a unit whose RTL has not changed can move by a few tens
-of gates when the file list changes, as ``mvp_cap_ctrl`` did here.
+of gates when the file list changes, as ``mvp_cap_ctrl`` did here, and its
+mapped count by a few percent (``mvp_window_mon`` went from 3,075 to 3,153
+cells between two runs on the same RTL of that unit).
 
 ===================== ========= ============= ============
 Unit                  Instances Generic gates Mapped cells
 ===================== ========= ============= ============
-``mvp_regfile``       1         28,851        23,176
-``mvp_sensor_fe``     16        23,424        22,848
-``mvp_budget_alloc``  1         19,278        23,397
-``mvp_throttle_arb``  16        19,296        19,308
-``mvp_telemetry_in``  1         14,978        12,534
-``mvp_dvfs_seq``      1         11,159        10,675
-``mvp_cap_ctrl``      1         7,311         6,021
-``mvp_leak_current``  1         6,433         6,846
-``mvp_power_est``     1         4,965         6,930
+``mvp_regfile``       1         28,851        24,311
+``mvp_sensor_fe``     16        23,424        22,448
+``mvp_budget_alloc``  1         19,278        23,372
+``mvp_throttle_arb``  16        19,296        19,229
+``mvp_telemetry_in``  1         14,978        12,334
+``mvp_dvfs_seq``      1         11,159        10,659
+``mvp_cap_ctrl``      1         7,311         5,968
+``mvp_leak_current``  1         6,433         6,893
+``mvp_power_est``     1         4,965         6,886
 ``mvp_droop_det``     16        4,016         4,016
-``mvp_window_mon``    1         2,641         3,075
+``mvp_window_mon``    1         2,641         3,153
 ``mvp_func_eval``     1         2,189         2,314
 ``mvp_held_set``      1         1,383         4,043
 ``mvp_timebase``      1         215           184
 ``mvp_pcu`` own logic 1         47            18
-Total                           146,186       145,385
+Total                           146,186       145,828
 ===================== ========= ============= ============
 
 Units that decide once per control period or once per handshake share their
@@ -562,11 +564,11 @@ Unit                    Cells  Util  WC setup WC hold BC setup BC hold DRC Resul
 ``mvp_budget_alloc``    18,271 49.6% +59.1    +30.2   +861.1   +31.1   0   pass (2)
 ``mvp_regfile``                                                            not routed
 ``mvp_dvfs_seq``        7,061  51.7% +154.5   +47.3   +591.0   +29.8   0   pass
-``mvp_cap_ctrl``        6,169  47.8% +142.3   +33.3   +922.6   +35.0   0   pass (1)
+``mvp_cap_ctrl``        6,169  47.8% +142.3   +33.4   +922.5   +35.0   0   pass
 ``mvp_leak_current``    6,096  50.0% +521.8   +37.9   +995.1   +23.6   0   pass
 ``mvp_power_est``       5,013  51.8% +203.2   +28.1   +711.6   +31.5   0   pass (1)
 ``mvp_telemetry_in``    3,463  50.4% +357.1   +40.1   +712.1   +32.1   0   pass
-``mvp_window_mon``      3,478  50.6% +781.7   +25.3   +1,076.7 +27.6   0   pass (1)
+``mvp_window_mon``      3,479  50.6% +790.3   +24.1   +1,087.2 +26.7   0   pass
 ``mvp_func_eval``       2,268  45.7% +670.3   +54.8   +1,087.9 +35.2   0   pass
 ``mvp_held_set``        3,771  14.0% +386.5   +24.0   +480.0   +27.5   0   pass (1)
 ``mvp_sensor_fe``       1,585  49.4% +527.2   +31.2   +801.5   +24.9   0   pass
@@ -587,21 +589,82 @@ sequencer with and without them equal, in a run outside the make targets.
 The allocator was routed after its detailed router started from 3,534
 violations at the end of the first pass.
 
-The register file has not been routed. Its first run, at 20% utilization,
-was stopped in detailed routing with 4,299 violations left. Its second, at
-12% utilization, had 7,200 violations after the first pass of detailed
-routing (42 minutes at 10 GB) and was stopped in the second pass, with
-global routing showing no overflow on any layer. Its third, at 12%
-utilization and a placement density of 0.30, had 4,233 violations at 80% of
-the first pass of detailed routing after 39 minutes at 10 GB. Its fourth
-spread the 3,844 pins over M4 and M6 and over M5 and M7 (10,604 pin slots)
-and kept a 10 um band inside the die edge free of cells. It had no violation
-at 20% of the first pass and 1,641 at 30%, as against 1,589 in the third, so
-the violations do not come from the crowding of pins along the edge, and it
-was stopped there. That setting is not kept in ``syn/config.mk``. Since these
-runs its gated registers were moved into a wrapper module, which eqy showed
-equivalent to the earlier RTL at 4 and 16 cores in a run outside the make
-targets.
+The register file has not been routed to the end. On the present RTL and
+``syn/config.mk`` its global routing has no overflow on any layer, and its
+detailed routing was run for two passes and stopped there, by the flow's own
+routing step with its end iteration set to 1 (``DETAILED_ROUTE_END_ITERATION=1``,
+outside ``make pnr``). The first pass left 5,804 violations after 39 minutes
+and the second 762 after another 38 minutes, at four threads and a peak of
+12.3 GB. The table below gives the violations by class and layer, as first
+pass / second pass. The first-pass figures are the router's own summary, and
+the second-pass figures come from its DRC report.
+
+===================== ====== =========== ======== ====== ===== ======== ===========
+Class                 M1     M2          M3       M4     M5    Vias     Total
+===================== ====== =========== ======== ====== ===== ======== ===========
+End-of-line keep-out  0/0    2,568/375   236/36   80/6   12/0  0/0      2,896/417
+Short                 0/0    664/35      106/11   62/0   13/0  22/0     867/46
+Recheck               1/0    426/12      253/16   61/3   17/0  0/0      758/31
+Metal spacing         99/13  171/11      304/86   58/9   13/1  0/0      645/120
+End-of-line spacing   0/0    456/101     66/10    13/2   3/0   0/0      538/113
+Cut spacing table     0/0    0/0         0/0      0/0    0/0   100/35   100/35
+Total                 100/13 4,285/534   965/159  274/20 58/1  122/35   5,804/762
+===================== ====== =========== ======== ====== ===== ======== ===========
+
+The second-pass report names the nets at each violation, and the cells under
+it were taken from the placed design. The violations sit on ordinary logic
+and not on any one cell that the other units lack, as the table below shows.
+The read multiplexer is the fan-in cone of the APB read data register. It
+holds 8,050 of the unit's 20,031 cells without the well taps and reads 2,653
+of its 2,703 flops and 12 of its input ports.
+
+=================================================== ========== ====== ==========
+Place of the violation (second pass)                Violations Cells  Cell share
+=================================================== ========== ====== ==========
+M2 end-of-line, spacing or short at an AND-OR input 479        3,152  15.7%
+Over a cell of the read multiplexer                 510        8,050  40.2%
+Naming a tie-high net                               89         2,703  13.5%
+Over a flop (``DFFASRHQNx1``)                       65         2,703  13.5%
+Naming a reset net                                  34
+Naming a clock net                                  17
+Within 5 um of the die edge                         179
+=================================================== ========== ====== ==========
+
+The AND-OR gates are the PDK's AO and OA cells, most of them in the read
+multiplexer. Each of the 479 names the net of an input pin of the gate
+under it, so these are M2 stubs into the gates' M1 pins that collide at the
+end of a line, most often at ``AO221``, ``AO32``, ``OA211`` and ``AO222``.
+The flops are 40% of the cell area and lie under 9% of the violations. Every flop is
+the PDK's one asynchronous set and reset flop, as in every other unit, and
+the set or reset pin that the reset value leaves unused is held by its own
+tie-high cell after the flow's tie fan-out repair (2,036 flops reset to
+zero and 667 to one). No output of the unit is driven by a constant or
+straight from an input, and no two outputs share a net. Each of the 2,087
+output bits is driven by a cell, 2,074 by the inverter at a flop output and
+13 by a buffer.
+
+The count fell by 87% in the second pass. The capping controller's fell by
+the same share (1,088 to 134) on its way to a clean route, and the
+allocator was routed clean from 3,534 after its first pass. The earlier
+attempts on the register file, each changed as listed below, were all
+stopped within the first two passes, so none of them showed whether its
+router converges. The fourth showed that the violations do not come from
+the crowding of pins along the edge, because it had 1,641 at 30% of the
+first pass against 1,589 for the third. Its setting is not kept in
+``syn/config.mk``.
+
+=========================================== ====================================
+Change in the attempt                       Violations when stopped
+=========================================== ====================================
+20% utilization                             4,299, in detailed routing
+12% utilization                             7,200 after the first pass
+Placement density 0.30                      4,233 at 80% of the first pass
+Pins over M4 to M7, a 10 um band kept free  1,641 at 30% of the first pass
+=========================================== ====================================
+
+Since these attempts the register file's gated registers were moved into a
+wrapper module, which eqy showed equivalent to the earlier RTL at 4 and 16
+cores in a run outside the make targets.
 
 The layout flow was first run on the whole first-release design, before the
 interval and control paths were added. Every net was routed with no router

@@ -299,10 +299,12 @@ D11  A regulator or clock generator reset on  Medium   Both stated in the interf
 D12  Findings 1 and 4 are covered at the top  Minor    Worst first beats with stalls at the     top: telem_first_beat_and_stalls,
      level only in part                                limit and one core past it, and an       regs_vf_uncommitted
                                                        uncommitted V/F group across a boundary
-D13  Detailed routing of the register file    Serious  Die at 12% utilization and cells placed  ``make pnr`` (``mvp_regfile``): 4,233
-     keeps thousands of violations at 20% and          at a density of 0.30; pins over two      violations at 80% of the first
-     at 12% utilization with no global-route           layers each way and a cell-free band     detailed-routing pass, stopped; not routed,
-     overflow                                          tried and not kept; not routed           listed in README Known Issues
+D13  Detailed routing of the register file    Serious  Die at 12% utilization and cells placed  Flow's route step for two detailed-routing
+     keeps thousands of violations at 20% and          at a density of 0.30; pins over two      passes (``mvp_regfile``): 5,804 violations
+     at 12% utilization with no global-route           layers each way and a cell-free band     after the first and 762 after the second,
+     overflow                                          tried and not kept; violations           stopped; classes in the design datasheet,
+                                                       classified from the second-pass report;  *Layout*; not routed, listed in README
+                                                       not routed                               Known Issues
 ==== ======================================== ======== ======================================== ============================================
 
 Review of Release 1.0

@@ -631,7 +631,8 @@ core's activity sum, which is now loaded from a copy of the sum one cycle
 later. The allocator's phase register selected the share pool in front of
 the pool multiply, and the pool is now registered with the reciprocal.
 
-The table below gives the size of each unit. The generic gates are counted
+The table below gives the size of each unit on the RTL before per-core rails,
+which has not been counted again since. The generic gates are counted
 by ``make gates`` after ``synth -noabc`` with the hierarchy kept. The mapped
 cells come from ``make synth-hier``, which keeps every module, so no logic is
 optimized across a unit boundary and its total is above the flat netlist of
@@ -739,16 +740,16 @@ table below gives the result of each unit from ``make pnr``, in ps at
 ======================= ====== ===== ======== ======= ======== ======= === ==========
 Unit                    Cells  Util  WC setup WC hold BC setup BC hold DRC Result
 ======================= ====== ===== ======== ======= ======== ======= === ==========
-``mvp_budget_alloc``    18,271 49.6% +59.1    +30.2   +861.1   +31.1   0   pass (2)
+``mvp_budget_alloc``    18,271 49.6% +59.1    +30.2   +861.1   +31.1   0   pass (2,3)
 ``mvp_regfile``                                                            not routed
-``mvp_dvfs_seq``        7,061  51.7% +154.5   +47.3   +591.0   +29.8   0   pass
+``mvp_dvfs_seq``        7,061  51.7% +154.5   +47.3   +591.0   +29.8   0   pass (3)
 ``mvp_cap_ctrl``        6,169  47.8% +142.3   +33.4   +922.5   +35.0   0   pass
-``mvp_leak_current``    6,096  50.0% +521.8   +37.9   +995.1   +23.6   0   pass
-``mvp_power_est``       5,013  51.8% +203.2   +28.1   +711.6   +31.5   0   pass (1)
+``mvp_leak_current``    6,096  50.0% +521.8   +37.9   +995.1   +23.6   0   pass (3)
+``mvp_power_est``       5,013  51.8% +203.2   +28.1   +711.6   +31.5   0   pass (1,3)
 ``mvp_telemetry_in``    3,463  50.4% +357.1   +40.1   +712.1   +32.1   0   pass
-``mvp_window_mon``      3,479  50.6% +790.3   +24.1   +1,087.2 +26.7   0   pass
+``mvp_window_mon``      3,479  50.6% +790.3   +24.1   +1,087.2 +26.7   0   pass (3)
 ``mvp_func_eval``       2,268  45.7% +670.3   +54.8   +1,087.9 +35.2   0   pass
-``mvp_held_set``        3,771  14.0% +386.5   +24.0   +480.0   +27.5   0   pass (1)
+``mvp_held_set``        3,771  14.0% +386.5   +24.0   +480.0   +27.5   0   pass (1,3)
 ``mvp_sensor_fe``       1,585  49.4% +527.2   +31.2   +801.5   +24.9   0   pass
 ``mvp_throttle_arb``    1,598  55.1% +866.3   +30.1   +1,120.5 +27.8   0   pass
 ``mvp_droop_det``       305    52.9% +974.4   +24.7   +1,111.1 +24.2   0   pass
@@ -765,10 +766,13 @@ that no input reaches (see *Control Path*), which were put back afterwards
 for the 16-core synthesis. A SymbiYosys miter showed the outputs of the
 sequencer with and without them equal, in a run outside the make targets.
 The allocator was routed after its detailed router started from 3,534
-violations at the end of the first pass.
+violations at the end of the first pass. Rows marked (3) are from the RTL of
+that unit before per-core rails, which changed it (for the window monitor,
+only by the parameter that keeps the package current without the current
+limit), and those units have not been laid out again.
 
-The register file has not been routed to the end. On the present RTL and
-``syn/config.mk`` its global routing has no overflow on any layer, and its
+The register file has not been routed to the end. On its RTL before
+per-core rails and the present ``syn/config.mk`` its global routing has no overflow on any layer, and its
 detailed routing was run for two passes and stopped there, by the flow's own
 routing step with its end iteration set to 1 (``DETAILED_ROUTE_END_ITERATION=1``,
 outside ``make pnr``). The first pass left 5,804 violations after 39 minutes

@@ -60,7 +60,10 @@ Target             Unit                   What it checks
                                           resynchronization steps with two handshakes each, the plants
                                           legal under the group of before a reset up to the ratio step,
                                           targets rising again while a core code or rail decrease is
-                                          outstanding, targets and the rail floor, and no rail rise
+                                          outstanding, a ratio rise that the acknowledged core code
+                                          covers issued while a core code rise of the same core is
+                                          outstanding (test_ratio_rise_beside_code_rise), targets and
+                                          the rail floor, and no rail rise
                                           above the lower VMAX while adopting. Random groups are drawn
                                           from those the commit check accepts. At the limit of the
                                           ratio 0 check, with 104 of the reset group and a VMAX of 120,

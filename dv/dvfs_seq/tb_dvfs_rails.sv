@@ -1450,6 +1450,63 @@ module tb_dvfs_rails #(
     clk_timeout = 16'h0400;
   endtask
 
+  // A ratio rise that the acknowledged core code covers is not held by a core
+  // code rise outstanding on the same core, because only a lower core code
+  // request blocks it. The core code is left above the ratio's need by a cut
+  // whose clock handshake hangs, then a rise that hangs on the core regulator.
+  task automatic test_ratio_rise_beside_code_rise();
+    int unsigned victim;
+    logic        rose;
+    $display("test_ratio_rise_beside_code_rise");
+    victim = 0;
+    set_latency(0, 4);
+    set_all_targets(20);
+    sw_target[victim] = 6'd30;
+    settle("ratio rise setup");
+
+    // Cut to 20, held in its clock handshake
+    clk_hang[victim]  = 1'b1;
+    sw_target[victim] = 6'd20;
+    for (int waited = 0; waited < 200 && !(ratio_req[victim] && ratio[victim] == 6'd20); waited++) begin
+      @(negedge clk);
+    end
+    if (!(ratio_req[victim] && ratio[victim] == 6'd20)) fail("cut to ratio 20 not requested");
+
+    // Rise to 40, whose core code request hangs
+    vreg_hang[victim] = 1'b1;
+    sw_target[victim] = 6'd40;
+    for (int waited = 0; waited < 400 && !(core_vreq[victim] && core_vcode[victim] > tb_core_ack[victim]);
+         waited++) begin
+      @(negedge clk);
+    end
+    if (!(core_vreq[victim] && core_vcode[victim] > tb_core_ack[victim])) begin
+      fail("core code rise for ratio 40 not requested");
+    end
+
+    // The cut completes with the core code still at the code of ratio 30
+    clk_hang[victim] = 1'b0;
+    for (int waited = 0; waited < 200 && tb_ratio_ack[victim] != 20; waited++) @(negedge clk);
+    if (tb_ratio_ack[victim] != 20) fail("cut to ratio 20 not acknowledged");
+    if (tb_core_ack[victim] != need_of(vf_active, 30)) begin
+      fail($sformatf("core code %0d after the cut, expected %0d", tb_core_ack[victim],
+                     need_of(vf_active, 30)));
+    end
+
+    // Ratio 25 is legal at the acknowledged core code and must not wait for
+    // the outstanding rise
+    sw_target[victim] = 6'd25;
+    rose = 1'b0;
+    for (int waited = 0; waited < 200 && !rose; waited++) begin
+      @(negedge clk);
+      rose = ratio_req[victim] && ratio[victim] == 6'd25;
+    end
+    if (!rose) fail("ratio rise to 25 held behind an outstanding core code rise");
+    if (!(core_vreq[victim] && !core_vack[victim])) fail("core code rise no longer outstanding");
+
+    vreg_hang[victim] = 1'b0;
+    settle("late core code acknowledge");
+  endtask
+
   // Adoption with a HEADROOM change, and cuts while it runs
   task automatic test_adoption_headroom();
     vf_group_t group;
@@ -1811,6 +1868,7 @@ module tb_dvfs_rails #(
     test_rail_timeout();
     test_core_timeout();
     test_clock_timeout();
+    test_ratio_rise_beside_code_rise();
     test_adoption_headroom();
     test_adoption_core_fault();
     test_random_groups();

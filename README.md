@@ -188,13 +188,13 @@ and have not been measured again.
 | Frequency and voltage invariant by SymbiYosys, 2 cores, shared rail | proved | proved unbounded (k-induction) on the sequencer with `CORE_RAIL_EN = 0`, any V/F group the commit check accepts, shadow writes, commits and adoption at any boundary | `make formal` |
 | Both invariant parts by SymbiYosys, 2 cores, per-core rails | proved | proved unbounded (k-induction) on the sequencer with `CORE_RAIL_EN = 1`, any group the commit check accepts, free shadow writes, commits, boundaries, timeouts and VREG_FAULT bits, plants bound only by the handshake rules | `make formal` (dvfs_rails.prove) |
 | Frequency and voltage invariant at the top level, 2 cores | proved | *release 1.0*: proved unbounded (k-induction) on `mvp_pcu` with the shared rail and an APB master bound only by the APB4 rules; not run with per-core rails | `make formal-extra` |
-| Coverage, top-level tests, default and minimal builds | 90% of lines and branches, and the test plan's cover points | @COVERAGE@ | `make coverage` |
-| Mutants | 30 one-line faults, each killed or proved, at most two waived | @MUTANTS@ | `make mutants` |
+| Coverage, top-level tests, default and minimal builds | 90% of lines and branches, and the test plan's cover points | lines 1,640 of 1,652 (99.3%), branches 1,329 of 1,341 (99.1%), 125 of 125 cover points hit, none excluded; the default build has per-core rails and the minimal build the shared rail | `make coverage` |
+| Mutants | 30 one-line faults, each killed or proved, at most two waived | 40 active rows (eight new over the sequencer's and register file's per-core-rail lines): 35 killed, 4 proved equivalent by eqy (M15, M25, M29, M42), 1 waived as equivalent without proof (M28); 6 rows dropped (3 lines gone, 3 do not build) | `make mutants` |
 | Full design at 16 cores, ASAP7, slow corner, before placement | clean at 1,739 ps | *release 1.0*: 122,876 cells, worst setup slack +83.1 ps, no timing exception; not run with per-core rails | `make synth` |
-| Layout, unit by unit at 4 cores, WC and BC corners | every net routed, no router DRC violation, no negative setup or hold slack | @LAYOUT@ | `make pnr` |
+| Layout, unit by unit at 4 cores, WC and BC corners | every net routed, no router DRC violation, no negative setup or hold slack | *release 1.0*: 13 of 14 units routed clean at both corners, worst setup +59.1 ps (allocator, WC), worst hold +23.6 ps (leakage unit, BC); the capping controller routed again on the present RTL (+142.3 ps, +33.4 ps); the register file not routed: 5,804 violations after the first detailed-routing pass and 762 after the second, stopped there (design datasheet, *Layout*); the seven units that per-core rails change not laid out again | `make pnr` |
 | 4-core netlist from unknown state in Icarus | every control output known after reset | *release 1.0*: every control output known in all 9,265 samples over two control periods; not run with per-core rails | `make gls` |
 | 4-core netlist under the top-level harness | one top-level test passes | *release 1.0*: `dvfs_targets` and `droop_rail` pass, droop latency 3 cycles over 315 trips; not run with per-core rails | `make gls-top` |
-| CI: lint, test, elab, formal, coverage and mutants on 8 cores | 30 minutes | @CI@ | `.ci/run` |
+| CI: lint, test, elab, formal, coverage and mutants on 8 cores | 30 minutes | *release 1.0*: passed in 642 s (10 min 42 s) on a clean clone with an empty HOME; timed again below | `.ci/run` |
 
 Sizes per unit (`make gates`, `make synth-hier`) and the layout of each unit
 are in the design datasheet.
@@ -217,7 +217,20 @@ These are open. Each line gives the reason.
   alone came to 41,459 cells at 16 cores (+79.1 ps in a synthesis of the unit
   alone), against about 23,400 before. No timing run of the whole design
   has been made with them.
-@LAYOUT_ISSUE@
+- Layout: the register file has not been routed to the end. Its violations
+  are classified in the design datasheet (*Layout*): 5,804 after the first
+  detailed-routing pass and 762 after the second, most of them end-of-line
+  keep-out, end-of-line spacing and shorts on M2 at the input pins of the
+  AND-OR cells of the read multiplexer. No output of the unit is driven by a
+  constant or straight from an input, no two outputs share a net, and no cell
+  master is peculiar to it. The count fell by 87% in the second pass, as it
+  did for units that then routed clean, so no earlier attempt, each stopped
+  within two passes, showed whether the router converges. These runs were on
+  the register file's RTL before per-core rails. Layout is unit by unit, so
+  the top's own logic and the wiring between units are not laid out, and the
+  port budgets come from the synthesis timing of the 4-core netlist before
+  per-core rails, so the ports that per-core rails added have no input or
+  output delay until `make port-budgets` is run again.
 - With per-core rails the allocator's leakage-current table H(r) is made
   non-decreasing by a running maximum. With LEAK_COEF.COEF_V below about
   1/(V(0) ln 2) per code (0x038D for the reset table), and at its reset value
@@ -263,7 +276,9 @@ These are open. Each line gives the reason.
   point once over every instance, so a per-core point shows the event on some
   core. DROOP_COUNT1, DROOP_COUNT2, the residency counters and the energy
   counter reach their ends in the tests only by a deposit from the testbench,
-  because counting up to 2^32 takes 7.5 s of block time.@COVER_ISSUE@
+  because counting up to 2^32 takes 7.5 s of block time. The lines left uncovered are the
+  allocator's unreachable waits (below) and a boot-state ranking function of
+  the sequencer that only its proof invariants call.
 - Formal: every proof runs at two cores. The top-level invariant proof runs
   only in `make formal-extra` (about fifteen minutes), with the shared rail,
   so in CI the sequencer-level proofs stand for it. The invariant proofs
@@ -285,10 +300,11 @@ These are open. Each line gives the reason.
   are measured with a margin, not proved.
 - A collision of the evaluator's two clients in one cycle cannot be seen at
   the ports, so only `make test-func-eval` checks its arbitration.
-- Mutants: two survivors are waived as equivalent without an eqy proof (M24
-  and M28), the two waivers the requirements allow. M24 depends on the
-  datasheet's rule that a reset covers a clock edge, and M28 on the leakage
-  unit holding the package power from cycle 558. The eqy proofs of M15, M25,
+- Mutants: one survivor is waived as equivalent without an eqy proof (M28),
+  which depends on the leakage unit holding the package power from cycle 558.
+  M24, waived in release 1.0, is killed in the default build with per-core
+  rails; its waiver stays for the shared-rail estimator, where it depends on
+  the datasheet's rule that a reset covers a clock edge. The eqy proofs of M15, M25,
   M29 and M42 rest on the induction step, because eqy's sat strategy checks
   no base case once a partition holds a flop.
 - The capping-loop target is met with SHORT_MARGIN at 1/128 of the limit.

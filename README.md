@@ -163,17 +163,17 @@ cycle in steady state.
 
 Every target of the requirements stands below beside its measured figure and
 the make target that printed it, on seed 1. The top-level tests run in four
-builds: 16 cores with all three options (default, 114 tests), 4 cores with
+builds: 16 cores with all three options (default, 115 tests), 4 cores with
 none (minimal, 101 tests), 2 cores with `CURRENT_LIMIT_EN` only (101 tests)
-and 7 cores with `RESIDENCY_EN` and `CORE_RAIL_EN` (114 tests). Rows marked
+and 7 cores with `RESIDENCY_EN` and `CORE_RAIL_EN` (115 tests). Rows marked
 *release 1.0* were measured on the release 1.0 RTL, before per-core rails,
 and have not been measured again.
 
 | Target | Requirement | Measured | Make target |
 |---|---|---|---|
 | Droop latency, sample to `stretch_o` and `throttle_o` | within 3 cycles, every time | min 3, max 3 cycles in every build, over 25,380 trips (16 cores), 6,532 (4 cores), 3,743 (2 cores) and 11,405 (7 cores), checked in every test, and in each of the six phases of a three-level transition (rail_trip_each_phase) | `make test-top-default`, `-minimal`, `-two`, `-odd` |
-| Frequency and voltage invariant in simulation | every cycle | held over 57,050,496 core-cycles at 16 cores, 11,182,660 at 4, 5,573,470 at 2 and 24,200,792 at 7, with the guard band from BOOT_DONE; with per-core rails the frequency part is checked at each core's own code | `make test-top-default`, `-minimal`, `-two`, `-odd` |
-| Headroom part of the invariant, per-core rails | every cycle | each core's code plus HEADROOM under the rail in all 57,050,496 core-cycles at 16 cores and 24,200,792 at 7, on the plants' real operating point and on the acknowledged codes at the ports | `make test-top-default`, `-odd` |
+| Frequency and voltage invariant in simulation | every cycle | held over 57,201,120 core-cycles at 16 cores, 11,182,660 at 4, 5,573,470 at 2 and 24,266,340 at 7, with the guard band from BOOT_DONE; with per-core rails the frequency part is checked at each core's own code | `make test-top-default`, `-minimal`, `-two`, `-odd` |
+| Headroom part of the invariant, per-core rails | every cycle | each core's code plus HEADROOM under the rail in all 57,201,120 core-cycles at 16 cores and 24,266,340 at 7, on the plants' real operating point and on the acknowledged codes at the ports | `make test-top-default`, `-odd` |
 | Function evaluator, 2^x, all 65,536 inputs | faithful | 0 not faithful, 16.73% rounded to next-nearest, max error 0.960 ulp | `make test-func-eval` |
 | Function evaluator, 1/x, all 65,536 inputs | faithful | 0 not faithful, 15.80% rounded to next-nearest, max error 0.978 ulp | `make test-func-eval` |
 | Estimator bit-exact against the model, with leakage, package power and current, averages and energy | bit-exact | 5,325 register values over 93 intervals (power_estimator_exact), and 4,912 over 59 intervals with 16 different core codes in one interval, each core's CURRENT included (power_core_codes_exact), default build with per-core rails | `make test-top-default` |
@@ -249,7 +249,7 @@ These are open. Each line gives the reason.
   budget with per-core rails, not the exact start of the capping run, so the
   throttle checker accepts either cap level from the run's first possible
   cycle to eight cycles after that latest one. It predicts the cap level in
-  1,938 of 1,990 capping runs at 16 cores and 1,913 of 1,925 at 7.
+  1,941 of 1,993 capping runs at 16 cores and 1,916 of 1,928 at 7.
 - The held temperature factors and the rail floor have no register, so the
   top-level control tests rebuild them from the leakage registers, the
   temperatures and the active group, and no top-level control test compares
@@ -311,7 +311,7 @@ These are open. Each line gives the reason.
   With a margin of 1/256 of the limit the 4-core build's steady mean came out
   0.03% above the limit in a release 1.0 run.
 - The throttle checker that runs in every top-level test compares
-  `throttle_o` exactly in 56,632,736 of 57,037,264 core-cycles at 16 cores.
+  `throttle_o` exactly in 56,783,296 of 57,187,824 core-cycles at 16 cores.
   The rest lie in regs_random_traffic after a random V/F commit whose
   adoption cycle the test does not know, where `throttle_o` is only held at
   or above the droop level. No test writes DWELL in a cycle where the old and

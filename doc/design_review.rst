@@ -299,12 +299,11 @@ D11  A regulator or clock generator reset on  Medium   Both stated in the interf
 D12  Findings 1 and 4 are covered at the top  Minor    Worst first beats with stalls at the     top: telem_first_beat_and_stalls,
      level only in part                                limit and one core past it, and an       regs_vf_uncommitted
                                                        uncommitted V/F group across a boundary
-D13  Detailed routing of the register file    Serious  Die at 12% utilization and cells placed  Flow's route step for two detailed-routing
-     keeps thousands of violations at 20% and          at a density of 0.30; pins over two      passes (``mvp_regfile``): 5,804 violations
-     at 12% utilization with no global-route           layers each way and a cell-free band     after the first and 762 after the second,
-     overflow                                          tried and not kept; violations           stopped; classes in the design datasheet,
-                                                       classified from the second-pass report;  *Layout*; not routed, listed in README
-                                                       not routed                               Known Issues
+D13  Detailed routing of the register file    Serious  None in the RTL or configuration. The    ``make pnr UNIT=mvp_regfile``: routed in
+     keeps thousands of violations at 20% and          attempts were stopped within the first   seven detailed-routing passes (5,804, 762,
+     at 12% utilization with no global-route           two passes, where thousands of           406, 14, 1, 1, 0 violations), no negative
+     overflow                                          violations are normal for this router;   slack at WC or BC; violation classes in
+                                                       the run to the end routes clean          the design datasheet, *Layout*
 ==== ======================================== ======== ======================================== ============================================
 
 Review of Release 1.0

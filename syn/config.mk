@@ -71,9 +71,9 @@ export PLACE_DENSITY      = $(or $(PLACE_DENSITY_$(MVP_TOP)),0.60)
 
 # The held set and the register file have more ports than cells to spare, so
 # their die is sized for the pins along its edge rather than for the cells.
-# Detailed routing of the register file kept thousands of violations at 20%
-# and at 12% utilization although global routing had no overflow, so its
-# cells are also placed at a lower density.
+# The register file's cells are placed at a lower density, the setting of its
+# clean route, which takes seven detailed-routing passes from about 5,800
+# violations after the first.
 UTILIZATION_mvp_held_set   = 10
 UTILIZATION_mvp_regfile    = 12
 PLACE_DENSITY_mvp_regfile  = 0.30

@@ -6,7 +6,7 @@ SystemVerilog for one clock at 575 MHz, with a C++ Verilator testbench. This
 is release 1.0, whose ID register reads VERSION 1. Every feature of the
 requirements is in the RTL, and the top-level tests run in the default and
 minimal builds and at 2 and 7 cores. What is not met or not measured is
-listed under Known Issues, among it the layout of the register file. The droop path
+listed under Known Issues. The droop path
 takes each core from a sensor trip to a clock stretch in three cycles, the
 interval path estimates every core's power each microsecond from 24
 activity counts, and the control path holds package power over two windows
@@ -166,7 +166,7 @@ neither (minimal), 2 cores with `CURRENT_LIMIT_EN` only and 7 cores with
 | Coverage, top-level tests, default and minimal builds | 90% of lines and branches, and the test plan's cover points | lines 1,291 of 1,293 (99.8%), branches 996 of 1,006 (99.0%), 113 of 113 cover points hit, none excluded | `make coverage` |
 | Mutants | 30 one-line faults, each killed or proved, at most two waived | 32 active rows: 27 killed, 3 proved equivalent by eqy (M15, M25, M29), 2 waived as equivalent without proof (M24, M28); 6 rows dropped (3 lines gone, 3 do not build) | `make mutants` |
 | Full design at 16 cores, ASAP7, slow corner, before placement | clean at 1,739 ps | 122,876 cells, worst setup slack +83.1 ps, no timing exception, 57 endpoints within 10% of the period | `make synth` |
-| Layout, unit by unit at 4 cores, WC and BC corners | every net routed, no router DRC violation, no negative setup or hold slack | 13 of 14 units routed clean at both corners, worst setup +59.1 ps (allocator, WC), worst hold +23.6 ps (leakage unit, BC); eleven on the present RTL and port budgets, the allocator without three sequencer waits that no input reaches, and two on the same RTL with an earlier budget file; the register file not routed to the end, 5,804 detailed-routing violations after the first pass and 762 after the second, where it was stopped (design datasheet, *Layout*) | `make pnr` |
+| Layout, unit by unit at 4 cores, WC and BC corners | every net routed, no router DRC violation, no negative setup or hold slack | 14 of 14 units routed clean at both corners, worst setup +59.1 ps (allocator, WC), worst hold +9.4 ps (register file, BC); twelve on the present RTL and port budgets, the allocator without three sequencer waits that no input reaches, and two on the same RTL with an earlier budget file (design datasheet, *Layout*) | `make pnr` |
 | 4-core netlist from unknown state in Icarus | every control output known after reset | every control output known in all 9,265 samples over two control periods | `make gls` |
 | 4-core netlist under the top-level harness | one top-level test passes | `dvfs_targets` and `droop_rail` pass, droop latency 3 cycles over 315 trips | `make gls-top` |
 | CI: lint, test, elab, formal, coverage and mutants on 8 cores | 30 minutes | passed in 642 s (10 min 42 s) on a clean clone with an empty HOME, with no other work on the machine (953 s in an earlier run beside two layout flows) | `.ci/run` |
@@ -178,22 +178,14 @@ are in the design datasheet.
 
 These are open. Each line gives the reason.
 
-- Layout: the register file has not been routed to the end. Its detailed
-  routing on the present RTL was stopped after two passes, with 5,804
-  violations after the first and 762 after the second, and global routing
-  showed no overflow. The violations are end-of-line and spacing conflicts
-  on M2 at the input pins of the AND-OR gates of the APB read multiplexer,
-  and no cell or net of the unit stands out that the other units lack (design
-  datasheet, *Layout*). The four earlier attempts were stopped within the
-  first two passes, so the route has not yet been run long enough to show
-  whether it converges. Eleven of the other thirteen units were routed
-  clean on the present RTL and port budgets, the allocator without three
-  sequencer waits that no input reaches (a SymbiYosys miter outside the make
-  targets showed the outputs equal). The estimator and held set were routed
-  clean on the same RTL with an earlier budget file, because their new runs
-  did not finish in time. Layout is unit by unit, so the top's own
-  logic (7 cells) and the wiring between units are not laid out, and the port
-  budgets come from the synthesis timing of the 4-core netlist.
+- Layout: twelve of the fourteen units were routed clean on the present RTL
+  and port budgets, the allocator without three sequencer waits that no
+  input reaches (a SymbiYosys miter outside the make targets showed the
+  outputs equal). The estimator and held set were routed clean on the same
+  RTL with an earlier budget file, because their new runs did not finish in
+  time. Layout is unit by unit, so the top's own logic (7 cells) and the
+  wiring between units are not laid out, and the port budgets come from the
+  synthesis timing of the 4-core netlist.
 - `make gls-top` runs the netlist with the platform's combinational cell
   models but its own models of the three sequential cells
   (`syn/seq_cells_verilator.v`), because Verilator updates the platform's

@@ -191,7 +191,7 @@ and have not been measured again.
 | Coverage, top-level tests, default and minimal builds | 90% of lines and branches, and the test plan's cover points | lines 1,640 of 1,652 (99.3%), branches 1,329 of 1,341 (99.1%), 125 of 125 cover points hit, none excluded; the default build has per-core rails and the minimal build the shared rail | `make coverage` |
 | Mutants | 30 one-line faults, each killed or proved, at most two waived | 40 active rows (eight new over the sequencer's and register file's per-core-rail lines): 35 killed, 4 proved equivalent by eqy (M15, M25, M29, M42), 1 waived as equivalent without proof (M28); 6 rows dropped (3 lines gone, 3 do not build) | `make mutants` |
 | Full design at 16 cores, ASAP7, slow corner, before placement | clean at 1,739 ps | *release 1.0*: 122,876 cells, worst setup slack +83.1 ps, no timing exception; not run with per-core rails | `make synth` |
-| Layout, unit by unit at 4 cores, WC and BC corners | every net routed, no router DRC violation, no negative setup or hold slack | *release 1.0*: 13 of 14 units routed clean at both corners, worst setup +59.1 ps (allocator, WC), worst hold +23.6 ps (leakage unit, BC); the capping controller routed again on the present RTL (+142.3 ps, +33.4 ps); the register file not routed: 5,804 violations after the first detailed-routing pass and 762 after the second, stopped there (design datasheet, *Layout*); the seven units that per-core rails change not laid out again | `make pnr` |
+| Layout, unit by unit at 4 cores, WC and BC corners | every net routed, no router DRC violation, no negative setup or hold slack | *release 1.0*: 13 of 14 units routed clean at both corners, worst setup +59.1 ps (allocator, WC), worst hold +23.6 ps (leakage unit, BC); the capping controller routed again on the present RTL (+142.3 ps, +33.4 ps); the register file routed clean on its RTL before per-core rails, in seven detailed-routing passes from 5,804 violations (WC +301.7 / +25.8 ps, BC +503.2 / +9.4 ps), so 14 of 14 units have routed, but the seven units that per-core rails change (the register file among them) have not been laid out again on the present RTL | `make pnr` |
 | 4-core netlist from unknown state in Icarus | every control output known after reset | *release 1.0*: every control output known in all 9,265 samples over two control periods; not run with per-core rails | `make gls` |
 | 4-core netlist under the top-level harness | one top-level test passes | *release 1.0*: `dvfs_targets` and `droop_rail` pass, droop latency 3 cycles over 315 trips; not run with per-core rails | `make gls-top` |
 | CI: lint, test, elab, formal, coverage and mutants on 8 cores | 30 minutes | *release 1.0*: passed in 642 s (10 min 42 s) on a clean clone with an empty HOME; timed again below | `.ci/run` |
@@ -217,20 +217,22 @@ These are open. Each line gives the reason.
   alone came to 41,459 cells at 16 cores (+79.1 ps in a synthesis of the unit
   alone), against about 23,400 before. No timing run of the whole design
   has been made with them.
-- Layout: the register file has not been routed to the end. Its violations
-  are classified in the design datasheet (*Layout*): 5,804 after the first
-  detailed-routing pass and 762 after the second, most of them end-of-line
-  keep-out, end-of-line spacing and shorts on M2 at the input pins of the
-  AND-OR cells of the read multiplexer. No output of the unit is driven by a
-  constant or straight from an input, no two outputs share a net, and no cell
-  master is peculiar to it. The count fell by 87% in the second pass, as it
-  did for units that then routed clean, so no earlier attempt, each stopped
-  within two passes, showed whether the router converges. These runs were on
-  the register file's RTL before per-core rails. Layout is unit by unit, so
-  the top's own logic and the wiring between units are not laid out, and the
-  port budgets come from the synthesis timing of the 4-core netlist before
-  per-core rails, so the ports that per-core rails added have no input or
-  output delay until `make port-budgets` is run again.
+- Layout: the seven units that per-core rails change (sequencer, register
+  file, estimator, leakage unit, window monitor, held set, allocator) have
+  not been laid out on the present RTL. The register file, which had not
+  routed in four earlier attempts, routed clean on its RTL before per-core
+  rails once its detailed routing ran to the end: the earlier attempts were
+  all stopped within a few passes, where this router leaves thousands of
+  violations (5,804 after the first pass, 762 after the second, mostly M2
+  end-of-line and spacing at the AND-OR inputs of the read multiplexer; see
+  the design datasheet, *Layout*). Its hold slack at BC is +9.4 ps, below the
+  25 ps repair margin, and it keeps its own utilization and placement
+  density in `syn/config.mk`, which were not tried at the common values.
+  Layout is unit by unit, so the top's own logic and the wiring between
+  units are not laid out, and the port budgets come from the synthesis timing
+  of the 4-core netlist before per-core rails, so the ports that per-core
+  rails added have no input or output delay until `make port-budgets` is run
+  again.
 - With per-core rails the allocator's leakage-current table H(r) is made
   non-decreasing by a running maximum. With LEAK_COEF.COEF_V below about
   1/(V(0) ln 2) per code (0x038D for the reset table), and at its reset value

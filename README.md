@@ -194,7 +194,7 @@ and have not been measured again.
 | Layout, unit by unit at 4 cores, WC and BC corners | every net routed, no router DRC violation, no negative setup or hold slack | *release 1.0*: 13 of 14 units routed clean at both corners, worst setup +59.1 ps (allocator, WC), worst hold +23.6 ps (leakage unit, BC); the capping controller routed again on the present RTL (+142.3 ps, +33.4 ps); the register file routed clean on its RTL before per-core rails, in seven detailed-routing passes from 5,804 violations (WC +301.7 / +25.8 ps, BC +503.2 / +9.4 ps), so 14 of 14 units have routed, but the seven units that per-core rails change (the register file among them) have not been laid out again on the present RTL | `make pnr` |
 | 4-core netlist from unknown state in Icarus | every control output known after reset | *release 1.0*: every control output known in all 9,265 samples over two control periods; not run with per-core rails | `make gls` |
 | 4-core netlist under the top-level harness | one top-level test passes | *release 1.0*: `dvfs_targets` and `droop_rail` pass, droop latency 3 cycles over 315 trips; not run with per-core rails | `make gls-top` |
-| CI: lint, test, elab, formal, coverage and mutants on 8 cores | 30 minutes | *release 1.0*: passed in 642 s (10 min 42 s) on a clean clone with an empty HOME; timed again below | `.ci/run` |
+| CI: lint, test, elab, formal, coverage and mutants on 8 cores | 30 minutes | passed in 1,611 s (26 min 51 s) on a clean clone with an empty HOME, beside one layout flow; the commits after that run change only documents and a comment in `syn/config.mk` | `.ci/run` |
 
 Sizes per unit (`make gates`, `make synth-hier`) and the layout of each unit
 are in the design datasheet.

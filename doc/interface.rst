@@ -345,7 +345,7 @@ written otherwise.
 Register            Bits    Field                   Reset Meaning
 =================== ======= ======================= ===== ====================
 ID                  31:16   MAGIC                   4D56  Constant
-ID                  15:12   VERSION                 1     Release, 1 for 1.0
+ID                  15:12   VERSION                 2     Release, 2 for 1.1
 ID                  10      CORE_RAIL_EN            par   Build option
 ID                  9       RESIDENCY_EN            par   Build option
 ID                  8       CURRENT_LIMIT_EN        par   Build option

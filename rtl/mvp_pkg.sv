@@ -525,7 +525,7 @@ package mvp_pkg;
 
   // verilog_format: off
   localparam logic [15:0] IdMagic  = 16'h4D56;
-  localparam logic [3:0] IdVersion = 4'd1;
+  localparam logic [3:0] IdVersion = 4'd2;
   // verilog_format: on
 
   // --------------------------------------------------------------------------

@@ -129,7 +129,7 @@
 #define MVP_ID_MAGIC_VALUE               0x4D56u
 #define MVP_ID_VERSION_MASK              0x0000F000u
 #define MVP_ID_VERSION_SHIFT             12
-#define MVP_ID_VERSION_VALUE             0x1u
+#define MVP_ID_VERSION_VALUE             0x2u
 #define MVP_ID_CORE_RAIL_EN_MASK         0x00000400u
 #define MVP_ID_CORE_RAIL_EN_SHIFT        10
 #define MVP_ID_RESIDENCY_EN_MASK         0x00000200u

@@ -1133,7 +1133,7 @@ bool shadow_blocked(const RefModel::State& s, const Decoded& d) {
 }
 
 uint32_t id_value(const BuildConfig& b) {
-  return MVP_FIELD_PUT(MVP_ID_MAGIC, MVP_ID_MAGIC_VALUE) | MVP_FIELD_PUT(MVP_ID_VERSION, 1u) |
+  return MVP_FIELD_PUT(MVP_ID_MAGIC, MVP_ID_MAGIC_VALUE) | MVP_FIELD_PUT(MVP_ID_VERSION, MVP_ID_VERSION_VALUE) |
          MVP_FIELD_PUT(MVP_ID_RESIDENCY_EN, b.residency_en ? 1u : 0u) |
          MVP_FIELD_PUT(MVP_ID_CURRENT_LIMIT_EN, b.current_limit_en ? 1u : 0u) |
          MVP_FIELD_PUT(MVP_ID_NUM_CORES, static_cast<uint32_t>(b.num_cores)) | (kCoreRailEn ? kIdCoreRailBit : 0u);

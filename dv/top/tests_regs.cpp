@@ -454,7 +454,7 @@ MVP_TEST(regs_reset_values) {
 
   // The first access starts in the first cycle after the power-on reset
   ApbResult id = b.rd(kId);
-  uint32_t  expected_id = MVP_FIELD_PUT(MVP_ID_MAGIC, MVP_ID_MAGIC_VALUE) | MVP_FIELD_PUT(MVP_ID_VERSION, 1u) |
+  uint32_t  expected_id = MVP_FIELD_PUT(MVP_ID_MAGIC, MVP_ID_MAGIC_VALUE) | MVP_FIELD_PUT(MVP_ID_VERSION, MVP_ID_VERSION_VALUE) |
                          MVP_FIELD_PUT(MVP_ID_RESIDENCY_EN, build.residency_en ? 1u : 0u) |
                          MVP_FIELD_PUT(MVP_ID_CURRENT_LIMIT_EN, build.current_limit_en ? 1u : 0u) |
                          (build.core_rail_en ? rails::kIdCoreRailEn : 0u) |

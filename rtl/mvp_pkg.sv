@@ -529,6 +529,59 @@ package mvp_pkg;
   // verilog_format: on
 
   // --------------------------------------------------------------------------
+  // Budget exchange messages
+  // --------------------------------------------------------------------------
+  // verilog_format: off
+  localparam int unsigned ExchTypeW     = 2;
+  localparam int unsigned ExchEpochW    = 3;
+  localparam int unsigned ExchTileW     = 4;
+  localparam int unsigned ExchUnitsW    = 10;
+  localparam int unsigned ExchFloorSumW = 14;
+  localparam int unsigned ExchShiftW    = 4;
+  localparam int unsigned ExchPayloadW  = 23;
+  localparam int unsigned ExchMsgW      = 32;
+  // verilog_format: on
+
+  // verilog_format: off
+  typedef logic [ExchEpochW-1:0]    exch_epoch_t;
+  typedef logic [ExchTileW-1:0]     exch_tile_t;
+  typedef logic [ExchUnitsW-1:0]    exch_units_t;
+  typedef logic [ExchFloorSumW-1:0] exch_floor_sum_t;
+  typedef logic [ExchShiftW-1:0]    exch_shift_t;
+  // verilog_format: on
+
+  // Type 0 is never sent, so an all-zero word is an unknown message
+  typedef enum logic [ExchTypeW-1:0] {
+    ExchUnknown    = 2'd0,
+    ExchToken      = 2'd1,
+    ExchResync     = 2'd2,
+    ExchTokenFloor = 2'd3
+  } exch_type_e;
+
+  // TOKEN payload. In a floor token the pool is zero and the level field
+  // carries the floor shift in its low bits.
+  typedef struct packed {
+    exch_units_t pool;
+    exch_units_t level;
+    logic        resync_request;
+    logic        shortfall;
+    logic        capped;
+  } exch_token_t;
+
+  typedef struct packed {
+    logic [ExchPayloadW-ExchFloorSumW-2:0] reserved;
+    exch_floor_sum_t                       floor_sum;
+    logic                                  duplicate;
+  } exch_resync_t;
+
+  typedef struct packed {
+    exch_type_e                kind;
+    exch_epoch_t               epoch;
+    exch_tile_t                master;
+    logic [ExchPayloadW-1:0]   payload;
+  } exch_msg_t;
+
+  // --------------------------------------------------------------------------
   // Helpers
   // --------------------------------------------------------------------------
   function automatic vf_table_t vf_reset_table();

@@ -62,6 +62,9 @@ include dv/formal/formal.mk
 # Line and branch coverage of the top-level tests
 include dv/coverage/coverage.mk
 
+# Murphi protocol models, run outside CI
+include dv/model/model.mk
+
 # The top-level tests run longest, so under make -j they are started first
 test: $(filter test-top-%,$(TEST_TARGETS)) $(filter-out test-top-%,$(TEST_TARGETS))
 

@@ -20,7 +20,8 @@ FORMAL_RUNS       := dvfs_seq.prove \
                      droop_path.default \
                      droop_path.minimal \
                      vf_rising.lemma
-FORMAL_EXTRA_RUNS := dvfs_seq.cover_fixed \
+FORMAL_EXTRA_RUNS := dvfs_top_rails.prove \
+                     dvfs_seq.cover_fixed \
                      dvfs_seq.cover_free \
                      dvfs_top.prove
 

@@ -656,14 +656,15 @@ Formal Proofs
 ``make formal`` runs SymbiYosys at two cores and passes only when every run
 reports PASS, so a failure, an undecided result, a time-out or a missing tool
 fails the target. Each run has a limit of 1,200 seconds. ``make formal-extra``
-holds the top-level invariant and two covers, which take too long for CI and
-have a limit of 1,800 seconds each. The wrappers in ``dv/formal`` hold an
+holds the two top-level invariant runs and two covers, which take too long for
+CI and have a limit of 1,800 seconds each. The wrappers in ``dv/formal`` hold an
 environment and a reference written from the interface datasheet, and
 ``test-formal-sva`` runs the same assertions and assumptions in Verilator for
 200,000 random cycles with a reset every 25,000, failing if a property is
 never exercised, and ``test-formal-sva-rails`` does the same for the per-core
 rail wrapper over 300,000 cycles with a reset every 30,000, failing if no core
-code moved or no adoption changed HEADROOM. The runs are listed below.
+code moved or no adoption changed HEADROOM. The top-level per-core rail
+wrapper has no such run. The runs are listed below.
 
 ==================== ============================================ =================== ===========
 Run                  Property                                     Result              Engine
@@ -699,6 +700,9 @@ dvfs_seq.cover_free  Shortest adoption of a group other than the  Cover, reached
                      active one (formal-extra)                    cycle 35            bitwuzla
 dvfs_top.prove       Frequency and voltage invariant on mvp_pcu,  Proved, unbounded,  smtbmc
                      any APB traffic (formal-extra)               k-induction depth 4 bitwuzla
+dvfs_top_rails.prove Both per-core rail invariant parts on        Proved, unbounded,  smtbmc
+                     mvp_pcu with ``CORE_RAIL_EN = 1``, any APB   k-induction depth 4 bitwuzla
+                     traffic (formal-extra)
 ==================== ============================================ =================== ===========
 
 A trip is judged with the DROOP_CFG and DROOP_CAL values written by the second
@@ -731,6 +735,21 @@ sequencer and ``mvp_pcu`` with ``CORE_RAIL_EN = 0``. The per-core rail cover
 shows that the run's assumptions leave the five resynchronization steps, a
 rail rise and a core code rise reachable.
 
+The top-level per-core rail run instantiates ``mvp_pcu`` at two cores with
+``CORE_RAIL_EN = 1`` and the other options at their defaults. It asserts both
+parts for each core with f, v, u and R as in the sequencer run, but taken at
+the top level's ports and from the plant models, from the same point and
+under the active group of the register file. As in the shared-rail top-level
+run, the APB master is free within the APB4 rules, so software can write the
+V/F shadow, HEADROOM included, and commit in any order, and the register
+file's own commit check decides which groups are held. The rail, clock and
+core regulator plants start in any state and are bound only by the handshake
+rules. The sensor, temperature and snapshot inputs are free, and the
+timeouts, the VREG_FAULT bits and REG_FAULT come from the register file as
+software and the sequencer set them. No cover runs on this wrapper, so that
+the states it checks are reachable at the top level is shown only by the
+top-level simulations, and at the sequencer by dvfs_rails.cover.
+
 Induction strengthening
 -----------------------
 
@@ -739,8 +758,11 @@ sequencer and its table search are named signals in the units' assertion
 sections, asserted there with ``MVP_ASSERT`` and so checked in every
 simulation with assertions on. Yosys reads the RTL with ``SYNTHESIS``
 defined, which empties the assertion macros, so the wrappers assert the same
-signals by hierarchical name through ``mvp_fv_dvfs_links.sv``. They are listed
-below.
+signals by hierarchical name through ``mvp_fv_dvfs_links.sv``. The two
+per-core rail wrappers assert, in the wrapper itself, only those that hold
+with ``CORE_RAIL_EN = 1`` (``core_consistent``, ``core_boot_state``,
+``rail_consistent``, ``boot_consistent``, ``adopt_consistent`` and the
+per-core rail set). They are listed below.
 
 =========================== ==================== ======================================================
 Invariant                   Held in              Meaning
@@ -793,10 +815,10 @@ Invariant                   Held in              Meaning
                                                  255 never passes a compare
 ``a_boot_count`` and        ``mvp_dvfs_vreg``,   Boot handshake counts against the acknowledged code,
 ``a_code_exact``            bound                and a fresh code target is the need of its lookup ratio
-``a_vreg_plant``            ``dvfs_rails``       The core regulator plants finish their work from before
-                            wrapper              reset with their first acknowledge and hold the
+``a_vreg_plant``            per-core rail        The core regulator plants finish their work from before
+                            wrappers             reset with their first acknowledge and hold the
                                                  acknowledged code after the safe step
-``a_check_current``         ``dvfs_top`` wrapper The registered table check matches the shadow whenever
+``a_check_current``         top-level wrappers   The registered table check matches the shadow whenever
                                                  a commit can read it
 ``a_model_cfg``,            ``droop_top``        The wrapper's DROOP_CFG, DROOP_CAL and lock model
 ``a_model_cal`` and         wrapper              equals the register file
@@ -815,27 +837,29 @@ Assumption                           Runs               Reason
 Reset is asserted in the first cycle All                *Reset*: rst_ni is held low across at least one
                                                         rising edge
 Reset is not asserted again          dvfs_seq, dvfs_top A later reset is a first reset from another plant
-                                     dvfs_rails         state, and the plants start in any state
+                                     dvfs_rails,        state, and the plants start in any state
+                                     dvfs_top_rails
 APB4 master rules: PENABLE only with dvfs_top,          *APB Access* and the APB4 protocol
-PSEL, PENABLE only after a setup     droop_top
-cycle, an open transfer held until
+PSEL, PENABLE only after a setup     dvfs_top_rails,
+cycle, an open transfer held until   droop_top
 PREADY
 Acknowledge rises only while the     dvfs_seq, dvfs_top *Handshakes*: four-phase handshakes, the core
-request is high and falls only while dvfs_rails         regulators' included
-it is low
+request is high and falls only while dvfs_rails,        regulators' included
+it is low                            dvfs_top_rails
 The plants start in any state, with  dvfs_seq, dvfs_top *Reset*: reset does not reach the regulator or
-any work in hand at reset finished   dvfs_rails         the clock generators, nor the core regulators
-by their first acknowledge
-V/F register model: shadow frozen    dvfs_seq           *Shadow Groups*. The top-level run reads the
+any work in hand at reset finished   dvfs_rails,        the clock generators, nor the core regulators
+by their first acknowledge           dvfs_top_rails
+V/F register model: shadow frozen    dvfs_seq           *Shadow Groups*. The top-level runs read the
 while a commit is pending, commit    dvfs_rails         register file itself in place of this model.
-                                                        The per-core rail run uses the check with
-                                                        HEADROOM, the larger of the two added to the
-                                                        higher ratio 0 need.
+                                                        The per-core rail sequencer run uses the check
+                                                        with HEADROOM, the larger of the two added to
+                                                        the higher ratio 0 need.
 taken only when the check passes,
 shadow copied at the end of the
 ``vf_adopt_o`` cycle
 The rising-table lemma at the        dvfs_seq, dvfs_top Proved for every table and every pair of ratios by
-ratios the sequencer holds           dvfs_rails         vf_rising.lemma
+ratios the sequencer holds           dvfs_rails,        vf_rising.lemma
+                                     dvfs_top_rails
 The droop path units are wired as    droop_path         The wiring of ``mvp_pcu``, which droop_top proves
 in ``mvp_pcu``                                          with the register file
 Droop configuration changes only in  droop_path         The register file raises the strobe in the cycle

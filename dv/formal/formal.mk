@@ -8,7 +8,7 @@ SBY            ?= sby
 # Seconds per run; a run cut off by the limit fails
 FORMAL_TIMEOUT ?= 1200
 
-# Proof runs as sby file and task. The top-level invariant and the two
+# Proof runs as sby file and task. The two top-level invariants and the two
 # sequencer covers have a target of their own, because each takes longer than
 # CI allows. The sequencer proofs are the longest runs, so they are listed
 # first and start first under make -j.
@@ -31,7 +31,7 @@ formal: $(addprefix formal-,$(FORMAL_RUNS))
 
 formal-extra: $(addprefix formal-,$(FORMAL_EXTRA_RUNS))
 
-# The top-level invariant alone takes about fifteen minutes
+# Each top-level invariant alone takes about fifteen minutes
 $(addprefix formal-,$(FORMAL_EXTRA_RUNS)): FORMAL_TIMEOUT := 1800
 
 # Proof and task of a formal-PROOF.TASK target

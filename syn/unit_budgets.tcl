@@ -9,143 +9,160 @@
 # none when no timed path crosses it.
 
 set unit_budgets(mvp_budget_alloc) {
-  alloc_cfg_i              in     116.6     41.0
-  alloc_ratio_o            out    443.9     95.9
-  budget_i                 in     156.8     48.4
-  budget_valid_i           in     101.2     41.2
-  coef_v_i                 in     101.9     42.8
-  eval_req_o               out    458.5      6.2
-  eval_req_ready_i         in     301.8    129.0
-  eval_req_valid_o         out     90.2      6.8
-  eval_rsp_i               in     108.6     43.6
-  eval_rsp_valid_i         in     110.5     45.4
+  alloc_cfg_i              in     111.5     44.1
+  alloc_ratio_o            out    441.5    109.1
+  budget_i                 in     161.4     48.4
+  budget_valid_i           in      97.8     40.6
+  coef_v_i                 in     107.8     44.9
+  eval_req_o               out    455.7      6.2
+  eval_req_ready_i         in     311.8    132.8
+  eval_req_valid_o         out     90.9      7.0
+  eval_rsp_i               in     121.8     44.0
+  eval_rsp_valid_i         in     110.6     45.6
   floor_conflict_o         out     58.2      2.8
-  granted_sum_o            out    327.3     53.2
-  held_i                   in     132.9     42.8
-  min_feasible_o           out    329.5     -6.5
+  granted_sum_o            out    331.2     54.1
+  held_i                   in     128.9     38.5
+  min_feasible_o           out    306.2     -6.5
   min_feasible_valid_o     out     85.6      8.1
-  power_scale_i            in     102.1     42.2
+  power_scale_i            in     107.9     44.6
   rst_ni                   in  top rst_ni
-  start_i                  in     121.4     48.9
+  start_i                  in     121.9     49.1
+  table_changed_i          in     218.9     52.1
   target_o                 out     33.4     -9.4
   target_valid_o           out     61.6     -9.1
-  vf_active_i              in     158.3     43.3
+  v0_i                     in     108.0     44.9
+  vf_active_i              in     177.9     44.9
 }
 
 set unit_budgets(mvp_cap_ctrl) {
-  budget_o                 out    345.6     19.0
-  budget_valid_o           out    155.9      9.8
-  cap_level_o              out    510.7     29.9
+  budget_o                 out    345.6     19.8
+  budget_valid_o           out    154.3     10.8
+  cap_level_o              out    515.4     32.8
   cap_rise_o               out     58.2      2.8
-  held_i                   in     132.9     42.8
-  limiting_loop_o          out    358.6     91.4
-  limits_i                 in     137.8     40.6
-  min_feasible_i           in     114.2     42.7
+  held_i                   in     128.9     38.5
+  limiting_loop_o          out    272.1     84.0
+  limits_i                 in     119.5     43.8
+  min_feasible_i           in     113.2     45.9
   rst_ni                   in  top rst_ni
   start_i                  in      96.7     40.8
 }
 
 set unit_budgets(mvp_droop_det) {
   bits_i                   in     111.7     42.3
-  cfg_i                    in     136.9     40.8
+  cfg_i                    in     119.0     44.0
   cfg_written_i            in     108.6     45.3
   rst_ni                   in  top rst_ni
-  trip_o                   out    508.5     -7.8
+  trip_o                   out    538.2     -8.1
 }
 
 set unit_budgets(mvp_dvfs_seq) {
-  auto_mode_i              in     133.3     57.0
-  auto_target_i            in     132.4     55.4
+  auto_mode_i              in     133.1     57.0
+  auto_target_i            in     142.9     58.4
   auto_target_valid_i      in      96.9     41.1
-  boundary_i               in     396.5     73.4
+  boundary_i               in     361.4     74.7
   cfg_written_i            in      93.7     39.6
-  clk_timeout_i            in     120.9     40.8
+  clk_timeout_i            in     117.6     43.9
   clk_timeout_o            out     58.2      2.8
-  core_status_o            out    486.0     -8.3
+  core_fault_i             in     117.4     46.0
+  core_status_o            out    519.5     -8.0
+  core_timeout_i           in     118.9     44.0
+  core_timeout_o           out    126.6      4.3
+  core_vack_i              in  top core_vack_i
+  core_vcode_o             out top core_vcode_o
+  core_vreg_status_o       out    446.1     -6.9
+  core_vreq_o              out top core_vreq_o
   rail_ack_i               in  top rail_ack_i
+  rail_floor_o             out     41.8     -9.1
   rail_req_o               out top rail_req_o
-  rail_status_o            out    998.8     -7.6
+  rail_status_o            out    319.7     -6.3
   rail_vcode_o             out top rail_vcode_o
   ratio_ack_i              in  top ratio_ack_i
   ratio_o                  out top ratio_o
   ratio_req_o              out top ratio_req_o
-  reg_fault_i              in     114.3     47.2
-  reg_timeout_i            in     111.3     41.6
-  reg_timeout_o            out     60.5      3.5
+  reg_fault_i              in     105.1     43.3
+  reg_timeout_i            in     117.1     45.0
+  reg_timeout_o            out     59.8      3.3
   rst_ni                   in  top rst_ni
-  sw_target_i              in     116.6     42.7
-  vf_active_i              in     158.3     43.3
-  vf_adopt_o               out    252.2     -0.3
-  vf_pending_i             in     125.8     49.8
-  vf_shadow_i              in     157.8     42.5
+  sw_target_i              in     111.5     44.9
+  vf_active_i              in     177.9     44.9
+  vf_adopt_o               out    249.6     12.4
+  vf_pending_i             in     118.9     48.1
+  vf_shadow_i              in     133.8     44.8
 }
 
 set unit_budgets(mvp_func_eval) {
-  req_i                    in     103.2     43.5
-  req_ready_o              out     55.0     -3.1
-  req_valid_i              in     120.9     47.4
-  rsp_o                    out    574.3     -7.0
-  rsp_valid_o              out    422.2     20.1
+  req_i                    in     105.6     43.5
+  req_ready_o              out    391.4     26.1
+  req_valid_i              in     129.2     47.3
+  rsp_o                    out   1163.6     -6.3
+  rsp_valid_o              out    328.0     20.2
   rst_ni                   in  top rst_ni
 }
 
 set unit_budgets(mvp_held_set) {
-  boundary_i               in     396.5     73.4
-  core_result_o            out    519.4     46.1
-  est_i                    in     108.0     40.1
-  held_o                   out   1101.2      6.1
-  leak_power_i             in      93.5     40.1
-  long_avg_i               in     195.4     64.3
-  max_temp_i               in     870.6     78.9
-  pkg_current_i            in      98.1     41.1
-  pkg_power_i              in      97.8     41.0
-  rail_code_i              in     153.4     51.6
+  boundary_i               in     361.4     74.7
+  core_result_o            out    505.4     57.8
+  current_i                in     108.0     41.2
+  est_i                    in     118.2     40.1
+  held_o                   out   1081.3      8.0
+  leak_power_i             in     101.2     41.1
+  long_avg_i               in     187.9     64.3
+  max_temp_i               in     931.7     78.2
+  pkg_current_i            in      97.7     41.1
+  pkg_power_i              in      97.9     41.0
+  rail_code_i              in     107.3     41.5
+  rail_floor_i             in     126.8     45.7
   rst_ni                   in  top rst_ni
-  short_avg_i              in     191.0     66.1
+  short_avg_i              in     187.4     63.4
+  temp_factor_i            in      93.5     40.1
 }
 
 set unit_budgets(mvp_leak_current) {
   busy_end_o               out     35.7     -9.3
-  cycle_i                  in     180.7     59.2
-  dyn_i                    in     108.4     43.2
-  dyn_valid_i              in      93.3     39.8
-  est_done_i               in      93.5     40.1
-  eval_req_o               out    486.6     17.4
+  core_current_o           out     37.5     -9.2
+  core_vcode_i             in     165.3     57.8
+  cycle_i                  in     182.1     55.9
+  dyn_i                    in     105.4     43.6
+  dyn_valid_i              in     104.1     43.5
+  est_done_i               in      89.1     38.5
+  eval_req_o               out    484.7     17.4
   eval_req_ready_i         in  none
-  eval_req_valid_o         out    513.6     43.4
-  eval_rsp_i               in     108.6     43.6
-  eval_rsp_valid_i         in     110.5     45.4
-  interval_start_i         in     308.6     86.1
-  leak_cfg_i               in     101.9     41.0
-  leak_power_o             out     35.7     -9.3
-  pkg_current_o            out    442.0     -9.1
-  pkg_power_o              out    664.9     -8.6
+  eval_req_valid_o         out    590.0     46.9
+  eval_rsp_i               in     121.8     44.0
+  eval_rsp_valid_i         in     110.6     45.6
+  interval_start_i         in     278.5     77.5
+  leak_cfg_i               in     108.0     44.1
+  leak_power_o             out     38.8     -9.1
+  pkg_current_o            out    562.3     -9.1
+  pkg_power_o              out    702.7     -9.1
   pkg_valid_o              out none
-  rail_code_i              in     151.3     58.5
-  rail_code_o              out     47.2     -8.8
+  rail_code_i              in     174.9     61.6
+  rail_code_o              out     37.2     -9.2
   rst_ni                   in  top rst_ni
-  temp_i                   in     254.6     58.9
+  temp_factor_o            out     35.7     -9.3
+  temp_i                   in     241.5     55.7
 }
 
 set unit_budgets(mvp_power_est) {
-  beat_i                   in     683.9     35.6
-  beat_valid_i             in     655.3     56.4
-  done_o                   out     35.7     -9.3
-  drain_done_i             in      97.3     41.0
-  dyn_o                    out    511.8     27.9
-  dyn_valid_o              out    224.7     36.4
-  est_o                    out     37.5     -9.3
-  interval_start_i         in     308.6     86.1
-  power_scale_i            in     102.1     42.2
-  rail_code_i              in     151.3     58.5
-  ratio_i                  in     163.8     53.2
+  beat_i                   in     725.6     35.6
+  beat_valid_i             in     686.2     67.6
+  core_vcode_i             in     165.3     57.8
+  done_o                   out none
+  drain_done_i             in     101.7     42.2
+  dyn_o                    out    532.4      5.0
+  dyn_valid_o              out    624.0     19.6
+  est_o                    out     38.9     -9.3
+  interval_start_i         in     278.5     77.5
+  power_scale_i            in     107.9     44.6
+  rail_code_i              in     174.9     61.6
+  ratio_i                  in     175.3     54.2
   rst_ni                   in  top rst_ni
-  stale_i                  in     198.9     57.7
-  weights_i                in     111.5     40.5
+  stale_i                  in     200.1     55.5
+  weights_i                in     109.0     43.8
 }
 
 set unit_budgets(mvp_regfile) {
-  alloc_ratio_i            in     102.1     42.1
+  alloc_ratio_i            in     113.3     45.4
   apb_paddr_i              in  top apb_paddr_i
   apb_penable_i            in  top apb_penable_i
   apb_prdata_o             out top apb_prdata_o
@@ -155,120 +172,124 @@ set unit_budgets(mvp_regfile) {
   apb_pstrb_i              in  top apb_pstrb_i
   apb_pwdata_i             in  top apb_pwdata_i
   apb_pwrite_i             in  top apb_pwrite_i
-  boundary_i               in     396.5     73.4
-  cfg_o                    out    956.3     -9.1
-  core_cfg_o               out    621.7     -9.4
-  core_dvfs_i              in     214.8     41.0
-  core_result_i            in     105.9     43.5
-  core_thermal_i           in     254.6     45.6
-  counters_i               in     136.0     40.5
+  boundary_i               in     361.4     74.7
+  cfg_o                    out   1180.0     -9.3
+  core_cfg_o               out    618.2     -9.3
+  core_dvfs_i              in     206.4     41.0
+  core_result_i            in     101.1     39.8
+  core_thermal_i           in     241.5     45.9
+  core_vreg_i              in     358.0     40.7
+  counters_i               in     141.2     41.5
   droop_written_o          out     99.2     -8.4
   dvfs_written_o           out     98.4      9.7
-  interval_count_i         in     175.0     42.4
+  interval_count_i         in     175.9     42.4
   irq_o                    out top irq_o
-  limits_o                 out   1152.7     11.6
-  period_index_i           in     147.2     53.7
-  pkg_result_i             in     870.6     39.6
-  rail_dvfs_i              in     222.9     45.5
+  leak_written_o           out     83.7     17.5
+  limits_o                 out   1249.5      2.6
+  period_index_i           in     148.1     53.7
+  pkg_result_i             in     931.7     39.5
+  rail_dvfs_i              in     261.3     46.1
   rst_ni                   in  top rst_ni
   sensor_flags_set_i       in      98.6     41.0
-  sensor_status_i          in     161.4     41.1
-  snap_status_i            in     134.8     39.8
-  status_o                 out    440.2     27.5
-  status_set_i             in     379.0     40.0
-  throttle_status_i        in     237.5     44.1
-  vf_active_o              out    816.3     -6.3
-  vf_adopt_i               in     161.4     59.8
-  vf_pending_o             out    535.4     24.0
-  vf_shadow_o              out    753.2     19.9
-  weights_o                out    268.3     57.1
+  sensor_status_i          in     165.0     40.9
+  snap_status_i            in     135.3     39.4
+  status_o                 out    703.4     46.4
+  status_set_i             in     387.1     40.0
+  throttle_status_i        in     292.9     48.4
+  vf_active_o              out   1650.1     -5.7
+  vf_adopt_i               in     165.4     61.9
+  vf_pending_o             out    634.8     36.9
+  vf_shadow_o              out   1635.2     19.7
+  vreg_fault_o             out   1173.3     31.1
+  vreg_fault_set_i         in     122.9     43.8
+  weights_o                out    267.8     56.9
 }
 
 set unit_budgets(mvp_sensor_fe) {
   bits_o                   out    305.5      3.3
-  cfg_i                    in     136.9     40.8
+  cfg_i                    in     119.0     44.0
   cfg_written_i            in     108.6     45.3
-  code_o                   out    450.0    100.5
+  code_o                   out    479.6    104.1
   droop_code_i             in  top droop_code_i
   flags_o                  out    175.6      1.8
-  interval_count_i         in     175.0     42.4
-  interval_start_i         in     308.6     86.1
+  interval_count_i         in     175.9     42.4
+  interval_start_i         in     278.5     77.5
   rst_ni                   in  top rst_ni
-  winmin_o                 out    477.2     80.0
+  winmin_o                 out    379.6     71.4
 }
 
 set unit_budgets(mvp_telemetry_in) {
   beat_o                   out    365.8     -6.9
-  beat_valid_o             out     61.3     -8.8
-  core_thermal_o           out    475.4     -6.9
+  beat_valid_o             out     61.4     -8.8
+  core_thermal_o           out    505.0     -7.0
   critical_set_o           out     58.1      2.8
-  cycle_i                  in     180.7     59.2
-  drain_done_o             out    156.8      7.0
+  cycle_i                  in     182.1     55.9
+  drain_done_o             out    163.5      4.2
   hot_set_o                out     58.2      2.8
-  interval_start_i         in     308.6     86.1
-  max_temp_o               out    297.3     -9.0
+  interval_start_i         in     278.5     77.5
+  max_temp_o               out    348.6     -9.1
   rst_ni                   in  top rst_ni
   shutdown_req_o           out top shutdown_req_o
   snap_count_i             in  top snap_count_i
   snap_last_i              in  top snap_last_i
   snap_ready_o             out top snap_ready_o
   snap_req_o               out top snap_req_o
-  snap_status_o            out    482.3     77.4
+  snap_status_o            out    482.1     75.9
   snap_valid_i             in  top snap_valid_i
   stale_o                  out     45.7     -8.4
-  stale_set_o              out     55.9      2.6
-  telem_cfg_i              in     122.9     41.0
+  stale_set_o              out     56.0      2.6
+  telem_cfg_i              in     115.0     44.0
   temp_code_i              in  top temp_code_i
   temp_valid_i             in  top temp_valid_i
-  thermal_cfg_i            in     122.0     40.8
-  thermal_level_o          out    505.9     20.1
+  thermal_cfg_i            in     119.5     44.0
+  thermal_level_o          out    478.5     19.5
 }
 
 set unit_budgets(mvp_throttle_arb) {
-  cap_level_i              in     177.4     67.6
+  cap_level_i              in     236.1     68.3
   clear_droop_counts_i     in     124.9     53.9
-  clear_residency_i        in     124.9     53.9
-  counters_o               out    509.8     47.9
-  current_level_i          in     203.4     62.7
-  droop_level_i            in      97.7     41.1
+  clear_residency_i        in     149.1     62.6
+  counters_o               out    488.2     47.8
+  current_level_i          in     195.8     60.7
+  droop_level_i            in     105.8     44.1
   droop_level_written_i    in     108.6     45.3
-  droop_onset_o            out    103.4     24.5
-  dwell_i                  in     132.0     43.5
+  droop_onset_o            out    104.7     25.0
+  dwell_i                  in     134.1     43.6
   rst_ni                   in  top rst_ni
-  status_o                 out    412.2     81.2
+  status_o                 out    438.6    106.3
   stretch_o                out top stretch_o
-  thermal_level_i          in     274.3     58.6
+  thermal_level_i          in     289.1     60.6
   throttle_o               out top throttle_o
-  trip_i                   in     161.4     55.3
+  trip_i                   in     165.0     52.3
 }
 
 set unit_budgets(mvp_timebase) {
-  boundary_o               out    538.5     -8.4
-  cycle_o                  out    449.1     -7.9
-  interval_count_o         out    311.7     49.2
-  interval_start_o         out   1072.1     -1.2
-  period_index_o           out    319.0     61.8
-  period_m1_i              in     110.9     42.5
+  boundary_o               out    683.6     -8.1
+  cycle_o                  out    457.4     -7.9
+  interval_count_o         out    311.8     49.3
+  interval_start_o         out    326.3     -0.4
+  period_index_o           out    318.4     66.9
+  period_m1_i              in     113.0     44.6
   rst_ni                   in  top rst_ni
 }
 
 set unit_budgets(mvp_window_mon) {
   busy_end_i               in      93.5     40.1
-  busy_end_o               out    305.5     63.9
-  current_active_o         out    222.0     76.7
-  current_hyst_i           in     137.8     43.1
-  current_level_i          in      97.1     40.7
-  current_level_o          out    509.5     22.9
-  current_set_o            out     57.9      2.6
-  cycle_i                  in     180.7     59.2
-  energy_o                 out    339.6     -9.1
-  long_avg_o               out    311.2     -9.3
-  peak_current_i           in     137.6     40.9
-  pkg_current_i            in     120.7     41.4
-  pkg_current_o            out    341.4     -9.1
-  pkg_power_i              in     130.4     43.8
-  pkg_power_o              out    312.3     -9.1
+  busy_end_o               out    333.8     78.5
+  current_active_o         out    218.3     76.7
+  current_hyst_i           in     118.3     45.2
+  current_level_i          in      97.1     40.8
+  current_level_o          out    526.1     22.2
+  current_set_o            out     55.9      2.6
+  cycle_i                  in     182.1     55.9
+  energy_o                 out    344.8     -9.1
+  long_avg_o               out    338.0     -9.3
+  peak_current_i           in     119.5     44.0
+  pkg_current_i            in     125.0     41.4
+  pkg_current_o            out    320.4     -9.1
+  pkg_power_i              in     123.3     41.4
+  pkg_power_o              out    346.4     -9.1
   rst_ni                   in  top rst_ni
-  short_avg_o              out    303.0     -9.3
-  window_cfg_i             in     113.0     40.7
+  short_avg_o              out    339.8     -9.3
+  window_cfg_i             in     114.1     43.9
 }

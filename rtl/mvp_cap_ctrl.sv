@@ -13,10 +13,11 @@ module mvp_cap_ctrl
     /* verilator lint_on SYNCASYNCNET */
     input  logic               start_i,
     input  power_t             min_feasible_i,
-    // The loops read the two averages and the maximum temperature of the held
-    // set, and no current limit field
+    input  power_t             short_avg_i,
+    input  power_t             long_avg_i,
+    input  temp_filt_t         max_temp_i,
+    // The loops read no current limit field
     /* verilator lint_off UNUSEDSIGNAL */
-    input  held_set_t          held_i,
     input  limit_group_t       limits_i,
     /* verilator lint_on UNUSEDSIGNAL */
     output power_t             budget_o,
@@ -153,9 +154,9 @@ module mvp_cap_ctrl
       difference_t'(limits_i.thermal_margin);
   assign thermal_setpoint = thermal_degrees <<< TempFracW;
 
-  assign error_d[LoopShort] = saturate_error(short_setpoint - widen(held_i.short_avg));
-  assign error_d[LoopLong] = saturate_error(long_setpoint - widen(held_i.long_avg));
-  assign error_d[LoopThermal] = saturate_error(thermal_setpoint - widen(power_t'(held_i.max_temp)));
+  assign error_d[LoopShort] = saturate_error(short_setpoint - widen(short_avg_i));
+  assign error_d[LoopLong] = saturate_error(long_setpoint - widen(long_avg_i));
+  assign error_d[LoopThermal] = saturate_error(thermal_setpoint - widen(power_t'(max_temp_i)));
 
   mvp_clock_gate u_start_gate (
       .clk_i    (clk_i),
@@ -336,7 +337,7 @@ module mvp_cap_ctrl
   assign capped       = above_max ? budget_max : lowest_q;
   assign budget_d     = (capped < min_feasible) ? min_feasible_q : power_t'(capped);
   assign at_minimum   = (budget_d == min_feasible_q);
-  assign short_over   = (held_i.short_avg > limits_i.short_limit);
+  assign short_over   = (short_avg_i > limits_i.short_limit);
 
   always_comb begin
     level_d = level_q;
@@ -499,7 +500,7 @@ module mvp_cap_ctrl
   // Assertions
   // ==========================================================================
   `MVP_ASSERT(a_start_idle, start_i |-> !busy, clk_i, rst_ni)
-  `MVP_ASSERT(a_held_stable, busy |-> $stable(held_i), clk_i, rst_ni)
+  `MVP_ASSERT(a_held_stable, busy |-> $stable({short_avg_i, long_avg_i, max_temp_i}), clk_i, rst_ni)
   `MVP_ASSERT(a_limits_stable, busy |-> $stable(limits_i), clk_i, rst_ni)
   `MVP_ASSERT(a_valid_pulse, budget_valid_o |=> !budget_valid_o, clk_i, rst_ni)
   `MVP_ASSERT(a_valid_latency, start_i |-> ##ResultLatency budget_valid_o, clk_i, rst_ni)

@@ -575,10 +575,10 @@ package mvp_pkg;
   } exch_resync_t;
 
   typedef struct packed {
-    exch_type_e                kind;
-    exch_epoch_t               epoch;
-    exch_tile_t                master;
-    logic [ExchPayloadW-1:0]   payload;
+    exch_type_e              kind;
+    exch_epoch_t             epoch;
+    exch_tile_t              master;
+    logic [ExchPayloadW-1:0] payload;
   } exch_msg_t;
 
   // --------------------------------------------------------------------------

@@ -13,10 +13,15 @@ ${MVP_ROOT}/rtl/mvp_regfile.sv
 ${MVP_ROOT}/rtl/mvp_sensor_fe.sv
 ${MVP_ROOT}/rtl/mvp_droop_det.sv
 ${MVP_ROOT}/rtl/mvp_throttle_arb.sv
+${MVP_ROOT}/rtl/mvp_dvfs_pkg.sv
 ${MVP_ROOT}/rtl/mvp_dvfs_table.sv
 ${MVP_ROOT}/rtl/mvp_dvfs_targets.sv
 ${MVP_ROOT}/rtl/mvp_dvfs_codes.sv
 ${MVP_ROOT}/rtl/mvp_dvfs_vreg.sv
+${MVP_ROOT}/rtl/mvp_dvfs_ratio.sv
+${MVP_ROOT}/rtl/mvp_dvfs_rail.sv
+${MVP_ROOT}/rtl/mvp_dvfs_boot.sv
+${MVP_ROOT}/rtl/mvp_dvfs_lemmas.sv
 ${MVP_ROOT}/rtl/mvp_dvfs_seq.sv
 ${MVP_ROOT}/rtl/mvp_func_eval_table.sv
 ${MVP_ROOT}/rtl/mvp_func_eval.sv

@@ -6,11 +6,16 @@ DVFS_SEQ_BUILD       := $(BUILD)/dvfs_seq
 DVFS_SEQ_CORES       := 2 4 16
 DVFS_SEQ_RAIL_CORES  := 2 4 16
 DVFS_SEQ_RTL         := $(MVP_ROOT)/rtl/mvp_pkg.sv \
+                        $(MVP_ROOT)/rtl/mvp_dvfs_pkg.sv \
                         $(MVP_ROOT)/rtl/mvp_clock_gate.sv \
                         $(MVP_ROOT)/rtl/mvp_dvfs_table.sv \
                         $(MVP_ROOT)/rtl/mvp_dvfs_targets.sv \
                         $(MVP_ROOT)/rtl/mvp_dvfs_codes.sv \
                         $(MVP_ROOT)/rtl/mvp_dvfs_vreg.sv \
+                        $(MVP_ROOT)/rtl/mvp_dvfs_ratio.sv \
+                        $(MVP_ROOT)/rtl/mvp_dvfs_rail.sv \
+                        $(MVP_ROOT)/rtl/mvp_dvfs_boot.sv \
+                        $(MVP_ROOT)/rtl/mvp_dvfs_lemmas.sv \
                         $(MVP_ROOT)/rtl/mvp_dvfs_seq.sv \
                         $(MVP_ROOT)/dv/dvfs_seq/tb_dvfs_responder.sv
 DVFS_SEQ_SRCS        := $(DVFS_SEQ_RTL) $(MVP_ROOT)/dv/dvfs_seq/tb_dvfs_seq.sv

@@ -304,27 +304,32 @@ module mvp_fv_dvfs_rails
   // Sequencer invariants, shared-rail ones that still apply and those of
   // the per-core rail section
   a_core_consistent :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) &u_dut.core_consistent);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) &u_dut.u_lemmas.core_consistent);
   a_core_boot_state :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) &u_dut.core_boot_state);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) &u_dut.u_lemmas.core_boot_state);
   a_rail_consistent :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) u_dut.rail_consistent);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) u_dut.u_lemmas.rail_consistent);
   a_boot_consistent :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) u_dut.boot_consistent);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) u_dut.u_lemmas.boot_consistent);
   a_adopt_consistent :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) u_dut.adopt_consistent);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) u_dut.u_lemmas.adopt_consistent);
   a_vreg_consistent :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) &u_dut.g_rail_proof.vreg_consistent);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      &u_dut.u_lemmas.g_rail_proof.vreg_consistent);
   a_vreg_boot_state :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) &u_dut.g_rail_proof.vreg_boot_state);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      &u_dut.u_lemmas.g_rail_proof.vreg_boot_state);
   a_frequency_safe :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) &u_dut.g_rail_proof.frequency_safe);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      &u_dut.u_lemmas.g_rail_proof.frequency_safe);
   a_headroom_safe :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) &u_dut.g_rail_proof.headroom_safe);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      &u_dut.u_lemmas.g_rail_proof.headroom_safe);
   a_switch_legal :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) &u_dut.g_rail_proof.switch_legal);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      &u_dut.u_lemmas.g_rail_proof.switch_legal);
   a_rail_bounded :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) u_dut.g_rail_proof.rail_bounded);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) u_dut.u_lemmas.g_rail_proof.rail_bounded);
 
   // Rising-table lemma at the ratios the sequencer holds, proved for every
   // table and pair by vf_rising.lemma
@@ -336,7 +341,7 @@ module mvp_fv_dvfs_rails
     assign lemma_ratios[5*core]   = core_status[core].ack;
     assign lemma_ratios[5*core+1] = u_dut.ratio_q[core];
     assign lemma_ratios[5*core+2] = u_dut.goal_q[core];
-    assign lemma_ratios[5*core+3] = u_dut.g_rail_proof.frequency[core];
+    assign lemma_ratios[5*core+3] = u_dut.u_lemmas.g_rail_proof.frequency[core];
     assign lemma_ratios[5*core+4] = u_dut.vreg_goal[core];
   end
 
@@ -396,7 +401,7 @@ module mvp_fv_dvfs_rails
     logic       vreg_safe_step;
     logic       vreg_past_safe;
 
-    assign ratio_boot = u_dut.g_core[core].boot_q;
+    assign ratio_boot = u_dut.core_boot_q[core];
     assign vreg_safe_step = boot_state == 3'd5;
     assign vreg_past_safe = boot_state == 3'd2 || boot_state == 3'd6 || boot_state == 3'd3
         || boot_state == 3'd4;

@@ -254,7 +254,7 @@ module mvp_fv_dvfs_seq
   ratio_t [LemmaRatios-1:0] lemma_ratios;
 
   for (genvar core = 0; core < NUM_CORES; core++) begin : g_lemma
-    assign core_boot[core]        = u_dut.g_core[core].boot_q;
+    assign core_boot[core]        = u_dut.core_boot_q[core];
     assign core_ack[core]         = core_status[core].ack;
     assign lemma_ratios[4*core]   = u_dut.goal_q[core];
     assign lemma_ratios[4*core+1] = core_ack[core];
@@ -267,7 +267,7 @@ module mvp_fv_dvfs_seq
   assign lemma_ratios[4*NUM_CORES+2] = u_dut.pend_top;
   assign lemma_ratios[4*NUM_CORES+3] = u_dut.cap;
   assign lemma_ratios[4*NUM_CORES+4] = u_dut.top_q;
-  assign lemma_ratios[4*NUM_CORES+5] = u_dut.capped_top;
+  assign lemma_ratios[4*NUM_CORES+5] = u_dut.u_lemmas.capped_top;
 
   mvp_fv_dvfs_links #(
       .NUM_CORES   (NUM_CORES),
@@ -279,19 +279,19 @@ module mvp_fv_dvfs_seq
       .results_sound_i      (u_dut.u_table.results_sound),
       .key_held_i           (u_dut.u_table.key_held),
       .stages_current_i     (u_dut.u_targets.stages_current),
-      .core_consistent_i    (u_dut.core_consistent),
-      .core_boot_state_i    (u_dut.core_boot_state),
-      .ack_legal_i          (u_dut.ack_legal),
-      .rise_covered_i       (u_dut.rise_covered),
-      .lower_covered_i      (u_dut.lower_covered),
-      .adopt_lowers_only_i  (u_dut.adopt_lowers_only),
-      .adopt_top_covers_i   (u_dut.adopt_top_covers),
-      .adopt_target_covers_i(u_dut.adopt_target_covers),
-      .adopt_new_legal_i    (u_dut.adopt_new_legal),
-      .rail_consistent_i    (u_dut.rail_consistent),
-      .boot_consistent_i    (u_dut.boot_consistent),
-      .adopt_consistent_i   (u_dut.adopt_consistent),
-      .target_floor_i       (u_dut.target_floor),
+      .core_consistent_i    (u_dut.u_lemmas.core_consistent),
+      .core_boot_state_i    (u_dut.u_lemmas.core_boot_state),
+      .ack_legal_i          (u_dut.u_lemmas.ack_legal),
+      .rise_covered_i       (u_dut.u_lemmas.rise_covered),
+      .lower_covered_i      (u_dut.u_lemmas.lower_covered),
+      .adopt_lowers_only_i  (u_dut.u_lemmas.adopt_lowers_only),
+      .adopt_top_covers_i   (u_dut.u_lemmas.adopt_top_covers),
+      .adopt_target_covers_i(u_dut.u_lemmas.adopt_target_covers),
+      .adopt_new_legal_i    (u_dut.u_lemmas.adopt_new_legal),
+      .rail_consistent_i    (u_dut.u_lemmas.rail_consistent),
+      .boot_consistent_i    (u_dut.u_lemmas.boot_consistent),
+      .adopt_consistent_i   (u_dut.u_lemmas.adopt_consistent),
+      .target_floor_i       (u_dut.u_lemmas.target_floor),
       .boot_state_i         (3'(u_dut.boot_state_q)),
       .rail_boot_i          (u_dut.rail_boot_q),
       .core_boot_i          (core_boot),

@@ -231,7 +231,7 @@ module mvp_fv_dvfs_top
   assign cap = u_dut.u_dvfs_seq.cap;
 
   for (genvar core = 0; core < NUM_CORES; core++) begin : g_lemma
-    assign core_boot[core]        = u_dut.u_dvfs_seq.g_core[core].boot_q;
+    assign core_boot[core]        = u_dut.u_dvfs_seq.core_boot_q[core];
     assign core_ack[core]         = u_dut.core_dvfs[core].ack;
     assign lemma_ratios[4*core]   = u_dut.u_dvfs_seq.goal_q[core];
     assign lemma_ratios[4*core+1] = core_ack[core];
@@ -244,7 +244,7 @@ module mvp_fv_dvfs_top
   assign lemma_ratios[4*NUM_CORES+2] = u_dut.u_dvfs_seq.pend_top;
   assign lemma_ratios[4*NUM_CORES+3] = cap;
   assign lemma_ratios[4*NUM_CORES+4] = u_dut.u_dvfs_seq.top_q;
-  assign lemma_ratios[4*NUM_CORES+5] = u_dut.u_dvfs_seq.capped_top;
+  assign lemma_ratios[4*NUM_CORES+5] = u_dut.u_dvfs_seq.u_lemmas.capped_top;
 
   mvp_fv_dvfs_links #(
       .NUM_CORES   (NUM_CORES),
@@ -256,19 +256,19 @@ module mvp_fv_dvfs_top
       .results_sound_i      (u_dut.u_dvfs_seq.u_table.results_sound),
       .key_held_i           (u_dut.u_dvfs_seq.u_table.key_held),
       .stages_current_i     (u_dut.u_dvfs_seq.u_targets.stages_current),
-      .core_consistent_i    (u_dut.u_dvfs_seq.core_consistent),
-      .core_boot_state_i    (u_dut.u_dvfs_seq.core_boot_state),
-      .ack_legal_i          (u_dut.u_dvfs_seq.ack_legal),
-      .rise_covered_i       (u_dut.u_dvfs_seq.rise_covered),
-      .lower_covered_i      (u_dut.u_dvfs_seq.lower_covered),
-      .adopt_lowers_only_i  (u_dut.u_dvfs_seq.adopt_lowers_only),
-      .adopt_top_covers_i   (u_dut.u_dvfs_seq.adopt_top_covers),
-      .adopt_target_covers_i(u_dut.u_dvfs_seq.adopt_target_covers),
-      .adopt_new_legal_i    (u_dut.u_dvfs_seq.adopt_new_legal),
-      .rail_consistent_i    (u_dut.u_dvfs_seq.rail_consistent),
-      .boot_consistent_i    (u_dut.u_dvfs_seq.boot_consistent),
-      .adopt_consistent_i   (u_dut.u_dvfs_seq.adopt_consistent),
-      .target_floor_i       (u_dut.u_dvfs_seq.target_floor),
+      .core_consistent_i    (u_dut.u_dvfs_seq.u_lemmas.core_consistent),
+      .core_boot_state_i    (u_dut.u_dvfs_seq.u_lemmas.core_boot_state),
+      .ack_legal_i          (u_dut.u_dvfs_seq.u_lemmas.ack_legal),
+      .rise_covered_i       (u_dut.u_dvfs_seq.u_lemmas.rise_covered),
+      .lower_covered_i      (u_dut.u_dvfs_seq.u_lemmas.lower_covered),
+      .adopt_lowers_only_i  (u_dut.u_dvfs_seq.u_lemmas.adopt_lowers_only),
+      .adopt_top_covers_i   (u_dut.u_dvfs_seq.u_lemmas.adopt_top_covers),
+      .adopt_target_covers_i(u_dut.u_dvfs_seq.u_lemmas.adopt_target_covers),
+      .adopt_new_legal_i    (u_dut.u_dvfs_seq.u_lemmas.adopt_new_legal),
+      .rail_consistent_i    (u_dut.u_dvfs_seq.u_lemmas.rail_consistent),
+      .boot_consistent_i    (u_dut.u_dvfs_seq.u_lemmas.boot_consistent),
+      .adopt_consistent_i   (u_dut.u_dvfs_seq.u_lemmas.adopt_consistent),
+      .target_floor_i       (u_dut.u_dvfs_seq.u_lemmas.target_floor),
       .boot_state_i         (3'(u_dut.u_dvfs_seq.boot_state_q)),
       .rail_boot_i          (u_dut.u_dvfs_seq.rail_boot_q),
       .core_boot_i          (core_boot),

@@ -35,31 +35,6 @@ module mvp_dvfs_ratio
   `include "mvp_assert.svh"
 
   // ==========================================================================
-  // Local types and constants
-  // ==========================================================================
-  // verilog_format: off
-  localparam int unsigned TickShiftW = 4;
-  localparam int unsigned PrescaleW  = TimerW - TicksPerTimeoutW - 1;
-  // verilog_format: on
-
-  // verilog_format: off
-  typedef logic [TickShiftW-1:0] tick_shift_t;
-  typedef logic [PrescaleW-1:0]  prescale_t;
-  // verilog_format: on
-
-  // Position of the highest set bit
-  function automatic tick_shift_t top_bit(input timer_t value);
-    tick_shift_t position;
-    position = '0;
-    for (int bit_pos = 0; bit_pos < TimerW; bit_pos++) begin
-      if (value[bit_pos]) begin
-        position = tick_shift_t'(bit_pos);
-      end
-    end
-    return position;
-  endfunction
-
-  // ==========================================================================
   // Handshake state
   // ==========================================================================
   ratio_t      [NUM_CORES-1:0] core_ack_q;
@@ -92,41 +67,20 @@ module mvp_dvfs_ratio
   // late. The prescaler starts on a tick, so a lone request is less than one
   // tick late. The limit follows the present CLK_TIMEOUT, so a write applies
   // to a request that is already waiting.
-  tick_shift_t tick_shift;
-  prescale_t   tick_mask;
   tick_count_t tick_limit;
-  prescale_t   prescale_q;
-  logic        prescale_run;
-  logic        prescale_clk;
+  logic        any_counting;
   logic        tick;
 
-  always_comb begin
-    tick_shift = top_bit(clk_timeout_i);
-    tick_shift = (tick_shift > tick_shift_t'(TicksPerTimeoutW)) ?
-        tick_shift - tick_shift_t'(TicksPerTimeoutW) : '0;
-    tick_mask = ~(prescale_t'('1) << tick_shift);
-    // Ticks in CLK_TIMEOUT - 1 cycles, rounded up
-    tick_limit = tick_count_t'(({1'b0, clk_timeout_i} - (TimerW + 1)'(1) +
-                                (TimerW + 1)'(tick_mask)) >> tick_shift);
-  end
+  assign any_counting = |core_counting;
 
-  assign prescale_run = (clk_timeout_i != '0) && (|core_counting);
-  assign tick         = prescale_run && ((prescale_q & tick_mask) == '0);
-
-  mvp_clock_gate u_prescale_gate (
-      .clk_i    (clk_i),
-      .en_i     (prescale_run || (prescale_q != '0)),
-      .test_en_i(1'b0),
-      .clk_o    (prescale_clk)
+  mvp_timeout_tick u_timeout (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .timeout_i   (clk_timeout_i),
+      .count_i     (any_counting),
+      .tick_o      (tick),
+      .tick_limit_o(tick_limit)
   );
-
-  always_ff @(posedge prescale_clk or negedge rst_ni) begin
-    if (!rst_ni) begin
-      prescale_q <= '0;
-    end else begin
-      prescale_q <= prescale_run ? prescale_q + prescale_t'(1) : '0;
-    end
-  end
 
   // ==========================================================================
   // Ratio handshakes

@@ -4,6 +4,7 @@
 
 module mvp_dvfs_vreg
   import mvp_pkg::*;
+  import mvp_dvfs_pkg::*;
 #(
     parameter int unsigned NUM_CORES = 16
 ) (
@@ -53,37 +54,9 @@ module mvp_dvfs_vreg
   // ==========================================================================
   // Local types and constants
   // ==========================================================================
-  // verilog_format: off
-  localparam int unsigned TimerW           = 16;
-  localparam int unsigned BootCountW       = 2;
-  localparam int unsigned TickCountW       = 8;
-  localparam int unsigned TickShiftW       = 4;
-  localparam int unsigned TicksPerTimeoutW = 6;
-  localparam int unsigned PrescaleW        = TimerW - TicksPerTimeoutW - 1;
-  localparam int unsigned NeedW            = VcodeW + 1;
-  // verilog_format: on
+  localparam int unsigned NeedW = VcodeW + 1;
 
-  // verilog_format: off
-  typedef logic [TimerW-1:0]     timer_t;
-  typedef logic [TickCountW-1:0] tick_count_t;
-  typedef logic [TickShiftW-1:0] tick_shift_t;
-  typedef logic [PrescaleW-1:0]  prescale_t;
-  typedef logic [BootCountW-1:0] boot_count_t;
-  typedef logic [NeedW-1:0]      need_t;
-  // verilog_format: on
-
-  localparam boot_count_t BootCountDone = boot_count_t'(2);
-
-  function automatic tick_shift_t top_bit(input timer_t value);
-    tick_shift_t position;
-    position = '0;
-    for (int bit_pos = 0; bit_pos < TimerW; bit_pos++) begin
-      if (value[bit_pos]) begin
-        position = tick_shift_t'(bit_pos);
-      end
-    end
-    return position;
-  endfunction
+  typedef logic [NeedW-1:0] need_t;
 
   function automatic vcode_t vcode_max(input vcode_t a, input vcode_t b);
     return (a > b) ? a : b;
@@ -187,42 +160,22 @@ module mvp_dvfs_vreg
   // Timeout prescaler
   // ==========================================================================
   // Counted exactly like the clock timeouts, on a prescaler of its own
-  tick_shift_t                 tick_shift;
-  prescale_t                   tick_mask;
   tick_count_t                 tick_limit;
-  prescale_t                   prescale_q;
-  logic                        prescale_run;
-  logic                        prescale_clk;
+  logic                        any_counting;
   logic                        tick;
 
   logic        [NUM_CORES-1:0] counting;
 
-  always_comb begin
-    tick_shift = top_bit(core_timeout_i);
-    tick_shift = (tick_shift > tick_shift_t'(TicksPerTimeoutW)) ?
-        tick_shift - tick_shift_t'(TicksPerTimeoutW) : '0;
-    tick_mask = ~(prescale_t'('1) << tick_shift);
-    tick_limit = tick_count_t'(({1'b0, core_timeout_i} - (TimerW + 1)'(1) +
-                                (TimerW + 1)'(tick_mask)) >> tick_shift);
-  end
+  assign any_counting = |counting;
 
-  assign prescale_run = (core_timeout_i != '0) && (|counting);
-  assign tick         = prescale_run && ((prescale_q & tick_mask) == '0);
-
-  mvp_clock_gate u_prescale_gate (
-      .clk_i    (clk_i),
-      .en_i     (prescale_run || (prescale_q != '0)),
-      .test_en_i(1'b0),
-      .clk_o    (prescale_clk)
+  mvp_timeout_tick u_timeout (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .timeout_i   (core_timeout_i),
+      .count_i     (any_counting),
+      .tick_o      (tick),
+      .tick_limit_o(tick_limit)
   );
-
-  always_ff @(posedge prescale_clk or negedge rst_ni) begin
-    if (!rst_ni) begin
-      prescale_q <= '0;
-    end else begin
-      prescale_q <= prescale_run ? prescale_q + prescale_t'(1) : '0;
-    end
-  end
 
   // ==========================================================================
   // Core regulator handshakes

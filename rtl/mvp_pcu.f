@@ -14,6 +14,7 @@ ${MVP_ROOT}/rtl/mvp_sensor_fe.sv
 ${MVP_ROOT}/rtl/mvp_droop_det.sv
 ${MVP_ROOT}/rtl/mvp_throttle_arb.sv
 ${MVP_ROOT}/rtl/mvp_dvfs_pkg.sv
+${MVP_ROOT}/rtl/mvp_timeout_tick.sv
 ${MVP_ROOT}/rtl/mvp_dvfs_table.sv
 ${MVP_ROOT}/rtl/mvp_dvfs_targets.sv
 ${MVP_ROOT}/rtl/mvp_dvfs_codes.sv

@@ -8,6 +8,7 @@ DVFS_SEQ_RAIL_CORES  := 2 4 16
 DVFS_SEQ_RTL         := $(MVP_ROOT)/rtl/mvp_pkg.sv \
                         $(MVP_ROOT)/rtl/mvp_dvfs_pkg.sv \
                         $(MVP_ROOT)/rtl/mvp_clock_gate.sv \
+                        $(MVP_ROOT)/rtl/mvp_timeout_tick.sv \
                         $(MVP_ROOT)/rtl/mvp_dvfs_table.sv \
                         $(MVP_ROOT)/rtl/mvp_dvfs_targets.sv \
                         $(MVP_ROOT)/rtl/mvp_dvfs_codes.sv \

@@ -18,7 +18,7 @@ prove: smtbmc bitwuzla
 cover: smtbmc bitwuzla
 
 [script]
-read_slang -D FORMAL -G NUM_CORES=2 --top mvp_fv_dvfs_rails -I @MVP_ROOT@/rtl @MVP_ROOT@/rtl/mvp_pkg.sv @MVP_ROOT@/rtl/mvp_dvfs_pkg.sv @MVP_ROOT@/dv/formal/mvp_fv_clock_gate.sv @MVP_ROOT@/rtl/mvp_dvfs_table.sv @MVP_ROOT@/rtl/mvp_dvfs_targets.sv @MVP_ROOT@/rtl/mvp_dvfs_codes.sv @MVP_ROOT@/rtl/mvp_dvfs_vreg.sv @MVP_ROOT@/rtl/mvp_dvfs_ratio.sv @MVP_ROOT@/rtl/mvp_dvfs_rail.sv @MVP_ROOT@/rtl/mvp_dvfs_boot.sv @MVP_ROOT@/rtl/mvp_dvfs_lemmas.sv @MVP_ROOT@/rtl/mvp_dvfs_seq.sv @MVP_ROOT@/dv/formal/mvp_fv_pkg.sv @MVP_ROOT@/dv/formal/mvp_fv_plants.sv @MVP_ROOT@/dv/formal/mvp_fv_vreg_plants.sv @MVP_ROOT@/dv/formal/mvp_fv_vreg_lemmas.sv @MVP_ROOT@/dv/formal/mvp_fv_dvfs_rails.sv
+read_slang -D FORMAL -G NUM_CORES=2 --top mvp_fv_dvfs_rails -I @MVP_ROOT@/rtl @MVP_ROOT@/rtl/mvp_pkg.sv @MVP_ROOT@/rtl/mvp_dvfs_pkg.sv @MVP_ROOT@/dv/formal/mvp_fv_clock_gate.sv @MVP_ROOT@/rtl/mvp_timeout_tick.sv @MVP_ROOT@/rtl/mvp_dvfs_table.sv @MVP_ROOT@/rtl/mvp_dvfs_targets.sv @MVP_ROOT@/rtl/mvp_dvfs_codes.sv @MVP_ROOT@/rtl/mvp_dvfs_vreg.sv @MVP_ROOT@/rtl/mvp_dvfs_ratio.sv @MVP_ROOT@/rtl/mvp_dvfs_rail.sv @MVP_ROOT@/rtl/mvp_dvfs_boot.sv @MVP_ROOT@/rtl/mvp_dvfs_lemmas.sv @MVP_ROOT@/rtl/mvp_dvfs_seq.sv @MVP_ROOT@/dv/formal/mvp_fv_pkg.sv @MVP_ROOT@/dv/formal/mvp_fv_plants.sv @MVP_ROOT@/dv/formal/mvp_fv_vreg_plants.sv @MVP_ROOT@/dv/formal/mvp_fv_vreg_lemmas.sv @MVP_ROOT@/dv/formal/mvp_fv_dvfs_rails.sv
 hierarchy -top mvp_fv_dvfs_rails
 proc
 

@@ -23,9 +23,9 @@ cover_fixed: smtbmc bitwuzla
 cover_free: smtbmc bitwuzla
 
 [script]
-prove: read_slang -D FORMAL -G NUM_CORES=2 -G FREE_TABLE=1 --top mvp_fv_dvfs_seq -I @MVP_ROOT@/rtl @MVP_ROOT@/rtl/mvp_pkg.sv @MVP_ROOT@/rtl/mvp_dvfs_pkg.sv @MVP_ROOT@/dv/formal/mvp_fv_clock_gate.sv @MVP_ROOT@/rtl/mvp_dvfs_table.sv @MVP_ROOT@/rtl/mvp_dvfs_targets.sv @MVP_ROOT@/rtl/mvp_dvfs_codes.sv @MVP_ROOT@/rtl/mvp_dvfs_vreg.sv @MVP_ROOT@/rtl/mvp_dvfs_ratio.sv @MVP_ROOT@/rtl/mvp_dvfs_rail.sv @MVP_ROOT@/rtl/mvp_dvfs_boot.sv @MVP_ROOT@/rtl/mvp_dvfs_lemmas.sv @MVP_ROOT@/rtl/mvp_dvfs_seq.sv @MVP_ROOT@/dv/formal/mvp_fv_pkg.sv @MVP_ROOT@/dv/formal/mvp_fv_plants.sv @MVP_ROOT@/dv/formal/mvp_fv_dvfs_links.sv @MVP_ROOT@/dv/formal/mvp_fv_dvfs_seq.sv
-cover_free: read_slang -D FORMAL -G NUM_CORES=2 -G FREE_TABLE=1 --top mvp_fv_dvfs_seq -I @MVP_ROOT@/rtl @MVP_ROOT@/rtl/mvp_pkg.sv @MVP_ROOT@/rtl/mvp_dvfs_pkg.sv @MVP_ROOT@/dv/formal/mvp_fv_clock_gate.sv @MVP_ROOT@/rtl/mvp_dvfs_table.sv @MVP_ROOT@/rtl/mvp_dvfs_targets.sv @MVP_ROOT@/rtl/mvp_dvfs_codes.sv @MVP_ROOT@/rtl/mvp_dvfs_vreg.sv @MVP_ROOT@/rtl/mvp_dvfs_ratio.sv @MVP_ROOT@/rtl/mvp_dvfs_rail.sv @MVP_ROOT@/rtl/mvp_dvfs_boot.sv @MVP_ROOT@/rtl/mvp_dvfs_lemmas.sv @MVP_ROOT@/rtl/mvp_dvfs_seq.sv @MVP_ROOT@/dv/formal/mvp_fv_pkg.sv @MVP_ROOT@/dv/formal/mvp_fv_plants.sv @MVP_ROOT@/dv/formal/mvp_fv_dvfs_links.sv @MVP_ROOT@/dv/formal/mvp_fv_dvfs_seq.sv
-cover_fixed: read_slang -D FORMAL -G NUM_CORES=2 -G FREE_TABLE=0 --top mvp_fv_dvfs_seq -I @MVP_ROOT@/rtl @MVP_ROOT@/rtl/mvp_pkg.sv @MVP_ROOT@/rtl/mvp_dvfs_pkg.sv @MVP_ROOT@/dv/formal/mvp_fv_clock_gate.sv @MVP_ROOT@/rtl/mvp_dvfs_table.sv @MVP_ROOT@/rtl/mvp_dvfs_targets.sv @MVP_ROOT@/rtl/mvp_dvfs_codes.sv @MVP_ROOT@/rtl/mvp_dvfs_vreg.sv @MVP_ROOT@/rtl/mvp_dvfs_ratio.sv @MVP_ROOT@/rtl/mvp_dvfs_rail.sv @MVP_ROOT@/rtl/mvp_dvfs_boot.sv @MVP_ROOT@/rtl/mvp_dvfs_lemmas.sv @MVP_ROOT@/rtl/mvp_dvfs_seq.sv @MVP_ROOT@/dv/formal/mvp_fv_pkg.sv @MVP_ROOT@/dv/formal/mvp_fv_plants.sv @MVP_ROOT@/dv/formal/mvp_fv_dvfs_links.sv @MVP_ROOT@/dv/formal/mvp_fv_dvfs_seq.sv
+prove: read_slang -D FORMAL -G NUM_CORES=2 -G FREE_TABLE=1 --top mvp_fv_dvfs_seq -I @MVP_ROOT@/rtl @MVP_ROOT@/rtl/mvp_pkg.sv @MVP_ROOT@/rtl/mvp_dvfs_pkg.sv @MVP_ROOT@/dv/formal/mvp_fv_clock_gate.sv @MVP_ROOT@/rtl/mvp_timeout_tick.sv @MVP_ROOT@/rtl/mvp_dvfs_table.sv @MVP_ROOT@/rtl/mvp_dvfs_targets.sv @MVP_ROOT@/rtl/mvp_dvfs_codes.sv @MVP_ROOT@/rtl/mvp_dvfs_vreg.sv @MVP_ROOT@/rtl/mvp_dvfs_ratio.sv @MVP_ROOT@/rtl/mvp_dvfs_rail.sv @MVP_ROOT@/rtl/mvp_dvfs_boot.sv @MVP_ROOT@/rtl/mvp_dvfs_lemmas.sv @MVP_ROOT@/rtl/mvp_dvfs_seq.sv @MVP_ROOT@/dv/formal/mvp_fv_pkg.sv @MVP_ROOT@/dv/formal/mvp_fv_plants.sv @MVP_ROOT@/dv/formal/mvp_fv_dvfs_links.sv @MVP_ROOT@/dv/formal/mvp_fv_dvfs_seq.sv
+cover_free: read_slang -D FORMAL -G NUM_CORES=2 -G FREE_TABLE=1 --top mvp_fv_dvfs_seq -I @MVP_ROOT@/rtl @MVP_ROOT@/rtl/mvp_pkg.sv @MVP_ROOT@/rtl/mvp_dvfs_pkg.sv @MVP_ROOT@/dv/formal/mvp_fv_clock_gate.sv @MVP_ROOT@/rtl/mvp_timeout_tick.sv @MVP_ROOT@/rtl/mvp_dvfs_table.sv @MVP_ROOT@/rtl/mvp_dvfs_targets.sv @MVP_ROOT@/rtl/mvp_dvfs_codes.sv @MVP_ROOT@/rtl/mvp_dvfs_vreg.sv @MVP_ROOT@/rtl/mvp_dvfs_ratio.sv @MVP_ROOT@/rtl/mvp_dvfs_rail.sv @MVP_ROOT@/rtl/mvp_dvfs_boot.sv @MVP_ROOT@/rtl/mvp_dvfs_lemmas.sv @MVP_ROOT@/rtl/mvp_dvfs_seq.sv @MVP_ROOT@/dv/formal/mvp_fv_pkg.sv @MVP_ROOT@/dv/formal/mvp_fv_plants.sv @MVP_ROOT@/dv/formal/mvp_fv_dvfs_links.sv @MVP_ROOT@/dv/formal/mvp_fv_dvfs_seq.sv
+cover_fixed: read_slang -D FORMAL -G NUM_CORES=2 -G FREE_TABLE=0 --top mvp_fv_dvfs_seq -I @MVP_ROOT@/rtl @MVP_ROOT@/rtl/mvp_pkg.sv @MVP_ROOT@/rtl/mvp_dvfs_pkg.sv @MVP_ROOT@/dv/formal/mvp_fv_clock_gate.sv @MVP_ROOT@/rtl/mvp_timeout_tick.sv @MVP_ROOT@/rtl/mvp_dvfs_table.sv @MVP_ROOT@/rtl/mvp_dvfs_targets.sv @MVP_ROOT@/rtl/mvp_dvfs_codes.sv @MVP_ROOT@/rtl/mvp_dvfs_vreg.sv @MVP_ROOT@/rtl/mvp_dvfs_ratio.sv @MVP_ROOT@/rtl/mvp_dvfs_rail.sv @MVP_ROOT@/rtl/mvp_dvfs_boot.sv @MVP_ROOT@/rtl/mvp_dvfs_lemmas.sv @MVP_ROOT@/rtl/mvp_dvfs_seq.sv @MVP_ROOT@/dv/formal/mvp_fv_pkg.sv @MVP_ROOT@/dv/formal/mvp_fv_plants.sv @MVP_ROOT@/dv/formal/mvp_fv_dvfs_links.sv @MVP_ROOT@/dv/formal/mvp_fv_dvfs_seq.sv
 hierarchy -top mvp_fv_dvfs_seq
 proc
 

@@ -144,6 +144,21 @@ module mvp_dvfs_boot
   `MVP_COVER(c_resync_ack_in_flight,
              (boot_state_q == BootWaitIdle) && (rail_ack_i || (|ratio_ack_i)), clk_i, rst_ni)
   `MVP_COVER(c_resync_done, boot_done && !$past(boot_done), clk_i, rst_ni)
+
+  // Every step ending
+  `MVP_COVER(c_resync_idle, (boot_state_q == BootWaitIdle) && (boot_state_d != BootWaitIdle),
+             clk_i, rst_ni)
+  `MVP_COVER(c_resync_rail_safe, rail_boot_restart_o, clk_i, rst_ni)
+  `MVP_COVER(c_resync_cores, (boot_state_q == BootCores) && (boot_state_d != BootCores), clk_i,
+             rst_ni)
+  `MVP_COVER(c_resync_rail_boot, (boot_state_q == BootRail) && (boot_state_d != BootRail), clk_i,
+             rst_ni)
+
+  if (CORE_RAIL_EN) begin : g_vreg_cover
+    `MVP_COVER(c_resync_vreg_safe, vreg_boot_restart_o, clk_i, rst_ni)
+    `MVP_COVER(c_resync_vreg_boot, (boot_state_q == BootVregBoot) && (boot_state_d != BootVregBoot),
+               clk_i, rst_ni)
+  end
 `endif
 
 endmodule

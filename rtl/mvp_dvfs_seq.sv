@@ -649,7 +649,6 @@ module mvp_dvfs_seq
   end
 `endif
 
-
   // ==========================================================================
   // Cover points
   // ==========================================================================
@@ -709,7 +708,24 @@ module mvp_dvfs_seq
   `MVP_COVER(c_adopt_ratio_capped, adopting_q && (|(ratio_req_o & ~$past(ratio_req_o)
              & cover_below & cover_over_cap)), clk_i, rst_ni)
   `MVP_COVER(c_adopt_done, vf_adopt_o, clk_i, rst_ni)
-`endif
 
+  // Every rule of each rail structure acting. With per-core rails the core
+  // code rules are covered in mvp_dvfs_vreg.
+  if (CORE_RAIL_EN) begin : g_rule_cover
+    `MVP_COVER(c_rails_ratio_lower, |core_lower, clk_i, rst_ni)
+    `MVP_COVER(c_rails_ratio_raise, |core_raise, clk_i, rst_ni)
+    `MVP_COVER(c_rails_rail_raise, rail_raise, clk_i, rst_ni)
+    `MVP_COVER(c_rails_rail_lower, rail_lower, clk_i, rst_ni)
+
+    // An adoption held by a faulted core that does not fit the new group
+    `MVP_COVER(c_adopt_waits_fault, adopting_q && (|(core_fault_i & ~vreg_adopt_ready)), clk_i,
+               rst_ni)
+  end else begin : g_rule_cover
+    `MVP_COVER(c_shared_ratio_lower, |core_lower, clk_i, rst_ni)
+    `MVP_COVER(c_shared_ratio_raise, |core_raise, clk_i, rst_ni)
+    `MVP_COVER(c_shared_rail_raise, rail_raise, clk_i, rst_ni)
+    `MVP_COVER(c_shared_rail_lower, rail_lower, clk_i, rst_ni)
+  end
+`endif
 
 endmodule

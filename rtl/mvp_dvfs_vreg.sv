@@ -481,6 +481,11 @@ module mvp_dvfs_vreg
   `MVP_COVER(c_vreg_limit_step, |limit_step, clk_i, rst_ni)
   `MVP_COVER(c_vreg_adopt_past_timeout, adopting_i && (|(pending & timed_out)), clk_i, rst_ni)
   `MVP_COVER(c_vreg_lower_after_cut, |(lower & ~pending), clk_i, rst_ni)
+
+  // Both core code rules, and a core code raised to cover both groups
+  `MVP_COVER(c_vreg_code_raise, |raise, clk_i, rst_ni)
+  `MVP_COVER(c_vreg_code_lower, |lower, clk_i, rst_ni)
+  `MVP_COVER(c_vreg_adopt_raise, adopting_i && (|raise), clk_i, rst_ni)
 `endif
 
 endmodule

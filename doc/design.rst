@@ -357,18 +357,48 @@ lowered. The rail target is the code of the highest target, looked up once.
 Pipeline valid bits replace the fixed hold of the first release, so a
 decision can never rest on a result found for another table or code.
 
-The clock timeouts share one prescaler. Each core counts the ticks since its
-request rose and compares the count at every tick with the tick count of the
-present CLK_TIMEOUT, so a write to DVFS_TIMEOUT also applies to a request that
-is already waiting. The count stops at its limit, which is at most 128 ticks,
-so eight bits hold it without saturation. The rail timeout counts cycles and
-compares them with the present REG_TIMEOUT in the same way.
+The clock timeouts share one prescaler, ``mvp_timeout_tick``. It turns the
+timeout value into a tick of 2^s cycles with 64 to 128 ticks in the timeout,
+and runs behind its own clock gate only while a handshake counts. Each core
+counts the ticks since its request rose and compares the count at every tick
+with the tick limit of the present CLK_TIMEOUT, so a write to DVFS_TIMEOUT
+also applies to a request that is already waiting. The count stops at its
+limit, which is at most 128 ticks, so eight bits hold it without saturation.
+The core regulator timeouts count on a second instance of the same module
+with CORE_TIMEOUT. The rail timeout counts cycles and compares them with the
+present REG_TIMEOUT in the same way.
 
-The target stages are in ``mvp_dvfs_targets``: the clamped target, the goal
+The sequencer is split into the modules listed below. ``mvp_dvfs_seq`` holds
+the rules of both rail structures and the adoption conditions in one place,
+and its submodules hold the state that the rules act on.
+
+===================== ===========================================================
+Module                Contents
+===================== ===========================================================
+``mvp_dvfs_seq``      Stage valid bits, the ratio and rail rules, the adoption
+                      conditions, the status outputs
+``mvp_dvfs_table``    The shared table search
+``mvp_dvfs_targets``  The target stages up to the rail target
+``mvp_dvfs_ratio``    Each core's clock handshake with its timeout and boot count
+``mvp_dvfs_rail``     The rail handshake with its timeout and boot count, and the
+                      rail floor
+``mvp_dvfs_boot``     The resynchronization steps, ADOPTING and the adoption pulse
+``mvp_dvfs_vreg``     The core regulator handshakes and core code rules, with
+                      ``CORE_RAIL_EN = 1`` only
+``mvp_dvfs_codes``    The core code lookups, with ``CORE_RAIL_EN = 1`` only
+``mvp_timeout_tick``  The tick prescaler, one instance in ``mvp_dvfs_ratio`` and
+                      one in ``mvp_dvfs_vreg``
+``mvp_dvfs_lemmas``   The proof invariants, with no outputs
+``mvp_dvfs_pkg``      The boot state encoding and the widths of the counts
+===================== ===========================================================
+
+``mvp_dvfs_lemmas`` is read by the proofs and checked in simulation.
+Synthesis removes it, because nothing reads it. It stays outside the
+``SYNTHESIS`` guard because Yosys reads the RTL with ``SYNTHESIS`` defined.
+
+The target stages in ``mvp_dvfs_targets`` are the clamped target, the goal
 one cycle later, the highest goal over a tree of four-input maxima and the
-rail target, which is its code from the table. ``mvp_dvfs_seq`` keeps the
-table search, the stage valid bits, the rules, the handshakes with their
-timeouts, the resynchronization and the adoption. Each stage is clocked
+rail target, which is its code from the table. Each stage is clocked
 through ``mvp_clock_gate`` and loads only in the first cycle that shows a
 change of something it reads, so it holds exactly what a register loaded in
 every cycle would hold and the timing at the ports is that of such a
@@ -469,9 +499,27 @@ Signal (in ``mvp_dvfs_seq.g_vreg.u_vreg``)            Meaning
 ``rail_target_q``, ``top_code_q``, ``held_top_q``     Rail target and its first stage
 ===================================================== =========================================
 
-The adoption flags are ``adopting_q`` and ``vf_adopt_q`` in
-``mvp_dvfs_seq``, and the lookup state of each code (``code_q``, ``ratio_q``
-and ``fresh_q``) is in ``u_vreg.u_codes``.
+The lookup state of each code (``code_q``, ``ratio_q`` and ``fresh_q``) is
+in ``u_vreg.u_codes``. The signals of ``mvp_dvfs_seq`` that the proofs read
+are listed below. Each is a register output of the submodule named, wired
+under the same name in ``mvp_dvfs_seq``.
+
+======================================== ===================== ==================================
+Signal (in ``mvp_dvfs_seq``)             Driven by             Meaning
+======================================== ===================== ==================================
+``adopting_q``, ``vf_adopt_q``           ``u_boot``            ADOPTING, adoption pulse
+``boot_state_q``                         ``u_boot``            Resynchronization step
+``core_ack_q``, ``ratio_q``              ``u_ratio``           Acknowledged and requested ratio
+``core_boot_q``                          ``u_ratio``           Boot handshake count per core
+``rail_ack_q``, ``rail_code_q``          ``u_rail``            Acknowledged and requested rail
+                                                               code
+``rail_boot_q``                          ``u_rail``            Rail boot handshake count
+``goal_q``, ``top_q``, ``rail_target_q`` ``u_targets``         Target stages
+======================================== ===================== ==================================
+
+The proof invariants are in ``u_lemmas``, under the names that the
+verification datasheet lists, and those of per-core rails are in
+``u_lemmas.g_rail_proof``.
 
 Register File
 =============

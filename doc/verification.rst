@@ -751,27 +751,27 @@ Invariant                   Held in              Meaning
                                                  code and the rail target each fit their key
 ``key_held``                ``mvp_dvfs_table``   One step bit per search, RMAX and cap searches on the
                                                  VMAX they started with, the cap only while adopting
-``core_consistent``         ``mvp_dvfs_seq``     An idle clock handshake holds its acknowledged ratio
-``core_boot_state``         ``mvp_dvfs_seq``     Boot handshake counts and the boot ratio per boot step
-``ack_legal``               ``mvp_dvfs_seq``     Every acknowledged ratio is legal at the acknowledged
+``core_consistent``         ``mvp_dvfs_lemmas``  An idle clock handshake holds its acknowledged ratio
+``core_boot_state``         ``mvp_dvfs_lemmas``  Boot handshake counts and the boot ratio per boot step
+``ack_legal``               ``mvp_dvfs_lemmas``  Every acknowledged ratio is legal at the acknowledged
                                                  rail code
-``rise_covered``            ``mvp_dvfs_seq``     A ratio rise is requested only while the acknowledged
+``rise_covered``            ``mvp_dvfs_lemmas``  A ratio rise is requested only while the acknowledged
                                                  rail covers it
-``lower_covered``           ``mvp_dvfs_seq``     A rail decrease covers every core's acknowledged and
+``lower_covered``           ``mvp_dvfs_lemmas``  A rail decrease covers every core's acknowledged and
                                                  requested ratio
-``adopt_lowers_only``       ``mvp_dvfs_seq``     No ratio rise is outstanding while adopting
-``adopt_top_covers``        ``mvp_dvfs_seq``     Once the cap is found the highest ratio covers every
+``adopt_lowers_only``       ``mvp_dvfs_lemmas``  No ratio rise is outstanding while adopting
+``adopt_top_covers``        ``mvp_dvfs_lemmas``  Once the cap is found the highest ratio covers every
                                                  acknowledged ratio
-``adopt_target_covers``     ``mvp_dvfs_seq``     From the cycle after, the rail target covers the capped
+``adopt_target_covers``     ``mvp_dvfs_lemmas``  From the cycle after, the rail target covers the capped
                                                  highest ratio under both groups
-``adopt_new_legal``         ``mvp_dvfs_seq``     At adoption every acknowledged ratio is legal under the
+``adopt_new_legal``         ``mvp_dvfs_lemmas``  At adoption every acknowledged ratio is legal under the
                                                  new group and no handshake is outstanding
-``rail_consistent``         ``mvp_dvfs_seq``     An idle rail handshake holds its acknowledged code, and
+``rail_consistent``         ``mvp_dvfs_lemmas``  An idle rail handshake holds its acknowledged code, and
                                                  the stage-valid bits fill from bit 0
-``boot_consistent``         ``mvp_dvfs_seq``     Boot state encoding and the rail codes of each step
-``adopt_consistent``        ``mvp_dvfs_seq``     Adoption starts only after BOOT_DONE and raises the rail
+``boot_consistent``         ``mvp_dvfs_lemmas``  Boot state encoding and the rail codes of each step
+``adopt_consistent``        ``mvp_dvfs_lemmas``  Adoption starts only after BOOT_DONE and raises the rail
                                                  only
-``target_floor``            ``mvp_dvfs_seq``     The rail target is never below the need of ratio 0
+``target_floor``            ``mvp_dvfs_lemmas``  The rail target is never below the need of ratio 0
 ``stages_current``          ``mvp_dvfs_targets`` A target stage that does not load already holds its
                                                  next value
 ``a_active_legal`` and      wrappers             The active group passes the commit check, a pending
@@ -780,15 +780,15 @@ Invariant                   Held in              Meaning
 ``a_rail_acks_count``,      wrappers             The acknowledges counted after reset match the boot
 ``a_rail_plant`` and                             step, an acknowledge is low when a request rises, and
 ``a_ratio_plant``                                the plants hold the acknowledged codes after boot
-``vreg_consistent``         ``mvp_dvfs_seq``     An idle core regulator handshake holds its acknowledged
+``vreg_consistent``         ``mvp_dvfs_lemmas``  An idle core regulator handshake holds its acknowledged
                                                  code
-``vreg_boot_state``         ``mvp_dvfs_seq``     Core codes and handshake state in each of the five
+``vreg_boot_state``         ``mvp_dvfs_lemmas``  Core codes and handshake state in each of the five
                                                  boot steps
-``frequency_safe``,         ``mvp_dvfs_seq``     Both invariant parts on the sequencer's own
+``frequency_safe``,         ``mvp_dvfs_lemmas``  Both invariant parts on the sequencer's own
 ``headroom_safe``                                acknowledged and requested codes, from BOOT_DONE
-``switch_legal``            ``mvp_dvfs_seq``     In the ``vf_adopt_o`` cycle both parts also hold under
+``switch_legal``            ``mvp_dvfs_lemmas``  In the ``vf_adopt_o`` cycle both parts also hold under
                                                  the new group
-``rail_bounded``            ``mvp_dvfs_seq``     The rail code, its request and the rail target stay at
+``rail_bounded``            ``mvp_dvfs_lemmas``  The rail code, its request and the rail target stay at
                                                  or below the reset VMAX, so a code target saturated at
                                                  255 never passes a compare
 ``a_boot_count`` and        ``mvp_dvfs_vreg``,   Boot handshake counts against the acknowledged code,
@@ -963,7 +963,7 @@ Point                           Test                             Stimulus
 conditional at the reserve                                       saturation, from a held code
 saturation                                                       of 120 to the search's trials
                                                                  75 or more codes above it
-``mvp_dvfs_seq.sv``, else arm   dvfs_reg_timer_saturates         REG_TIMEOUT at 0 and a rail
+``mvp_dvfs_rail.sv``, else arm  dvfs_reg_timer_saturates         REG_TIMEOUT at 0 and a rail
 of the regulator timer                                           request unacknowledged for
                                                                  more than 65,536 cycles
 ``mvp_leak_package.sv``,        power_current_rail_zero          An interval with the rail

@@ -219,6 +219,11 @@ module mvp_dvfs_seq
   // ==========================================================================
   // Rules
   // ==========================================================================
+  // The ratio and rail rules of both rail structures are decided here. With
+  // per-core rails the two core code rules are decided beside their
+  // handshakes in mvp_dvfs_vreg, which returns vreg_rise_ok for rule 3 and
+  // the rail target and fit for rule 2.
+
   // A timeout pulse blocks like the fault bit it sets one cycle later
   assign fault_hold = reg_fault_i || reg_timeout_q;
   assign act        = boot_done && settled && !vf_adopt_q && !adopt_start && !adopt_done;

@@ -1731,20 +1731,26 @@ or more intervals (PERIOD_M1 of 2 or more).
 
 With ``CORE_RAIL_EN`` a run makes at most 17 requests, and 128 more when it
 builds the H table. The build comes first, and any request can wait behind
-the leakage unit's. In the table below L is the largest number of requests
-the leakage unit makes in one interval, and the last column takes L = 48,
-three per core at 16 cores.
+the leakage unit's, of which there are at most L = 3N in an interval (see
+*Leakage*). MF is handed to the capping controller in exactly one cycle of
+every run, start + 7N + 166, whether or not the run builds the table. A run
+that builds the table could hand MF over at start + N + 166 when none of its
+requests waits, and each leakage request delays that by one cycle at most. A
+run up to MF overlaps two intervals at most, so its fixed cycle also holds
+for a run that starts in any cycle of an interval. The allocator asserts that
+MF is ready in time. The table below gives the
+exact cycle of MF and the latest cycle of the target set, and its last
+column takes N = 16 and L = 48.
 
 ======================================== ========================== ============
-Event                                    Latest cycle               At 16 cores
+Event                                    Cycle                      At 16 cores
 ======================================== ========================== ============
-MF, no table build                       start + 2N + 40 + L        start + 120
-MF, with a table build                   start + 2N + 150 + 2L      start + 278
-Target set published                     budget + 42N + 380 + 3L    budget + 1,196
+MF handed to the capping controller      start + 7N + 166, exactly  start + 278
+Target set published, at the latest      budget + 42N + 380 + 3L    budget + 1,196
 ======================================== ========================== ============
 
-With the capping controller's answer 8 cycles after MF, a run with a table
-build publishes within 1,482 cycles at 16 cores and L = 48, inside a control
+With the capping controller's answer 8 cycles after MF, every run publishes
+by start + 58N + 554, which is 1,482 cycles at 16 cores, inside a control
 period of three intervals (1,725 cycles). A run that has not published by
 the next boundary is abandoned there, and a new run starts from the new held
 set. With a shorter period a run can be abandoned every time, and the
@@ -1849,23 +1855,33 @@ Timing and reset
 ~~~~~~~~~~~~~~~~
 
 The run of a control period whose boundary is cycle b starts in cycle
-t = b + D. D depends only on N and on whether every CORE_REQ.WEIGHT is zero,
-as the allocator samples them in cycle b + 1. It is given in the table below.
+t = b + D. Without ``CORE_RAIL_EN``, D depends only on N and on whether every
+CORE_REQ.WEIGHT is zero, as the allocator samples them in cycle b + 1. With
+it, D = 7N + 167 and depends on N alone. D is given in the table below.
 
-=========================== == == == == == == == == == == == == == == ==
-N                           2  3  4  5  6  7  8  9  10 11 12 13 14 15 16
-=========================== == == == == == == == == == == == == == == ==
-D, some weight above zero   21 21 24 25 28 29 31 34 35 38 39 42 43 46 47
-D, every weight zero        20 21 23 25 27 29 31 33 35 37 39 41 43 45 47
-=========================== == == == == == == == == == == == == == == ==
+=============================================== == == == == == == == == == == == == == == ==
+N                                               2  3  4  5  6  7  8  9  10 11 12 13 14 15 16
+=============================================== == == == == == == == == == == == == == == ==
+D, ``CORE_RAIL_EN`` = 0, some weight above zero 21 21 24 25 28 29 31 34 35 38 39 42 43 46 47
+D, ``CORE_RAIL_EN`` = 0, every weight zero      20 21 23 25 27 29 31 33 35 37 39 41 43 45 47
+=============================================== == == == == == == == == == == == == == == ==
+
+=============================================== === === === === === === === === === === === === === === ===
+N                                               2   3   4   5   6   7   8   9   10  11  12  13  14  15  16
+=============================================== === === === === === === === === === === === === === === ===
+D, ``CORE_RAIL_EN`` = 1                         181 188 195 202 209 216 223 230 237 244 251 258 265 272 279
+=============================================== === === === === === === === === === === === === === === ===
 
 D is the same with and without ``CURRENT_LIMIT_EN``, in the first period
-after reset, and in a period that abandons the previous allocation run. The
-allocator's evaluator requests before MF wait only for the leakage unit,
-whose requests follow the same schedule in every interval, so D does not
-depend on data or APB traffic. The weights matter because the allocator asks
-the evaluator for the weight reciprocal only when their sum is not zero.
-MIN_FEASIBLE shows the MF of the run from cycle t.
+after reset, and in a period that abandons the previous allocation run.
+Without ``CORE_RAIL_EN`` the allocator's evaluator requests before MF wait
+only for the leakage unit, whose requests follow the same schedule in every
+interval, so D does not depend on data or APB traffic. The weights matter
+because the allocator asks the evaluator for the weight reciprocal only when
+their sum is not zero. With ``CORE_RAIL_EN`` the allocator holds MF until its
+fixed cycle (see *Allocation*, *Timing*), so D is also the same whether or
+not the run builds the H table. MIN_FEASIBLE shows the MF of the run from
+cycle t.
 
 Every run takes the same number of cycles. For a run that starts in cycle t,
 the results appear in the cycles listed below.

@@ -57,6 +57,14 @@ package mvp_alloc_pkg;
     return core_rail_en ? FitTurnRail : FitTurn;
   endfunction
 
+  // Cycle of MF with per-core rails, counted from the start cycle. A run
+  // that builds the table has MF by start + N + 165 when the evaluator is
+  // free, and each leakage request delays it by one cycle at most. The run
+  // overlaps two intervals at most, of 3N leakage requests each.
+  function automatic int unsigned mf_cycle_rail(input int unsigned num_cores);
+    return 7 * num_cores + 166;
+  endfunction
+
   // Cycles the registered watts compare needs after its operands settle
   localparam int unsigned WattsSettle = 2;
 

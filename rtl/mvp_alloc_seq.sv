@@ -133,6 +133,7 @@ module mvp_alloc_seq
   logic           code_load;
   logic           leak_load;
   logic           eval_post;
+  logic           mf_done;
   logic           mf_publish;
   logic           run_active;
   alloc_phase_e   publish_next;
@@ -185,6 +186,56 @@ module mvp_alloc_seq
   end
 
   // ==========================================================================
+  // Minimum feasible budget cycle
+  // ==========================================================================
+  // With per-core rails MF is handed over in a fixed cycle of the run, the
+  // start cycle plus MfCycle, whether or not the run builds the table. The
+  // sequence goes on to the floor context once MF is computed, and the
+  // divider holds MF until the budget arrives, which is never before the
+  // handover.
+  logic mf_ready_q;
+  logic mf_due;
+
+  if (CORE_RAIL_EN) begin : g_mf_timer
+    localparam int unsigned MfCycle = mf_cycle_rail(NUM_CORES);
+    localparam int unsigned TimerW = $clog2(MfCycle);
+
+    typedef logic [TimerW-1:0] timer_t;
+
+    localparam timer_t TimerDue = timer_t'(MfCycle - 1);
+
+    timer_t timer_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        timer_q    <= '0;
+        mf_ready_q <= 1'b0;
+      end else begin
+        if (start_i) begin
+          timer_q <= timer_t'(1);
+        end else if (timer_q == TimerDue) begin
+          timer_q <= '0;
+        end else if (timer_q != '0) begin
+          timer_q <= timer_q + timer_t'(1);
+        end
+
+        if (start_i || mf_publish) begin
+          mf_ready_q <= 1'b0;
+        end else if (mf_done) begin
+          mf_ready_q <= 1'b1;
+        end
+      end
+    end
+
+    assign mf_due     = (timer_q == TimerDue) && !start_i;
+    assign mf_publish = mf_due;
+  end else begin : g_mf_direct
+    assign mf_ready_q = 1'b0;
+    assign mf_due     = 1'b0;
+    assign mf_publish = mf_done;
+  end
+
+  // ==========================================================================
   // Sequence
   // ==========================================================================
   always_comb begin
@@ -205,7 +256,7 @@ module mvp_alloc_seq
     code_load       = 1'b0;
     leak_load       = 1'b0;
     eval_post       = 1'b0;
-    mf_publish      = 1'b0;
+    mf_done         = 1'b0;
 
     unique case (state_q)
       PhaseIdle: begin
@@ -259,10 +310,10 @@ module mvp_alloc_seq
                 if (CORE_RAIL_EN) begin
                   state_d = PhaseDivide;
                 end else begin
-                  mf_publish = 1'b1;
-                  state_d    = PhaseSetup;
-                  context_d  = CtxFloor;
-                  code_d     = code_floor_i;
+                  mf_done   = 1'b1;
+                  state_d   = PhaseSetup;
+                  context_d = CtxFloor;
+                  code_d    = code_floor_i;
                 end
               end
               CtxFloor: begin
@@ -433,10 +484,10 @@ module mvp_alloc_seq
           if (div_done_i) begin
             slot_op = SlotClear;
             if (context_q == CtxMin) begin
-              mf_publish = 1'b1;
-              state_d    = PhaseSetup;
-              context_d  = CtxFloor;
-              code_d     = code_floor_i;
+              mf_done   = 1'b1;
+              state_d   = PhaseSetup;
+              context_d = CtxFloor;
+              code_d    = code_floor_i;
             end else begin
               state_d = PhasePublish;
             end
@@ -468,7 +519,7 @@ module mvp_alloc_seq
       conflict_d      = 1'b0;
       weights_ready_d = 1'b0;
       freed_ready_d   = 1'b0;
-      mf_publish      = 1'b0;
+      mf_done         = 1'b0;
     end
   end
 
@@ -562,6 +613,14 @@ module mvp_alloc_seq
   `MVP_ASSERT(a_slot_flags, slot_flags_q == decode_slot(slot_q), clk_i, rst_ni)
 
   `MVP_ASSERT(a_budget_after_mf, budget_valid_i |-> budget_wait_q, clk_i, rst_ni)
+
+  // MF computed by its fixed cycle, and the divider not restarted before
+  // the budget that follows it
+  if (CORE_RAIL_EN) begin : g_mf_checks
+    `MVP_ASSERT(a_mf_ready_in_time, mf_due |-> mf_ready_q || mf_done, clk_i, rst_ni)
+    `MVP_ASSERT(a_mf_computed_once, mf_done |-> !mf_ready_q, clk_i, rst_ni)
+    `MVP_ASSERT(a_mf_divider_held, mf_ready_q |-> !div_start, clk_i, rst_ni)
+  end
 
   // With per-core rails the leakage unit's requests are not spaced, so
   // these waits are taken there

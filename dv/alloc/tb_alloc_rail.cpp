@@ -36,17 +36,17 @@ constexpr int      kRatios      = 64;
 constexpr uint64_t kInterval    = 575;
 constexpr uint64_t kPeriodLimit = 3 * kInterval;  // a run publishes within three intervals
 constexpr uint32_t kPowerMax    = (1u << 20) - 1;
-constexpr int      kLeakBurst   = 48;   // leakage-unit requests per interval with per-core rails
+constexpr int      kLeakBurst   = 3 * kCores;  // leakage-unit requests per interval with per-core rails
 constexpr int      kDetail      = 6;    // failures printed in full per case
 constexpr int      kBudgetDelay = 8;    // capping controller, MF to budget
 constexpr int      kRunRequests   = 17;   // evaluator requests of a run without a table build
 constexpr int      kTableRequests = 128;  // and of a table build
 
-// Latest cycles of the interface datasheet, for N cores and at most L
-// leakage-unit requests in an interval
-uint64_t mf_latest(int burst) { return 2 * kCores + 40 + burst; }                // after the start, no table build
-uint64_t mf_latest_built(int burst) { return 2 * kCores + 150 + 2 * burst; }     // with a table build
-uint64_t publish_latest(int burst) { return 42 * kCores + 380 + 3 * burst; }     // after the budget
+// Cycles of the interface datasheet for N cores: MF in exactly one cycle of
+// every run, and the latest publication for at most L leakage-unit requests
+// in an interval
+uint64_t mf_cycle() { return 7 * kCores + 166; }                              // after the start
+uint64_t publish_latest(int burst) { return 42 * kCores + 380 + 3 * burst; }  // after the budget
 
 // Packed layouts of the mvp_pkg types on the ports
 constexpr int kHeldCoreBase = 108;  // core[0] above rail floor, rail, max_temp, averages, package
@@ -128,6 +128,8 @@ struct RunOutcome {
   uint32_t              mf      = 0;
   int                   mf_count = 0;
   uint64_t              mf_cycle = 0;
+  bool                  mf_done  = false;  // MF computed, ahead of its cycle
+  uint64_t              mf_done_cycle = 0;
   uint32_t              budget   = 0;
   bool                  published = false;
   int                   publish_count = 0;
@@ -179,7 +181,11 @@ class Bench {
   int  uniform(int low, int high) { return std::uniform_int_distribution<int>(low, high)(rng_); }
   uint64_t uniform64(uint64_t low, uint64_t high) { return std::uniform_int_distribution<uint64_t>(low, high)(rng_); }
   bool chance(double p) { return std::bernoulli_distribution(p)(rng_); }
-  void set_leak_load(int burst, bool packed) { leak_burst_ = burst; leak_packed_ = packed; }
+  void set_leak_load(int burst, bool packed, bool edges = false) {
+    leak_burst_ = burst;
+    leak_packed_ = packed;
+    leak_edges_  = edges;
+  }
   int  leak_burst() const { return leak_burst_; }
 
   uint32_t evaluator(int function, uint16_t arg) const {
@@ -440,8 +446,10 @@ class Bench {
     if (phase == 0) {
       leak_left_  = leak_burst_;
       leak_start_ = static_cast<uint64_t>(uniform(0, std::max(0, static_cast<int>(kInterval) - 2 * leak_burst_ - 2)));
+      // Bursts at the end of an even interval and the start of the next
+      if (leak_edges_) leak_start_ = (cycle_ / kInterval) % 2 == 0 ? kInterval - leak_burst_ : 0;
     }
-    bool send = leak_left_ > 0 && phase >= leak_start_ && (leak_packed_ || chance(0.5));
+    bool send = leak_left_ > 0 && phase >= leak_start_ && (leak_packed_ || leak_edges_ || chance(0.5));
     top_->leak_req_valid_i = send ? 1 : 0;
     top_->leak_req_i       = static_cast<uint32_t>(uniform(0, (1 << 21) - 1));
     if (send) --leak_left_;
@@ -468,6 +476,10 @@ class Bench {
     }
     RunOutcome& out = *active_;
     if (top_->alloc_req_valid_o && top_->alloc_req_ready_o) ++out.requests;
+    if (top_->mf_done_o && !out.mf_done) {
+      out.mf_done       = true;
+      out.mf_done_cycle = cycle_;
+    }
     if (top_->min_feasible_valid_o) {
       ++out.mf_count;
       if (!out.mf_seen) {
@@ -525,9 +537,9 @@ class Bench {
     } else {
       if (out.mf != want.min_feasible) fail("MF 0x%05x, model 0x%05x", out.mf, want.min_feasible);
       if (out.mf_count != 1) fail("MF handed over %d times", out.mf_count);
-      uint64_t latest = out.built ? mf_latest_built(leak_burst_) : mf_latest(leak_burst_);
-      if (out.mf_cycle - out.start_cycle > latest)
-        fail("MF at start + %" PRIu64 ", latest start + %" PRIu64, out.mf_cycle - out.start_cycle, latest);
+      if (out.mf_cycle - out.start_cycle != mf_cycle())
+        fail("MF at start + %" PRIu64 ", not start + %" PRIu64, out.mf_cycle - out.start_cycle, mf_cycle());
+      if (!out.mf_done || out.mf_done_cycle >= out.mf_cycle) fail("MF not computed before its cycle");
     }
     if (!out.published) {
       fail("no target set published within %" PRIu64 " cycles", plan.period);
@@ -570,8 +582,9 @@ class Bench {
       }
       worst_length_ = std::max(worst_length_, out.length);
       worst_tail_   = std::max(worst_tail_, out.publish_cycle - out.budget_cycle);
-      if (out.built) worst_mf_built_ = std::max(worst_mf_built_, out.mf_cycle - out.start_cycle);
-      else worst_mf_kept_ = std::max(worst_mf_kept_, out.mf_cycle - out.start_cycle);
+      uint64_t computed = out.mf_done_cycle - out.start_cycle;
+      if (out.built) worst_mf_built_ = std::max(worst_mf_built_, computed);
+      else worst_mf_kept_ = std::max(worst_mf_kept_, computed);
       case_worst_   = std::max(case_worst_, out.length);
     }
     if (case_failures_ != before) dump(plan.in, out.budget);
@@ -612,6 +625,7 @@ class Bench {
   std::array<uint32_t, 16> sweep_args_{};
   int      leak_burst_  = kLeakBurst;
   bool     leak_packed_ = false;
+  bool     leak_edges_  = false;
   int      leak_left_   = 0;
   uint64_t leak_start_  = 0;
 };
@@ -888,6 +902,28 @@ void case_worst_run(Bench& b) {
   b.end_case();
 }
 
+// MF in its fixed cycle with the leakage requests of two intervals back to
+// back, placed anywhere in the run up to MF, with and without a table build
+void case_mf_leak_edges(Bench& b) {
+  b.begin_case("mf_leak_edges");
+  int burst = b.leak_burst();
+  b.set_leak_load(burst, false, true);
+  for (int k = 0; k < 24; ++k) {
+    uint64_t lead  = static_cast<uint64_t>(b.uniform(0, 7 * kCores + 166));
+    uint64_t block = kInterval - static_cast<uint64_t>(burst);
+    uint64_t at    = block > lead ? block - lead : 0;
+    while ((b.cycle() / kInterval) % 2 != 0 || b.cycle() % kInterval != at) b.edge();
+    RunPlan plan      = random_plan(b);
+    plan.change_table = false;
+    if (k % 3 != 2) b.pulse_change();
+    plan.budget_delay = kBudgetDelay;
+    plan.period       = kPeriodLimit;
+    b.run(plan);
+  }
+  b.set_leak_load(burst, false);
+  b.end_case();
+}
+
 // A run cut off by the next start publishes nothing, also during its build
 void case_abandon(Bench& b) {
   b.begin_case("abandon");
@@ -928,6 +964,7 @@ int main(int argc, char** argv) {
     case_round_up(bench);
     case_rail_floor(bench);
     case_abandon(bench);
+    case_mf_leak_edges(bench);
     case_worst_run(bench);
     case_random(bench, runs);
   } catch (const std::exception& error) {
@@ -937,9 +974,9 @@ int main(int argc, char** argv) {
   printf("INFO worst run: %" PRIu64 " cycles from the start to the publication (limit %" PRIu64
          "), %s table build, budget %" PRIu64 " cycles after MF\n",
          bench.worst_length(), kPeriodLimit, bench.worst_built() ? "with a" : "without a", bench.worst_delay());
-  printf("INFO latest MF: start + %" PRIu64 " with a table build, start + %" PRIu64 " without; latest "
-         "publication: budget + %" PRIu64 "\n",
-         bench.worst_mf_built(), bench.worst_mf_kept(), bench.worst_tail());
+  printf("INFO MF handed over at start + %" PRIu64 ", computed by start + %" PRIu64 " with a table build and start + %"
+         PRIu64 " without; latest publication: budget + %" PRIu64 "\n",
+         mf_cycle(), bench.worst_mf_built(), bench.worst_mf_kept(), bench.worst_tail());
   printf("SUMMARY test-alloc-rail N=%d seed=%" PRIu64 ": %" PRIu64 " runs, %" PRIu64 " cycles, %d failures\n", kCores,
          seed, bench.runs(), bench.cycle(), bench.failures());
   return bench.failures() == 0 ? 0 : 1;

@@ -37,7 +37,8 @@ module tb_alloc_top
     output eval_rsp_t                   rsp_o,
     output logic        [          3:0] seq_checks_o,
     output logic                        htab_busy_o,
-    output htab_t       [ NumRatios-1:0] htab_o
+    output htab_t       [ NumRatios-1:0] htab_o,
+    output logic                        mf_done_o
 );
 
   logic      [EvalClients-1:0] req_valid;
@@ -111,5 +112,8 @@ module tb_alloc_top
   // Table build in progress, for the bench's count of builds
   assign htab_busy_o = u_budget_alloc.htab_busy;
   assign htab_o      = u_budget_alloc.htab;
+
+  // MF computed, which with per-core rails precedes its fixed cycle
+  assign mf_done_o = u_budget_alloc.u_seq.mf_done;
 
 endmodule

@@ -254,8 +254,8 @@ cycles before the first cost, the pool times the reciprocal is formed once per
 split pass, and the leakage product is formed a byte of the exponent at a time
 on one multiplier.
 Every result stays exact against the model, and ``make test-alloc`` checks
-every run against the latest cycles of the interface datasheet's Allocation
-timing, at 2, 4 and 16 cores.
+every run against the cycles of the interface datasheet's Allocation timing,
+at 2, 4 and 16 cores.
 
 The allocator holds one evaluator request at a time in one register. The
 leakage unit never requests the evaluator in two consecutive cycles, so a
@@ -306,18 +306,49 @@ queue). The generation bit of the request tag still tells a run's responses
 from those of the run before, which holds while the leakage unit leaves the
 evaluator free once within every control period.
 
-The worst run measured by ``make test-alloc`` at 16 cores with per-core rails
-takes 1,366 cycles from the start to the publication of the target set,
-against a control period of three intervals (1,725 cycles). That run builds
-the table, and its budget came 163 cycles after MF. With a table build, the
-capping controller's 8-cycle answer and the leakage unit posting 48 requests
-back to back in every interval, the longest run took 1,270 cycles. The bench
-checks every run against 1,725 cycles and against the latest cycles of the
-interface datasheet, which add up to 1,482 cycles at 16 cores. Without
-leakage-unit requests the latest publication measured was the budget plus 999
-cycles at 16 cores, 518 at four and 441 at two, and the latest MF with a table
-build the start plus 182. The evaluator serves at most 145 allocator requests
-in a run, 128 of them for a table build.
+With per-core rails the time to MF depends on whether the run builds the
+table and on the leakage unit's requests, so ``mvp_alloc_seq`` counts the
+cycles of the run and hands MF over in cycle start + 7N + 166 in every run.
+The count is set by the slowest case. A run that builds the table computes
+MF in cycle start + N + 165 when the evaluator is free, and each leakage
+request costs it one cycle at most. The run up to MF overlaps two intervals
+at most, each with 3N leakage requests, so the count holds for a run that
+starts in any cycle of an interval, and at the top level, where runs start
+in cycle 1 of an interval, it leaves 3N cycles to spare. Once MF is computed
+the sequence goes on to the floor context, and the divider holds MF until
+the count expires, because it is not started again before the budget
+arrives. ``a_mf_ready_in_time`` asserts that MF is computed by then, and
+``a_mf_divider_held`` that the divider is not restarted in between. The
+rail-code search and everything after it are unchanged.
+
+The rail testbench of ``make test-alloc`` checks the exact cycle of MF in
+every run and drives the leakage load of the datasheet, three requests per
+core and interval. Its case ``mf_leak_edges`` places the requests of two
+intervals back to back within the run up to MF. There MF was computed in
+cycle start + 7N + 165 at 2, 4 and 16 cores, the cycle before the handover,
+so the count has no cycle to spare in the unit. The results of
+``make test-alloc`` at seeds 1 and 2 are below, with the figures of
+16 cores.
+
+============================================ ============================
+Measure, 16 cores with per-core rails        Result
+============================================ ============================
+MF handed over                               start + 278 in every run
+MF computed, at the latest, table build      start + 277
+MF computed, at the latest, no table build   start + 73
+Longest run, start to target set             1,450 cycles (budget 200
+                                             cycles after MF)
+Longest run with the 8-cycle capping answer, 1,303 cycles
+a table build and 48 leakage requests back
+to back in the interval
+Latest target set after the budget           budget + 1,034
+============================================ ============================
+
+Every run is checked against 1,725 cycles and against the datasheet's
+latest cycles, which add up to 1,482 cycles at 16 cores for the 8-cycle
+answer. At 2 and 4 cores the longest runs took 806 and 899 cycles, with MF
+at start + 180 and start + 194. The evaluator serves at most 145 allocator
+requests in a run, 128 of them for a table build.
 
 The allocator with per-core rails was synthesized on its own at 16 cores by
 the flow's synthesis step with ``MVP_TOP=mvp_budget_alloc`` and timed at the

@@ -284,4 +284,19 @@ module mvp_alloc_table
               lookup_floor |-> lookup_rail == code_of_rail(need_of(floor_max_i)), clk_i, rst_ni)
 `endif
 
+  // ==========================================================================
+  // Cover points
+  // ==========================================================================
+`ifndef SYNTHESIS
+  // Search lower bound raised by the rail floor, which a faulted core or a
+  // rail fault lifts above the rail code of the minimum ratio
+  if (CORE_RAIL_EN) begin : g_floor_cover
+    logic floor_raises_low;
+
+    assign floor_raises_low = lookup_min && (rail_floor_i > lookup_rail);
+
+    `MVP_COVER(c_rail_floor_raises_low, floor_raises_low, clk_i, rst_ni)
+  end
+`endif
+
 endmodule

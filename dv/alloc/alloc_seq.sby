@@ -42,3 +42,10 @@ prove_rail: chformal -cover -remove
 select -assert-count 4 t:$check r:FLAVOR=assert %i
 cover: select -assert-count 2 t:$check r:FLAVOR=cover %i
 prep -top mvp_fv_alloc_seq
+
+# The rail structure's MF timer is cut to a free value. None of the proved
+# properties reads when MF is handed over, a free timer takes every value the
+# counter can, and the proof does not have to walk the counter's cycles.
+prove_rail: flatten
+prove_rail: select -assert-count 1 w:*g_mf_timer.timer_q
+prove_rail: cutpoint w:*g_mf_timer.timer_q

@@ -170,7 +170,7 @@ gls: netlist-4
 # platform's UDP flops with blocking assignments and flop-to-flop paths race.
 # A sequential cell missing from that file stops the build.
 GLS_TOP_WORK  := $(BUILD)/gls-top
-GLS_TOP_TESTS ?= dvfs_targets,droop_rail
+GLS_TOP_TESTS ?= dvfs_targets,droop_rail,rail_targets_order
 GLS_TOP_SEED  ?= 1
 HARNESS_DIR   := $(MVP_ROOT)/dv/top
 GLS_TOP_CELLS  = $(filter-out %_SEQ_RVT_TT_220101.v,$(CELL_MODELS)) \
@@ -180,7 +180,7 @@ GLS_TOP_VFLAGS := --cc --exe --build --assert --x-assign unique --x-initial uniq
                   -Wno-fatal -Wno-lint -Wno-style -Wno-SPECIFYIGN -Wno-TIMESCALEMOD \
                   --timescale 1ns/1ps -j 2 \
                   -CFLAGS "-O1 -std=c++17 -I$(HARNESS_DIR) -I$(MVP_ROOT)/sw" \
-                  -CFLAGS "-DMVP_NUM_CORES=4 -DMVP_CURRENT_LIMIT_EN=1 -DMVP_RESIDENCY_EN=1"
+                  -CFLAGS "-DMVP_NUM_CORES=4 -DMVP_CURRENT_LIMIT_EN=1 -DMVP_RESIDENCY_EN=1 -DMVP_CORE_RAIL_EN=1"
 
 gls-top: netlist-4
 	mkdir -p $(GLS_TOP_WORK)

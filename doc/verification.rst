@@ -180,9 +180,11 @@ of the interval and control models, which it feeds from the ports and the
 register writes without reading a register. The interval model takes the
 operating point as above and gives the current throttle from cycle 561 of
 each interval. The capping run of a boundary b starts in cycle t = b + D,
-with D from the interface datasheet's table for the build's core count and
-the CORE_REQ weights of cycle b + 1, and the cap request changes in cycle
-t + 8 and in no other. The control model gives the new level from the held
+with D from the interface datasheet's table for the build's core count. On
+the shared rail D also depends on the CORE_REQ weights of cycle b + 1, and
+with per-core rails it is 7N + 167 whether or not the run builds the H
+table. The cap request changes in cycle t + 8 and in no other, and the
+checker compares it in that one cycle in every build. The control model gives the new level from the held
 set, MAX_TEMP of the boundary cycle, the active limit group and MF. MF is
 taken under the V/F group the harness model holds as active and, while a V/F
 commit is pending there, under the committed group as well, and it is
@@ -207,8 +209,8 @@ known to be zero at that write. A cycle waits for a package source for up to
 ``throttle_o`` three cycles after every sample at or above the droop level,
 and allows a fall only after DWELL + 1 cycles on the level, which is the
 no-lost-trip rule. Each test prints the core-cycles compared exactly and
-those held to this bound, and the intervals and capping runs whose source it
-predicted.
+those held to this bound, the intervals and capping runs whose source it
+predicted, and the cap level changes it compared in their exact cycle.
 
 The control model samples the held set as the interface datasheet gives
 it, with one operating point per period. The held rail code is ACK_CODE in
@@ -230,12 +232,7 @@ interval with LEAK_L0, LEAK_COEF and LEAK_REF as they were then. The held
 rail floor is the lowest rail code of the active group, raised to the
 acknowledged rail code when a STATUS read eight cycles after the boundary
 shows REG_FAULT. No control test faults a core regulator or a clock, so the
-floor these raise is not rebuilt. The interface datasheet gives the capping
-run start D for the shared rail only, and the latest MF cycle of a run that
-builds the H table, so with per-core rails the droop checker allows either
-cap level from cycle b + 9, eight cycles after the earliest run start, to
-eight cycles after that latest MF, and compares the level exactly outside
-that window.
+floor these raise is not rebuilt.
 
 The interface datasheet gives only the latest cycle of the publication, so
 control_reset_mid_run places its resets from the run before. The cap level
@@ -534,6 +531,12 @@ control_table_shapes           V/F tables with flat runs, one step at the top, o
 control_zero_leak_search       LEAK_L0 at 0 and LEAK_COEF.V at 0x7FFF, searches from a held code of
                                120 that reach 75 codes or more above it, every control result and
                                the sequencer targets against the model
+control_cap_throttle_cycle     Builds with CORE_RAIL_EN only. The cap level raised by one in seven
+                               runs and lowered by one in seven, in runs that build the H table
+                               after a LEAK_COEF write and in runs that keep it, with some and with
+                               every CORE_REQ.WEIGHT zero. Every core's ``throttle_o`` changes to
+                               the capping model's level exactly in cycle b + 7N + 176 of boundary
+                               b and in no other cycle of the period
 control_reset_mid_run          Reset during the minimum feasible budget, the capping run, the
                                cycles between the budget and the trims, the rail code search, the
                                final check and the publication cycle, and in a boundary cycle with

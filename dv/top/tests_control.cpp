@@ -30,7 +30,7 @@ constexpr uint64_t kInterval     = 575;
 constexpr int      kRatios       = 64;
 constexpr int      kEvents       = 24;
 constexpr uint32_t kPowerMax     = (1u << 20) - 1;
-constexpr uint64_t kResultRead   = 1400;  // after the latest publication at 16 cores
+constexpr uint64_t kResultRead   = kCoreRailEn ? 1490 : 1400;  // after the latest publication at 16 cores
 constexpr uint64_t kAverageRead  = 561;   // first cycle showing the new averages
 constexpr uint64_t kHeldRead     = 8;
 constexpr int      kDetail       = 8;
@@ -1577,3 +1577,149 @@ MVP_TEST(control_reset_mid_run) {
     h.fail("%d resets left trims that no checked run after them would show", rounds - visible_trims);
   b.finish("control_reset_mid_run", 8 * static_cast<int>(cases.size()));
 }
+
+// ============================================================================
+// Cap throttle cycle with per-core rails
+// ============================================================================
+// Every run raises or lowers the cap level by one, in periods whose run
+// builds the H table after a LEAK_COEF write and in periods whose run keeps
+// it, with some CORE_REQ.WEIGHT above zero and with every weight zero. The
+// droop, current and thermal sources stay at zero, so throttle_o of every
+// core shows the cap level alone.
+#if MVP_CORE_RAIL_EN
+namespace {
+
+// The run of boundary b starts in cycle b + 7N + 167 whether or not it
+// builds the table, its cap request changes 8 cycles later, and a new
+// level is on throttle_o in the cycle after that
+uint64_t cap_change_cycle(uint64_t boundary, int cores) {
+  return boundary + 7 * static_cast<uint64_t>(cores) + 167 + 8 + 1;
+}
+
+struct CapRound {
+  bool build;
+  bool zero_weights;
+};
+
+}  // namespace
+
+MVP_TEST(control_cap_throttle_cycle) {
+  ControlBench b(h);
+  const int n = b.cores();
+  steady_plants(h, 60.0);
+  h.plants().set_activity_all(0.5);
+  b.set_period_m1(2);
+
+  // Every change of throttle_o, numbered as the throttle checker numbers it
+  struct Change {
+    uint64_t cycle;
+    int      core;
+    unsigned level;
+  };
+  std::vector<Change>   changes;
+  std::vector<unsigned> shown(n, 0);
+  h.add_checker([&](Harness& hh) {
+    if (hh.in_reset()) return;
+    for (int c = 0; c < n; ++c) {
+      unsigned level = hh.throttle(c);
+      if (level != shown[c]) changes.push_back({hh.cycles_since_reset(), c, level});
+      shown[c] = level;
+    }
+  });
+
+  // Limit groups: the budget at MF with SHORT_AVG above a zero limit raises
+  // the level in every run, and BUDGET_MAX above MF lowers it
+  auto raise = quiet_limits(0);
+  raise[MVP_LIM_SHORT_LIMIT] = 0;
+  const auto lower           = quiet_limits(MVP_LIM_BUDGET_MAX_RESET);
+
+  // Two periods under the lowering group first, so the current throttle
+  // has settled off and the cap level is 0 before the first round
+  b.commit_limits(lower);
+  b.run_until(b.next_boundary());
+  b.run_until(b.next_boundary());
+
+  const std::vector<CapRound> raises = {{true, false},  {false, false}, {true, true}, {false, true},
+                                        {true, false},  {false, false}, {true, true}};
+  const std::vector<CapRound> falls  = {{false, true},  {true, false},  {false, false}, {true, true},
+                                        {false, true},  {true, false},  {false, false}};
+  std::map<uint64_t, CapRound> rounds;  // by boundary
+  std::map<uint64_t, int>      step;    // +1 raise, -1 lower, by boundary
+  bool                         weights_zero = false;
+  unsigned                     coef_v       = 0x0100;
+  auto run_round = [&](const CapRound& round, int direction, bool commit) {
+    b.to_quiet();
+    const uint64_t boundary = b.next_boundary();
+    if (commit) b.commit_limits(direction > 0 ? raise : lower);
+    if (round.zero_weights != weights_zero) {
+      for (int c = 0; c < n; ++c)
+        b.write(MVP_CORE_REG(c, MVP_CORE_REQ), core_req(8, 8, round.zero_weights ? 0 : 1));
+      weights_zero = round.zero_weights;
+    }
+    if (round.build) {
+      coef_v += 0x0180;
+      b.write(MVP_LEAK_COEF, MVP_FIELD_PUT(MVP_LEAK_COEF_COEF_V, coef_v));
+    }
+    if (b.next_boundary() != boundary)
+      h.fail("writes before the boundary in cycle %" PRIu64 " ran past it", boundary);
+    b.run_until(boundary);
+    rounds[boundary] = round;
+    step[boundary]   = direction;
+  };
+  for (size_t k = 0; k < raises.size(); ++k) run_round(raises[k], 1, k == 0);
+  for (size_t k = 0; k < falls.size(); ++k) run_round(falls[k], -1, k == 0);
+  b.run_periods(1);
+
+  // Each round against the capping model and the datasheet cycle
+  std::map<uint64_t, const ControlBench::Period*> by_boundary;
+  for (const auto& period : b.periods()) by_boundary[period.boundary] = &period;
+  const uint64_t period_cycles = 3 * kInterval;
+  int            compared[2]   = {0, 0};  // changes without and with a table build
+  int            zero_weight   = 0;
+  for (const auto& [boundary, round] : rounds) {
+    auto now    = by_boundary.find(boundary);
+    auto before = by_boundary.find(boundary - period_cycles);
+    if (now == by_boundary.end() || before == by_boundary.end()) {
+      h.fail("run at boundary %" PRIu64 " or the run before not checked against the model", boundary);
+      continue;
+    }
+    const int level_before = static_cast<int>(before->second->want.cap.cap_level);
+    const int level_after  = static_cast<int>(now->second->want.cap.cap_level);
+    const int planned      = std::min(7, std::max(0, level_before + step[boundary]));
+    if (level_after != planned)
+      h.fail("boundary %" PRIu64 ": the capping model gives cap level %d after %d, the round was set up for %d",
+             boundary, level_after, level_before, planned);
+
+    // Every core shows the model's level from the datasheet cycle, and no
+    // other change of throttle_o in the period
+    const uint64_t expected = cap_change_cycle(boundary, n);
+    std::vector<int> seen(n, 0);
+    for (const auto& change : changes) {
+      if (change.cycle <= boundary || change.cycle > boundary + period_cycles) continue;
+      ++seen[change.core];
+      if (level_after == level_before || change.cycle != expected || static_cast<int>(change.level) != level_after)
+        h.fail("boundary %" PRIu64 " (%s, %s): core %d throttle_o %u in cycle %" PRIu64 " (boundary + %" PRIu64
+               "), expected cap level %d from boundary + %" PRIu64 " after %d",
+               boundary, round.build ? "table build" : "no table build",
+               round.zero_weights ? "every weight zero" : "weights above zero", change.core, change.level,
+               change.cycle, change.cycle - boundary, level_after, expected - boundary, level_before);
+    }
+    for (int c = 0; c < n; ++c) {
+      if (level_after != level_before && seen[c] == 0)
+        h.fail("boundary %" PRIu64 ": core %d throttle_o never showed cap level %d, expected from boundary + %" PRIu64,
+               boundary, c, level_after, expected - boundary);
+    }
+    if (level_after != level_before) {
+      ++compared[round.build ? 1 : 0];
+      zero_weight += round.zero_weights ? 1 : 0;
+    }
+  }
+  h.info("cap throttle on throttle_o from boundary + %" PRIu64 " at %d cores: %d changes in runs with a table build "
+         "and %d without, %d of them with every weight zero",
+         cap_change_cycle(0, n), n, compared[1], compared[0], zero_weight);
+  if (compared[0] < 7 || compared[1] < 7)
+    h.fail("%d cap level changes compared in runs with a table build and %d without, the rounds make 7 each",
+           compared[1], compared[0]);
+  b.finish("control_cap_throttle_cycle", 16);
+}
+#endif

@@ -949,7 +949,8 @@ MVP_TEST(throttle_merge) {
   h.info("throttle merge: %llu THROTTLE_STATUS reads, cause predicted in %llu; %llu cap level changes, each in "
          "its exact cycle, at boundary + %d to + %d; %d CAP_LEVEL reads against the cap throttle rule",
          static_cast<unsigned long long>(f.reads), static_cast<unsigned long long>(f.causes_predicted),
-         static_cast<unsigned long long>(f.windows), f.windows ? f.window_first : 0, f.windows ? f.window_last : 0,
+         static_cast<unsigned long long>(f.cap_changes), f.cap_changes ? f.change_first : 0,
+         f.cap_changes ? f.change_last : 0,
          plan_checks);
 
   // The run must have reached what it is for
@@ -957,8 +958,8 @@ MVP_TEST(throttle_merge) {
   if (f.bounded != 0)
     h.fail("throttle_o compared only against the droop bound in %llu core-cycles",
            static_cast<unsigned long long>(f.bounded));
-  if (f.windows < 6 * static_cast<uint64_t>(kStages))
-    h.fail("%llu cap level changes placed, the limit stages make %d", static_cast<unsigned long long>(f.windows),
+  if (f.cap_changes < 6 * static_cast<uint64_t>(kStages))
+    h.fail("%llu cap level changes placed, the limit stages make %d", static_cast<unsigned long long>(f.cap_changes),
            7 * kStages);
   if (plan_checks < kStages * static_cast<int>(kStageIntervals))
     h.fail("%d CAP_LEVEL reads checked against the cap throttle rule", plan_checks);

@@ -29,16 +29,20 @@ constexpr int      kLatency       = RefModel::kDroopLatency;
 constexpr uint64_t kCurrentUpdate = 560;  // interval results and current throttle
 constexpr uint64_t kCurrentStart  = 561;  // first cycle of a changed current request
 constexpr uint64_t kCapSource     = 8;    // run start to the new cap request
-constexpr uint64_t kLatestTableMf = 150;  // latest MF with an H table build, start + 2N + 150 + 2L
 
-// Capping run start D after its boundary (Interface Datasheet, Capping,
-// Timing and reset), by core count from kMinCores, with some CORE_REQ.WEIGHT
-// above zero (row 0) and with every weight zero (row 1)
+// Capping run start D after its boundary on the shared rail, by core count
+// from kMinCores, with some CORE_REQ.WEIGHT above zero (row 0) and with
+// every weight zero (row 1)
 constexpr int kMinCores = 2;
 constexpr int kRunDelay[2][RefModel::kMaxCores - kMinCores + 1] = {
     {21, 21, 24, 25, 28, 29, 31, 34, 35, 38, 39, 42, 43, 46, 47},
     {20, 21, 23, 25, 27, 29, 31, 33, 35, 37, 39, 41, 43, 45, 47},
 };
+
+// With per-core rails the allocator hands MF over in cycle start + 7N + 166
+// of every run, table build or not, and the run starts in cycle b + 1
+constexpr int kRailDelayBase    = 167;
+constexpr int kRailDelayPerCore = 7;
 
 // ----------------------------------------------------------------------------
 // Checker limits
@@ -127,6 +131,7 @@ struct Totals {
   uint64_t trips          = 0;
   uint64_t runs           = 0;
   uint64_t runs_predicted = 0;
+  uint64_t cap_changes    = 0;
   int      min            = INT_MAX;
   int      max            = 0;
 };
@@ -139,8 +144,8 @@ Totals& totals() {
     summary_hooks().push_back([] {
       printf("throttle checker over all tests: stretch_o in %" PRIu64 " core-cycles, throttle_o exact in %" PRIu64
              " and bounded in %" PRIu64 ", cap level predicted in %" PRIu64 " of %" PRIu64 " capping runs, %" PRIu64
-             " droop trips",
-             sum.stretch_cycles, sum.exact, sum.bounded, sum.runs_predicted, sum.runs, sum.trips);
+             " cap level changes compared in their exact cycle, %" PRIu64 " droop trips",
+             sum.stretch_cycles, sum.exact, sum.bounded, sum.runs_predicted, sum.runs, sum.cap_changes, sum.trips);
       if (sum.trips > 0) printf(", latency min %d max %d", sum.min, sum.max);
       printf("\n");
     });
@@ -317,15 +322,20 @@ class PackageModel {
     return current_state;
   }
 
-  // Cycle b + 1 of boundary b: the run starts after the delay that the
-  // CORE_REQ weights sampled now give, and its cap level follows the held
-  // set. The level before the run is passed in as the checker knows it.
+  // Cycle b + 1 of boundary b: the run starts after the delay of the build,
+  // which on the shared rail depends on the CORE_REQ weights sampled now, and
+  // its cap level follows the held set. The level before the run is passed
+  // in as the checker knows it.
   Run run(uint64_t boundary, int level_before) {
     ++figures_runs;
-    bool every_zero = std::all_of(core_weight.begin(), core_weight.end(), [](unsigned w) { return w == 0; });
-    int  column     = std::min(std::max(n, kMinCores), kMaxCores) - kMinCores;
-    Run  result;
-    result.start = boundary + static_cast<uint64_t>(kRunDelay[every_zero ? 1 : 0][column]);
+    Run result;
+    if (kCoreRailEn) {
+      result.start = boundary + static_cast<uint64_t>(kRailDelayBase + kRailDelayPerCore * n);
+    } else {
+      bool every_zero = std::all_of(core_weight.begin(), core_weight.end(), [](unsigned w) { return w == 0; });
+      int  column     = std::min(std::max(n, kMinCores), kMaxCores) - kMinCores;
+      result.start    = boundary + static_cast<uint64_t>(kRunDelay[every_zero ? 1 : 0][column]);
+    }
 
     const HeldSet&          held   = interval.held();
     LimitGroup              limits = LimitGroup::from_words(limit_active);
@@ -501,7 +511,6 @@ struct ThrottleChecker::Impl {
     int      level     = -1;  // -1 until predicted or read
     bool     predicted = false;
     bool     run       = false;  // starts with a run's change cycle
-    bool     window    = false;  // the change falls somewhere in it
     uint64_t boundary  = 0;
   };
 
@@ -656,13 +665,6 @@ struct ThrottleChecker::Impl {
 
   Mask cap_mask(size_t index) const {
     const CapSegment& piece = segments[index];
-    if (piece.window) {
-      if (index == 0 || index + 1 >= segments.size()) return 0xFFu;
-      int before = segments[index - 1].level;
-      int after  = segments[index + 1].level;
-      if (before < 0 || after < 0) return 0xFFu;
-      return static_cast<Mask>(only(static_cast<unsigned>(before)) | only(static_cast<unsigned>(after)));
-    }
     return piece.level < 0 ? 0xFFu : only(static_cast<unsigned>(piece.level));
   }
 
@@ -671,28 +673,10 @@ struct ThrottleChecker::Impl {
   }
 
   // The run of a boundary changes the cap request in cycle t + 8 and in no
-  // other cycle. With per-core rails the datasheet gives only the latest
-  // MF, that of a run that builds the H table, so from the run's first
-  // cycle b + 1 to then the request is either level.
+  // other cycle
   void place_run(uint64_t boundary) {
     const CapSegment&  last = segments.back();
     PackageModel::Run  run  = package.run(boundary, last.level);
-    if (kCoreRailEn) {
-      CapSegment window;
-      window.start    = boundary + 1 + kCapSource;
-      window.window   = true;
-      window.boundary = boundary;
-      segments.push_back(window);
-      CapSegment next;
-      // L, the leakage unit's requests in an interval, is three per core
-      const uint64_t leak_requests = 3 * static_cast<uint64_t>(n);
-      next.start = boundary + 1 + 2 * static_cast<uint64_t>(n) + kLatestTableMf + 2 * leak_requests + kCapSource + 1;
-      next.level     = run.level;
-      next.predicted = run.level >= 0;
-      next.boundary  = boundary;
-      segments.push_back(next);
-      return;
-    }
     CapSegment         next;
     next.start     = run.start + kCapSource;
     next.level     = run.level;
@@ -705,7 +689,6 @@ struct ThrottleChecker::Impl {
   void learn_cap(uint64_t cycle, unsigned level) {
     if (segments.empty() || cycle < segments.front().start) return;
     CapSegment& piece = segments[segment_of(cycle)];
-    if (piece.window) return;
     if (piece.level >= 0 && piece.level != static_cast<int>(level))
       h.fail("CAP_STATUS.CAP_LEVEL %u in cycle %" PRIu64 ", %s %d from cycle %" PRIu64, level, cycle,
              piece.predicted ? "the capping model gives" : "another read showed", piece.level, piece.start);
@@ -1077,20 +1060,18 @@ struct ThrottleChecker::Impl {
     }
     reads.erase(range.first, range.second);
 
-    // A capping run's change, compared in its own cycle, or in the window
-    // that holds it with per-core rails
+    // A capping run's change, compared in its own cycle
     const CapSegment& piece = segments[index];
-    if ((piece.run || piece.window) && piece.start == x) {
+    if (piece.run && piece.start == x) {
       int before = segments[index - 1].level;
       int after  = piece.level;
-      if (piece.window) after = index + 1 < segments.size() ? segments[index + 1].level : -1;
       if (before < 0 || after < 0) {
-        ++figures.windows_open;
+        ++figures.cap_open;
       } else if (before != after) {
-        ++figures.windows;
+        ++figures.cap_changes;
         int offset           = static_cast<int>(x - piece.boundary);
-        figures.window_first = std::min(figures.window_first, offset);
-        figures.window_last  = std::max(figures.window_last, offset);
+        figures.change_first = std::min(figures.change_first, offset);
+        figures.change_last  = std::max(figures.change_last, offset);
       }
     }
   }
@@ -1142,9 +1123,10 @@ void ThrottleChecker::finish() {
   s.h.info("droop: stretch_o in %" PRIu64 " core-cycles, %" PRIu64 " trips%s; throttle_o exact in %" PRIu64
            " core-cycles, bounded in %" PRIu64 "; THROTTLE_STATUS reads %" PRIu64 ", cause predicted in %" PRIu64
            "; current throttle predicted in %" PRIu64 " of %" PRIu64 " intervals, cap level in %" PRIu64 " of %" PRIu64
-           " capping runs; cap level changes compared %" PRIu64 ", runs with a level unknown %" PRIu64,
+           " capping runs; cap level changes compared in their exact cycle %" PRIu64 ", runs with the level before "
+           "or after unknown %" PRIu64,
            s.stretch_cycles, d.trips, latency, f.exact, f.bounded, f.reads, f.causes_predicted, f.current_predicted,
-           f.current_updates, f.cap_predicted, f.cap_runs, f.windows, f.windows_open);
+           f.current_updates, f.cap_predicted, f.cap_runs, f.cap_changes, f.cap_open);
   if (s.mismatches > kDetail) s.h.fail("%" PRIu64 " droop and throttle mismatches in all", s.mismatches);
   Totals& sum = totals();
   sum.stretch_cycles += s.stretch_cycles;
@@ -1153,6 +1135,7 @@ void ThrottleChecker::finish() {
   sum.trips += d.trips;
   sum.runs += f.cap_runs;
   sum.runs_predicted += f.cap_predicted;
+  sum.cap_changes += f.cap_changes;
   if (d.trips > 0) {
     sum.min = std::min(sum.min, d.min);
     sum.max = std::max(sum.max, d.max);

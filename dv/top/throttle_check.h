@@ -33,10 +33,10 @@ struct ThrottleFigures {
   uint64_t reads      = 0;  // THROTTLE_STATUS reads
   uint64_t causes_predicted = 0;  // of them, with one cause predicted
   std::array<uint64_t, 5> cause_cycles{};  // exact cycles by expected cause
-  uint64_t windows    = 0;  // cap level changes compared in their cycle, or window with per-core rails
-  uint64_t windows_open = 0;  // capping runs with the level before or after unknown
-  int      window_first = INT_MAX;  // earliest and latest change, cycles after the boundary
-  int      window_last  = 0;
+  uint64_t cap_changes  = 0;        // cap level changes compared in their exact cycle
+  uint64_t cap_open     = 0;        // capping runs with the level before or after unknown
+  int      change_first = INT_MAX;  // earliest and latest change, cycles after the boundary
+  int      change_last  = 0;
   uint64_t current_updates   = 0;  // current throttle updates, set by finish()
   uint64_t current_predicted = 0;  // of them, predicted by the interval model
   uint64_t cap_runs          = 0;  // capping runs, set by finish()

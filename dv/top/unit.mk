@@ -68,17 +68,18 @@ top_shard_totals = awk ' \
   /^headroom invariant held over / {room += $$5; room_runs++} \
   /^headroom invariant violated in / {room_violated += $$5; room += $$7; port += $$NF; room_runs++} \
   /^throttle checker over all tests: / {stretch += $$8; exact += $$13; bounded += $$17; predicted += $$22; \
-    capping += $$24; trips += $$27} \
-  /^throttle checker over all tests: .* latency min / {low = (low == "" || $$32 < low) ? $$32 : low; \
-    high = ($$34 > high) ? $$34 : high} \
+    capping += $$24; changes += $$27; trips += $$36} \
+  /^throttle checker over all tests: .* latency min / {low = (low == "" || $$41 < low) ? $$41 : low; \
+    high = ($$43 > high) ? $$43 : high} \
   END { \
     if (runs) printf "fv invariant over all shards: %d core-cycles, %d violated, guard band over %d\n", \
       cycles, violated, guard; \
     if (room_runs) printf "headroom invariant over all shards: %d core-cycles, %d violated, port view %d " \
       "violated\n", room, room_violated, port; \
     if (stretch) printf "throttle checker over all shards: stretch_o in %d core-cycles, throttle_o exact " \
-      "in %d and bounded in %d, cap level predicted in %d of %d capping runs, %d droop trips, " \
-      "latency min %s max %s\n", stretch, exact, bounded, predicted, capping, trips, low, high; \
+      "in %d and bounded in %d, cap level predicted in %d of %d capping runs, %d cap level changes compared " \
+      "in their exact cycle, %d droop trips, latency min %s max %s\n", stretch, exact, bounded, predicted, \
+      capping, changes, trips, low, high; \
   }' $(1)
 
 # ----------------------------------------------------------------------------

@@ -170,7 +170,7 @@ gls: netlist-4
 # platform's UDP flops with blocking assignments and flop-to-flop paths race.
 # A sequential cell missing from that file stops the build.
 GLS_TOP_WORK  := $(BUILD)/gls-top
-GLS_TOP_TESTS ?= dvfs_targets,droop_rail,rail_targets_order
+GLS_TOP_TESTS ?= dvfs_targets,droop_rail,rail_targets_order,control_cap_throttle_cycle
 GLS_TOP_SEED  ?= 1
 HARNESS_DIR   := $(MVP_ROOT)/dv/top
 GLS_TOP_CELLS  = $(filter-out %_SEQ_RVT_TT_220101.v,$(CELL_MODELS)) \

@@ -547,7 +547,8 @@ control_reset_mid_run          Reset during the minimum feasible budget, the cap
                                and the first run and every later run against the control model
                                reset with the block, under a short loop whose budget shows its trim
 regs_residency_sources         Every residency counter of every core against a cycle model of the
-                               cause, each source alone and overlapping, clear while counting,
+                               cause, each source alone and overlapping, the cap source from the
+                               cycle after t + 8 of each run that changes it, clear while counting,
                                counters absent without RESIDENCY_EN
 regs_irq_sources               Every STATUS source raised with its enable clear and then alone,
                                ``irq_o`` against the model in every cycle, one cycle behind STATUS

@@ -13,6 +13,7 @@
 #include "plants.h"
 #include "ref_model.h"
 #include "snap_model.h"
+#include "throttle_check.h"
 
 namespace {
 
@@ -1603,7 +1604,7 @@ class CauseModel {
 // at MF with SHORT_AVG above SHORT_LIMIT, down by one in any other run
 struct CapPlan {
   std::vector<std::pair<uint64_t, bool>> modes;  // adopting boundary, budget held at MF
-  uint64_t window = 0;                           // boundary to the last cycle a run can move the level
+  uint64_t change = 0;                           // boundary to the cycle t + 8 of its run
 
   unsigned level_after(uint64_t boundary) const {
     if (modes.empty()) return 0;
@@ -1618,14 +1619,11 @@ struct CapPlan {
     return level;
   }
 
-  // Level shown in cycle t, -1 while a run may be moving it
+  // Level shown in cycle t
   int level_at(uint64_t t) const {
     if (modes.empty() || t < modes.front().first) return 0;
     uint64_t run = t - t % kInterval;
-    if (t <= run + window) {
-      if (run == modes.front().first) return -1;
-      if (level_after(run - kInterval) != level_after(run)) return -1;
-    }
+    if (t < run + change) return run == modes.front().first ? 0 : static_cast<int>(level_after(run - kInterval));
     return static_cast<int>(level_after(run));
   }
 };
@@ -1646,7 +1644,8 @@ MVP_TEST(regs_residency_sources) {
   constexpr int      kQuietCount = 40;
   constexpr unsigned kDwell      = 4;
   constexpr unsigned kCurrentLevel = 5;
-  const uint64_t     window      = 2 * static_cast<uint64_t>(n) + 66;
+  const bool         zero_weight = MVP_FIELD_GET(MVP_CORE_REQ_RESET, MVP_CORE_REQ_WEIGHT) == 0;
+  const uint64_t     change      = cap_run_delay(n, zero_weight) + 8;
   h.set_watchdog(kHorizon - 2000);
   // CAUSE and LEVEL belong to the outputs of the same cycle, so a source
   // whose request reaches the arbiter in cycle x is the cause from x + 1,
@@ -1657,7 +1656,7 @@ MVP_TEST(regs_residency_sources) {
   // describes a mismatch and never passes a read
   CauseModel early(h, n, kHorizon, false);
   CapPlan    plan;
-  plan.window = window;
+  plan.change = change;
 
   // Droop script: bursts of 1 to 5 tripping samples per core, and ranges in
   // which every core trips
@@ -1823,23 +1822,24 @@ MVP_TEST(regs_residency_sources) {
     return boundary;
   };
 
-  // Cap source from the plan; a run that turns it on or off gets a droop
-  // trip on every core over the cycles it may do so in
-  std::vector<uint64_t> covered;
+  // Cap source from the plan. The run of a boundary changes the cap
+  // request in cycle t + 8 and in no other, so the cap is the cause from
+  // the cycle after.
+  std::vector<uint64_t> placed;
   auto replan = [&]() {
     uint64_t first = plan.modes.front().first;
     for (uint64_t run = first; run < kHorizon; run += kInterval) {
       bool before = run > first && plan.level_after(run - kInterval) != 0;
       bool after  = plan.level_after(run) != 0;
       uint64_t end = run + kInterval - 1;
-      for (CauseModel* model : {&cause, &early}) {
-        model->cap_range(run, run + window, before == after ? before : kSourceUnknown);
-        model->cap_range(run + window + 1, end, after);
-      }
-      if (before != after && std::find(covered.begin(), covered.end(), run) == covered.end()) {
-        if (run < b.now() + 8) h.fail("test placement: cap run at %llu too close", static_cast<unsigned long long>(run));
-        cover(run - 4, run + window + 4);
-        covered.push_back(run);
+      cause.cap_range(run, run + change, before);
+      cause.cap_range(run + change + 1, end, after);
+      early.cap_range(run, run + change - 1, before);
+      early.cap_range(run + change, end, after);
+      if (before != after && std::find(placed.begin(), placed.end(), run) == placed.end()) {
+        if (run + change < b.now() + 8)
+          h.fail("test placement: cap change in cycle %llu too close", static_cast<unsigned long long>(run + change));
+        placed.push_back(run);
       }
     }
   };
@@ -1960,7 +1960,7 @@ MVP_TEST(regs_residency_sources) {
   h.info("cap level %u when the limits are restored", level);
   if (level < 3) h.fail("cap level %u, expected at least 3 after the runs at MF", level);
   for (unsigned run = 0; run <= level; ++run) {
-    read_until(adopt + run * kInterval + window + 150);
+    read_until(adopt + run * kInterval + change + 150);
     sweep();
   }
 

@@ -328,14 +328,9 @@ class PackageModel {
   // in as the checker knows it.
   Run run(uint64_t boundary, int level_before) {
     ++figures_runs;
-    Run result;
-    if (kCoreRailEn) {
-      result.start = boundary + static_cast<uint64_t>(kRailDelayBase + kRailDelayPerCore * n);
-    } else {
-      bool every_zero = std::all_of(core_weight.begin(), core_weight.end(), [](unsigned w) { return w == 0; });
-      int  column     = std::min(std::max(n, kMinCores), kMaxCores) - kMinCores;
-      result.start    = boundary + static_cast<uint64_t>(kRunDelay[every_zero ? 1 : 0][column]);
-    }
+    bool every_zero = std::all_of(core_weight.begin(), core_weight.end(), [](unsigned w) { return w == 0; });
+    Run  result;
+    result.start = boundary + cap_run_delay(n, every_zero);
 
     const HeldSet&          held   = interval.held();
     LimitGroup              limits = LimitGroup::from_words(limit_active);
@@ -1084,6 +1079,12 @@ struct ThrottleChecker::Impl {
 // ============================================================================
 // Interface
 // ============================================================================
+uint64_t cap_run_delay(int cores, bool every_weight_zero) {
+  if (kCoreRailEn) return static_cast<uint64_t>(kRailDelayBase + kRailDelayPerCore * cores);
+  int column = std::min(std::max(cores, kMinCores), kMaxCores) - kMinCores;
+  return static_cast<uint64_t>(kRunDelay[every_weight_zero ? 1 : 0][column]);
+}
+
 ThrottleChecker::ThrottleChecker(Harness& h) : impl_(new Impl(h)) {
   Impl& s = *impl_;
   s.model.attach_telemetry(&h.telemetry());

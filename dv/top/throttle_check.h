@@ -43,6 +43,10 @@ struct ThrottleFigures {
   uint64_t cap_predicted     = 0;  // of them, with the cap level predicted
 };
 
+// Cycles from a control-period boundary b to the start t of its capping run
+// in this build, with every CORE_REQ.WEIGHT zero in cycle b + 1 or not
+uint64_t cap_run_delay(int cores, bool every_weight_zero);
+
 class ThrottleChecker {
  public:
   explicit ThrottleChecker(Harness& h);

@@ -184,11 +184,11 @@ with D from the interface datasheet's table for the build's core count. On
 the shared rail D also depends on the CORE_REQ weights of cycle b + 1, and
 with per-core rails it is 7N + 167 whether or not the run builds the H
 table. The cap request changes in cycle t + 8 and in no other, and the
-checker compares it in that one cycle in every build. The control model gives the new level from the held
-set, MAX_TEMP of the boundary cycle, the active limit group and MF. MF is
-taken under the V/F group the harness model holds as active and, while a V/F
-commit is pending there, under the committed group as well, and it is
-unknown when the two differ.
+checker compares it in that one cycle in every build. The control model
+gives the new level from the held set, MAX_TEMP of the boundary cycle, the
+active limit group and MF. MF is taken under the V/F group the harness model
+holds as active and, while a V/F commit is pending there, under the committed
+group as well, and it is unknown when the two differ.
 
 An interval whose snapshots, stale sums or temperatures are not known leaves
 its current throttle unknown. It also leaves the averages unknown until the

@@ -310,27 +310,27 @@ module mvp_fv_dvfs_top_rails
   // ==========================================================================
   // Sequencer invariants of the per-core rail proof, asserted by name
   a_core_consistent: assert property (@(posedge clk_i) disable iff (!rst_ni)
-      &u_dut.u_dvfs_seq.core_consistent);
+      &u_dut.u_dvfs_seq.u_lemmas.core_consistent);
   a_core_boot_state: assert property (@(posedge clk_i) disable iff (!rst_ni)
-      &u_dut.u_dvfs_seq.core_boot_state);
+      &u_dut.u_dvfs_seq.u_lemmas.core_boot_state);
   a_rail_consistent: assert property (@(posedge clk_i) disable iff (!rst_ni)
-      u_dut.u_dvfs_seq.rail_consistent);
+      u_dut.u_dvfs_seq.u_lemmas.rail_consistent);
   a_boot_consistent: assert property (@(posedge clk_i) disable iff (!rst_ni)
-      u_dut.u_dvfs_seq.boot_consistent);
+      u_dut.u_dvfs_seq.u_lemmas.boot_consistent);
   a_adopt_consistent: assert property (@(posedge clk_i) disable iff (!rst_ni)
-      u_dut.u_dvfs_seq.adopt_consistent);
+      u_dut.u_dvfs_seq.u_lemmas.adopt_consistent);
   a_vreg_consistent: assert property (@(posedge clk_i) disable iff (!rst_ni)
-      &u_dut.u_dvfs_seq.g_rail_proof.vreg_consistent);
+      &u_dut.u_dvfs_seq.u_lemmas.g_rail_proof.vreg_consistent);
   a_vreg_boot_state: assert property (@(posedge clk_i) disable iff (!rst_ni)
-      &u_dut.u_dvfs_seq.g_rail_proof.vreg_boot_state);
+      &u_dut.u_dvfs_seq.u_lemmas.g_rail_proof.vreg_boot_state);
   a_frequency_safe: assert property (@(posedge clk_i) disable iff (!rst_ni)
-      &u_dut.u_dvfs_seq.g_rail_proof.frequency_safe);
+      &u_dut.u_dvfs_seq.u_lemmas.g_rail_proof.frequency_safe);
   a_headroom_safe: assert property (@(posedge clk_i) disable iff (!rst_ni)
-      &u_dut.u_dvfs_seq.g_rail_proof.headroom_safe);
+      &u_dut.u_dvfs_seq.u_lemmas.g_rail_proof.headroom_safe);
   a_switch_legal: assert property (@(posedge clk_i) disable iff (!rst_ni)
-      &u_dut.u_dvfs_seq.g_rail_proof.switch_legal);
+      &u_dut.u_dvfs_seq.u_lemmas.g_rail_proof.switch_legal);
   a_rail_bounded: assert property (@(posedge clk_i) disable iff (!rst_ni)
-      u_dut.u_dvfs_seq.g_rail_proof.rail_bounded);
+      u_dut.u_dvfs_seq.u_lemmas.g_rail_proof.rail_bounded);
 
   // Rising-table lemma at the ratios the sequencer holds, proved for every
   // table and pair by vf_rising.lemma
@@ -339,10 +339,14 @@ module mvp_fv_dvfs_top_rails
   ratio_t [LemmaRatios-1:0] lemma_ratios;
 
   for (genvar core = 0; core < NUM_CORES; core++) begin : g_lemma
-    assign lemma_ratios[5*core]   = core_status[core].ack;
-    assign lemma_ratios[5*core+1] = core_status[core].req;
+    core_dvfs_t clock;
+
+    assign clock = core_status[core];
+
+    assign lemma_ratios[5*core]   = clock.ack;
+    assign lemma_ratios[5*core+1] = clock.req;
     assign lemma_ratios[5*core+2] = u_dut.u_dvfs_seq.goal_q[core];
-    assign lemma_ratios[5*core+3] = u_dut.u_dvfs_seq.g_rail_proof.frequency[core];
+    assign lemma_ratios[5*core+3] = clock.pending && clock.req > clock.ack ? clock.req : clock.ack;
     assign lemma_ratios[5*core+4] = u_dut.u_dvfs_seq.vreg_goal[core];
   end
 
@@ -415,7 +419,7 @@ module mvp_fv_dvfs_top_rails
     logic [1:0] ratio_boot;
     logic       vreg_boot_done;
 
-    assign ratio_boot     = u_dut.u_dvfs_seq.g_core[core].boot_q;
+    assign ratio_boot     = u_dut.u_dvfs_seq.core_boot_q[core];
     assign vreg_boot_done = u_dut.u_dvfs_seq.vreg_boot_done[core];
 
     a_ratio_plant: assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -350,15 +350,94 @@ answer. At 2 and 4 cores the longest runs took 806 and 899 cycles, with MF
 at start + 180 and start + 194. The evaluator serves at most 145 allocator
 requests in a run, 128 of them for a table build.
 
-The allocator with per-core rails was synthesized on its own at 16 cores by
-the flow's synthesis step with ``MVP_TOP=mvp_budget_alloc`` and timed at the
-slow corner like ``make synth``. It has 41,459 cells against about 23,400
-for the shared-rail allocator, mostly the H table with its read multiplexer
-and the new multipliers, and a worst setup slack of +79.1 ps on the step
-core to the granted sum, a path of the shared-rail design. The table build's
-17x17 product (+84.1 ps) and the current pipeline's leakage product
-(+91.2 ps) follow. The size table below still gives the shared-rail unit,
-and ``make synth`` of the whole block has not been rerun.
+The allocator with per-core rails was first synthesized on its own at 16
+cores by the flow's synthesis step with ``MVP_TOP=mvp_budget_alloc`` and timed
+at the slow corner like ``make synth``. That flat netlist had 41,459 cells
+against about 23,400 for the shared-rail allocator, and a worst setup slack of
++79.1 ps on the step core to the granted sum, a path of the shared-rail
+design. The table build's 17x17 product (+84.1 ps) and the current pipeline's
+leakage product (+91.2 ps) followed. These timing figures are from the RTL
+before the changes below and have not been measured again.
+
+For the breakdown the unit was synthesized again with the hierarchy kept, by
+the flow's synthesis step with ``MVP_TOP=mvp_budget_alloc MVP_NUM_CORES=16
+SYNTH_HIERARCHICAL=1 SYNTH_MINIMUM_KEEP_SIZE=0``, and the mapped cells below
+each instance were counted from the netlist as ``syn/cells.py`` counts them.
+No logic is optimized across a submodule boundary there, so the total is
+above the flat netlist's. The table below gives the cells of each submodule,
+clock gates included, with ``mvp_alloc_cores`` counted without the two
+pipelines it holds.
+
+========================== ====================================== ======= =======
+Submodule                  Contents                               Before  After
+========================== ====================================== ======= =======
+``mvp_alloc_current``      Current pipeline, 64-entry H and code  11,203  11,159
+                           read multiplexers
+``mvp_alloc_cores``        Per-core state, read ports, sums and   10,229  10,229
+                           final check
+``mvp_alloc_htable``       H table (1,024 flops) and its build    9,976   7,578
+``mvp_alloc_volt``         Current budget, watts compare and the  5,023   4,137
+                           divide by 200
+``mvp_alloc_table``        Table counts and code lookups          3,415   3,430
+``mvp_alloc_share``        Share pipeline                         2,892   2,892
+``mvp_budget_alloc`` own   Request register, sampled inputs and   2,374   2,310
+                           results
+``mvp_alloc_seq``          Phase sequencer and MF timer           808     814
+Total                                                             45,920  42,549
+========================== ====================================== ======= =======
+
+The multipliers are listed in the next table. Booth mapping leaves the
+partial products of a multiplier in its module, so the netlist does not
+separate them. Each was therefore synthesized on its own, with the same
+operand widths after Yosys narrows them, by Yosys ``synth -booth`` and ABC
+with the slow-corner ASAP7 libraries. The figures are estimates of the same
+structure, not counts from the unit's netlist.
+
+================================================ ============= ===================== ======
+Multiplier                                       Submodule     Operands              Cells
+================================================ ============= ===================== ======
+Current budget, two bytes of the reciprocal      volt          28 x 8, two           2,102
+Watts compare, code times charge (before only)   volt          8 x 25                1,096
+Leakage product and activity product             current       16 x 16, two          2,036
+Scaled factor                                    current       16 x 15               940
+Code times ratio                                 current       9 x 6                 244
+Entry product, 2^x times 1/x                     htable        17 x 17               1,096
+Exponent, b times (V(r) - V0)                    htable        16 x 10, signed       650
+Pool and weight products                         share         21 x 8, two           1,474
+Total, before                                                                        9,638
+================================================ ============= ===================== ======
+
+Two changes were made, both within a submodule and bit-exact. The watts
+compare now forms code times charge on the low byte multiplier of the
+current budget. That multiplier is busy only in the cycle after the
+reciprocal of the code under test returns, and every test in watts comes at
+least two cycles later, after the allocator has waited for that reciprocal
+and for the last cost. ``a_watts_shared_exact`` checks the shared product
+against code times charge in every cycle in which the current budget has
+left the multiplier. Each entry of the H table
+now sits behind its own clock gate, which removes the hold multiplexer in
+front of each of its 1,024 flops. Together they save 3,371 cells (7.3%).
+``make JOBS=2 test-alloc`` at seeds 1 and 2 printed the same results, run
+counts and simulated cycles after the changes as before, so the run lengths
+above hold for both.
+
+The per-core and per-ratio structures left do no parallel work that a run
+could take in turn. The current pipeline already costs one core at one
+ratio per cycle, and the H and code multiplexers in front of it serve that
+one cost. Reading them over two cycles would halve the cost rate. A run at
+16 cores issues about 450 costs (16 for MF, 16 for the floors, 48 in each of
+up to six trials, about 130 for the final allocation and check), so the
+worst run would grow from 1,450 to about 1,900 cycles, beyond the 1,725-cycle
+period. This figure is counted from the sequence, not measured. The state of
+``mvp_alloc_cores`` (1,405 flops) and the H table hold values that every run
+reads. The build's two multipliers (1,746 cells) are used only while the
+table is built, when no cost is issued (``a_table_before_costs``), so they
+could run on the current pipeline's leakage and factor multipliers, one of
+which would have to grow to 17 x 17. That sharing crosses from
+``mvp_alloc_htable`` into ``mvp_alloc_cores`` and has not been done. The
+current budget's two 28 x 8 multipliers and the share's two 21 x 8 are also
+never busy together, and sharing them would save about 1,400 cells, which
+has not been done either.
 
 The capping controller evaluates its three loops on one shared multiplier in
 turn, takes the minimum, clamps it, and updates the trims four cycles later.
@@ -708,6 +787,11 @@ Unit                         Before  After   Change
 ``mvp_throttle_arb``, 16     27,952  19,472  One incrementer for the four residency
                                              counters of a core
 ============================ ======= ======= ==============================================
+
+With per-core rails the allocator synthesized on its own with the hierarchy
+kept has 45,920 mapped cells, and 42,549 after the watts compare moved onto
+the current budget's multiplier and the H table entries were gated (see
+*Control Path*). The other units have not been counted with per-core rails.
 
 Most of the size is state that is read or counted on every cycle or on any
 APB access, which sharing over time does not reduce. The per-core units of

@@ -264,23 +264,29 @@ module mvp_alloc_htable
     end
   end
 
-  // Table, written only while it is built
+  // Table, written only while it is built. Each entry sits behind its own
+  // clock gate, so its flops load the new entry without a hold multiplexer.
   htab_t [NumRatios-1:0] htab_q;
-  logic                  table_clk;
+  logic                  table_write;
 
-  mvp_clock_gate u_table_gate (
-      .clk_i    (clk_i),
-      .en_i     (stage_q[1] && build_q),
-      .test_en_i(1'b0),
-      .clk_o    (table_clk)
-  );
+  assign table_write = stage_q[1] && build_q;
 
-  always_ff @(posedge table_clk) begin
-    for (int r = 0; r < NumRatios; r++) begin
-      if (write_index_q == index_t'(r)) begin
-        htab_q[r] <= raised;
-      end
+  for (genvar r = 0; r < NumRatios; r++) begin : g_entry
+    logic  entry_clk;
+    htab_t entry_q;
+
+    mvp_clock_gate u_entry_gate (
+        .clk_i    (clk_i),
+        .en_i     (table_write && (write_index_q == index_t'(r))),
+        .test_en_i(1'b0),
+        .clk_o    (entry_clk)
+    );
+
+    always_ff @(posedge entry_clk) begin
+      entry_q <= raised;
     end
+
+    assign htab_q[r] = entry_q;
   end
 
   assign busy_o = build_q;

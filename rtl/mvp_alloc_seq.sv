@@ -193,9 +193,6 @@ module mvp_alloc_seq
   // sequence goes on to the floor context once MF is computed, and the
   // divider holds MF until the budget arrives, which is never before the
   // handover.
-  logic mf_ready_q;
-  logic mf_due;
-
   if (CORE_RAIL_EN) begin : g_mf_timer
     localparam int unsigned MfCycle = mf_cycle_rail(NUM_CORES);
     localparam int unsigned TimerW = $clog2(MfCycle);
@@ -205,6 +202,8 @@ module mvp_alloc_seq
     localparam timer_t TimerDue = timer_t'(MfCycle - 1);
 
     timer_t timer_q;
+    logic   mf_ready_q;
+    logic   mf_due;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -229,9 +228,13 @@ module mvp_alloc_seq
 
     assign mf_due     = (timer_q == TimerDue) && !start_i;
     assign mf_publish = mf_due;
+
+    // MF computed by its fixed cycle, and the divider not restarted before
+    // the budget that follows it
+    `MVP_ASSERT(a_mf_ready_in_time, mf_due |-> mf_ready_q || mf_done, clk_i, rst_ni)
+    `MVP_ASSERT(a_mf_computed_once, mf_done |-> !mf_ready_q, clk_i, rst_ni)
+    `MVP_ASSERT(a_mf_divider_held, mf_ready_q |-> !div_start, clk_i, rst_ni)
   end else begin : g_mf_direct
-    assign mf_ready_q = 1'b0;
-    assign mf_due     = 1'b0;
     assign mf_publish = mf_done;
   end
 
@@ -613,14 +616,6 @@ module mvp_alloc_seq
   `MVP_ASSERT(a_slot_flags, slot_flags_q == decode_slot(slot_q), clk_i, rst_ni)
 
   `MVP_ASSERT(a_budget_after_mf, budget_valid_i |-> budget_wait_q, clk_i, rst_ni)
-
-  // MF computed by its fixed cycle, and the divider not restarted before
-  // the budget that follows it
-  if (CORE_RAIL_EN) begin : g_mf_checks
-    `MVP_ASSERT(a_mf_ready_in_time, mf_due |-> mf_ready_q || mf_done, clk_i, rst_ni)
-    `MVP_ASSERT(a_mf_computed_once, mf_done |-> !mf_ready_q, clk_i, rst_ni)
-    `MVP_ASSERT(a_mf_divider_held, mf_ready_q |-> !div_start, clk_i, rst_ni)
-  end
 
   // With per-core rails the leakage unit's requests are not spaced, so
   // these waits are taken there

@@ -356,8 +356,7 @@ at the slow corner like ``make synth``. That flat netlist had 41,459 cells
 against about 23,400 for the shared-rail allocator, and a worst setup slack of
 +79.1 ps on the step core to the granted sum, a path of the shared-rail
 design. The table build's 17x17 product (+84.1 ps) and the current pipeline's
-leakage product (+91.2 ps) followed. These timing figures are from the RTL
-before the changes below and have not been measured again.
+leakage product (+91.2 ps) followed.
 
 For the breakdown the unit was synthesized again with the hierarchy kept, by
 the flow's synthesis step with ``MVP_TOP=mvp_budget_alloc MVP_NUM_CORES=16
@@ -419,7 +418,14 @@ now sits behind its own clock gate, which removes the hold multiplexer in
 front of each of its 1,024 flops. Together they save 3,371 cells (7.3%).
 ``make JOBS=2 test-alloc`` at seeds 1 and 2 printed the same results, run
 counts and simulated cycles after the changes as before, so the run lengths
-above hold for both.
+above hold for both. The flat netlist of the changed unit, from the same
+synthesis step without the hierarchy options and timed by
+``syn/synth_timing.tcl`` linked to ``mvp_budget_alloc``, has 38,692 cells
+and a worst setup slack of +50.2 ps. That path runs from the search bound
+``lo_q`` of the sequencer through the table's group port to the run's
+lowest code, which the changes do not touch. The shared low multiplier's
+worst path, from the phase register through the charge select, has
++132.0 ps, and 80 endpoints lie within 10% of the period.
 
 The per-core and per-ratio structures left do no parallel work that a run
 could take in turn. The current pipeline already costs one core at one

@@ -1732,15 +1732,15 @@ or more intervals (PERIOD_M1 of 2 or more).
 With ``CORE_RAIL_EN`` a run makes at most 17 requests, and 128 more when it
 builds the H table. The build comes first, and any request can wait behind
 the leakage unit's, of which there are at most L = 3N in an interval (see
-*Leakage*). MF is handed to the capping controller in exactly one cycle of
-every run, start + 7N + 166, whether or not the run builds the table. A run
-that builds the table could hand MF over at start + N + 166 when none of its
-requests waits, and each leakage request delays that by one cycle at most. A
-run up to MF overlaps two intervals at most, so its fixed cycle also holds
-for a run that starts in any cycle of an interval. The allocator asserts that
-MF is ready in time. The table below gives the
-exact cycle of MF and the latest cycle of the target set, and its last
-column takes N = 16 and L = 48.
+*Leakage and package current*). MF is handed to the capping controller in
+exactly one cycle of every run, start + 7N + 166, whether or not the run
+builds the table. A run that builds the table could hand MF over at
+start + N + 166 when none of its requests waits, and each leakage request
+delays that by one cycle at most. A run up to MF overlaps two intervals at
+most, so its fixed cycle also holds for a run that starts in any cycle of an
+interval. The allocator asserts that MF is ready in time. The table below
+gives the exact cycle of MF and the latest cycle of the target set, and its
+last column takes N = 16 and L = 48.
 
 ======================================== ========================== ============
 Event                                    Cycle                      At 16 cores

@@ -314,9 +314,9 @@ MF in cycle start + N + 165 when the evaluator is free, and each leakage
 request costs it one cycle at most. The run up to MF overlaps two intervals
 at most, each with 3N leakage requests, so the count holds for a run that
 starts in any cycle of an interval, and at the top level, where runs start
-in cycle 1 of an interval, it leaves 3N cycles to spare. Once MF is computed
-the sequence goes on to the floor context, and the divider holds MF until
-the count expires, because it is not started again before the budget
+in cycle 1 of an interval, it leaves at least 3N cycles to spare. Once MF is
+computed the sequence goes on to the floor context, and the divider holds MF
+until the count expires, because it is not started again before the budget
 arrives. ``a_mf_ready_in_time`` asserts that MF is computed by then, and
 ``a_mf_divider_held`` that the divider is not restarted in between. The
 rail-code search and everything after it are unchanged.
@@ -413,9 +413,9 @@ reciprocal of the code under test returns, and every test in watts comes at
 least two cycles later, after the allocator has waited for that reciprocal
 and for the last cost. ``a_watts_shared_exact`` checks the shared product
 against code times charge in every cycle in which the current budget has
-left the multiplier. Each entry of the H table
-now sits behind its own clock gate, which removes the hold multiplexer in
-front of each of its 1,024 flops. Together they save 3,371 cells (7.3%).
+left the multiplier. Each entry of the H table now sits behind its own clock
+gate, which removes the hold multiplexer in front of each of its 1,024 flops.
+Together they save 3,371 cells (7.3%).
 ``make JOBS=2 test-alloc`` at seeds 1 and 2 printed the same results, run
 counts and simulated cycles after the changes as before, so the run lengths
 above hold for both. The flat netlist of the changed unit, from the same

@@ -897,8 +897,8 @@ sequencer proof, last run together with it in a two-job run under load, took
 8 min 12 s (6 min 20 s).
 
 The top-level per-core rail proof, ``make formal-dvfs_top_rails.prove``, last
-took 12 min 9 s (11 min 51 s of process time) on the shared machine at a load
-of about 20. Under heavier load one run took 26 min 53 s and another was cut
+took 10 min 43 s (10 min 26 s of process time) on the shared machine at a
+load of about 20. Under heavier load one run took 26 min 53 s and another was cut
 off at the limit of 1,800 seconds, which the target reports as a failure.
 
 All runs are at two cores. The sequencer's invariants are written for any

@@ -15,7 +15,7 @@ registers is specified here, fully enough to build a reference model from.
 Parameters
 ==========
 
-The top level ``mvp_pcu`` has four parameters.
+The top level ``mvp_pcu`` has five parameters.
 
 ==================== ======= ===================================================
 Parameter            Default Meaning
@@ -26,6 +26,7 @@ Parameter            Default Meaning
 ``RESIDENCY_EN``     1       Limit-residency counters present
 ``CORE_RAIL_EN``     1       Per-core rails: one integrated regulator per core
                              behind the shared rail
+``EXCHANGE_EN``      1       Budget exchange between compute tiles
 ==================== ======= ===================================================
 
 Ports
@@ -36,43 +37,49 @@ and every output is driven from a register unless the table says otherwise.
 Per-core ports are packed arrays indexed by core, ``[NUM_CORES-1:0]``, and the
 width column gives the width of one element times N, the core count.
 
-================== ===== ========= ===========================================
-Port               Dir   Width     Description
-================== ===== ========= ===========================================
-``clk_i``          in    1         Clock, 575 MHz
-``rst_ni``         in    1         Asynchronous reset, active low
-``apb_psel_i``     in    1         APB4 select
-``apb_penable_i``  in    1         APB4 enable
-``apb_pwrite_i``   in    1         APB4 write
-``apb_paddr_i``    in    12        APB4 byte address
-``apb_pwdata_i``   in    32        APB4 write data
-``apb_pstrb_i``    in    4         APB4 write strobes
-``apb_pprot_i``    in    3         APB4 protection, ignored
-``apb_prdata_o``   out   32        APB4 read data
-``apb_pready_o``   out   1         APB4 ready                                 
-``apb_pslverr_o``  out   1         APB4 error                                 
-``droop_code_i``   in    63 x N    Droop sensor thermometer code, every cycle
-``temp_code_i``    in    8 x N     Thermal sensor code
-``temp_valid_i``   in    1 x N     Thermal code valid strobe
-``snap_req_o``     out   1 x N     Activity snapshot request
-``snap_valid_i``   in    1 x N     Snapshot beat valid
-``snap_ready_o``   out   1 x N     Snapshot beat ready
-``snap_count_i``   in    16 x N    Snapshot beat, one event count
-``snap_last_i``    in    1 x N     Snapshot beat is the last of its snapshot
-``stretch_o``      out   1 x N     Clock-stretch request
-``throttle_o``     out   3 x N     Issue-throttle level
-``ratio_o``        out   6 x N     Frequency ratio code to the clock generator
-``ratio_req_o``    out   1 x N     Ratio request
-``ratio_ack_i``    in    1 x N     Ratio acknowledge
-``rail_vcode_o``   out   8         Rail voltage code to the regulator
-``rail_req_o``     out   1         Rail request
-``rail_ack_i``     in    1         Rail acknowledge
-``core_vcode_o``   out   8 x N     Core regulator code, 5 mV steps
-``core_vreq_o``    out   1 x N     Core regulator request
-``core_vack_i``    in    1 x N     Core regulator acknowledge
-``irq_o``          out   1         Interrupt, active high, level
-``shutdown_req_o`` out   1         Shutdown request, held until reset
-================== ===== ========= ===========================================
+==================== ===== ========= ===========================================
+Port                 Dir   Width     Description
+==================== ===== ========= ===========================================
+``clk_i``            in    1         Clock, 575 MHz
+``rst_ni``           in    1         Asynchronous reset, active low
+``apb_psel_i``       in    1         APB4 select
+``apb_penable_i``    in    1         APB4 enable
+``apb_pwrite_i``     in    1         APB4 write
+``apb_paddr_i``      in    12        APB4 byte address
+``apb_pwdata_i``     in    32        APB4 write data
+``apb_pstrb_i``      in    4         APB4 write strobes
+``apb_pprot_i``      in    3         APB4 protection, ignored
+``apb_prdata_o``     out   32        APB4 read data
+``apb_pready_o``     out   1         APB4 ready
+``apb_pslverr_o``    out   1         APB4 error
+``droop_code_i``     in    63 x N    Droop sensor thermometer code, every cycle
+``temp_code_i``      in    8 x N     Thermal sensor code
+``temp_valid_i``     in    1 x N     Thermal code valid strobe
+``snap_req_o``       out   1 x N     Activity snapshot request
+``snap_valid_i``     in    1 x N     Snapshot beat valid
+``snap_ready_o``     out   1 x N     Snapshot beat ready
+``snap_count_i``     in    16 x N    Snapshot beat, one event count
+``snap_last_i``      in    1 x N     Snapshot beat is the last of its snapshot
+``stretch_o``        out   1 x N     Clock-stretch request
+``throttle_o``       out   3 x N     Issue-throttle level
+``ratio_o``          out   6 x N     Frequency ratio code to the clock generator
+``ratio_req_o``      out   1 x N     Ratio request
+``ratio_ack_i``      in    1 x N     Ratio acknowledge
+``rail_vcode_o``     out   8         Rail voltage code to the regulator
+``rail_req_o``       out   1         Rail request
+``rail_ack_i``       in    1         Rail acknowledge
+``core_vcode_o``     out   8 x N     Core regulator code, 5 mV steps
+``core_vreq_o``      out   1 x N     Core regulator request
+``core_vack_i``      in    1 x N     Core regulator acknowledge
+``irq_o``            out   1         Interrupt, active high, level
+``shutdown_req_o``   out   1         Shutdown request, held until reset
+``exch_in_i``        in    32        Exchange message from upstream
+``exch_in_valid_i``  in    1         Exchange message valid
+``exch_in_ready_o``  out   1         Exchange message taken
+``exch_out_o``       out   32        Exchange message to downstream
+``exch_out_valid_o`` out   1         Exchange message valid
+``exch_out_ready_i`` in    1         Exchange message taken downstream
+==================== ===== ========= ===========================================
 
 Without ``CORE_RAIL_EN`` the core regulator outputs are held at zero and
 ``core_vack_i`` is ignored.
@@ -106,7 +113,8 @@ Reset
 ``rst_ni`` resets every control register of the block. It must be held low
 across at least one rising edge of ``clk_i``. While it is asserted,
 ``apb_pready_o``, ``snap_ready_o``, ``snap_req_o``, ``ratio_req_o``,
-``rail_req_o``, ``core_vreq_o``, ``irq_o`` and ``shutdown_req_o`` are low,
+``rail_req_o``, ``core_vreq_o``, ``exch_in_ready_o``, ``exch_out_valid_o``,
+``irq_o`` and ``shutdown_req_o`` are low, ``exch_out_o`` is zero,
 ``stretch_o`` and ``throttle_o`` are zero, ``ratio_o`` holds the boot ratio
 (8), ``rail_vcode_o`` holds the boot code (120, or 128 with
 ``CORE_RAIL_EN``) and ``core_vcode_o`` holds the boot core code (120 with
@@ -166,7 +174,10 @@ these cases:
 * a write to a read-only register,
 * a write with ``apb_pstrb_i`` other than ``4'hF``,
 * a write to a register that the lock blocks (see *Lock*),
-* a write to a shadow register of a group whose commit is pending (see *Shadow Groups*).
+* a write to a shadow register of a group whose commit is pending (see *Shadow Groups*),
+* a write that would leave budget exchange enabled in software DVFS mode, or
+  that changes the exchange configuration while it is enabled (see *Budget
+  Exchange*).
 
 An address whose two low bits are not zero is unmapped. A write to a
 register or field of a feature removed by a build option is accepted without
@@ -192,6 +203,9 @@ Option at zero       Removed registers and fields
 ``CORE_RAIL_EN``     VREG_TIMEOUT, VREG_FAULT, HEADROOM of VF_CFG (shadow and
                      active), STATUS.CORE_FAULT, IRQ_EN.CORE_FAULT,
                      VREG_STATUS, CURRENT
+``EXCHANGE_EN``      Every register at offsets 0x400 to 0x45C, ID bit 11
+                     reads zero, COMMIT.EXCH_TILE, COMMIT.EXCH_MASTER,
+                     STATUS.EXCH, IRQ_EN.EXCH, COUNTER_CLEAR.EXCHANGE
 ==================== ==========================================================
 
 PKG_CURRENT stays with per-core rails, because the package power is then
@@ -203,7 +217,7 @@ Lock
 Writing one to ``CTRL.LOCK`` sets the lock, which holds until reset. While it
 is set, every write to ``CTRL``, ``COMMIT`` and every register of access type
 RW (including the shadow registers and VREG_TIMEOUT) returns PSLVERR. Writes
-to the W1C registers (STATUS, SENSOR_FLAGS and VREG_FAULT) and to
+to the W1C registers (STATUS, SENSOR_FLAGS, VREG_FAULT and EXCH_FAULT) and to
 ``COUNTER_CLEAR`` are still accepted.
 
 Interrupt
@@ -239,6 +253,8 @@ Read of ``ENERGY_LO``                      ``ENERGY_HI`` reads the high half
                                            captured by that read
 Commit write while the group is pending    No effect, the write completes
                                            without error
+Exchange commit write in the cycle of the  The group is adopted at the next
+RESYNC that adopts its group               RESYNC (see *Budget Exchange*)
 ========================================== ===================================
 
 Register Map
@@ -287,6 +303,7 @@ Offset Name              Type Description
 0x0A4  CAP_STATUS        RO   Cap throttle and limiting loop
 0x0A8  MAX_TEMP          RO   Maximum filtered temperature
 0x0AC  INTERVAL_STATUS   RO   Interval-path completion cycle
+0x400  EXCH_*            --   Budget exchange (see *Budget Exchange*)
 0x100  LIMIT_SHADOW[12]  RW   Limit group, shadow
 0x140  LIMIT_ACTIVE[12]  RO   Limit group, active
 0x200  VF_SHADOW[16]     RW   V/F table, shadow, four codes per word
@@ -346,6 +363,7 @@ Register            Bits    Field                   Reset Meaning
 =================== ======= ======================= ===== ====================
 ID                  31:16   MAGIC                   4D56  Constant
 ID                  15:12   VERSION                 2     Release, 2 for 1.1
+ID                  11      EXCHANGE_EN             par   Build option
 ID                  10      CORE_RAIL_EN            par   Build option
 ID                  9       RESIDENCY_EN            par   Build option
 ID                  8       CURRENT_LIMIT_EN        par   Build option
@@ -356,6 +374,10 @@ CTRL                1       AUTO_MODE               0     Targets from the
 COMMIT              0       VF                      0     Commit V/F group
 COMMIT              1       WEIGHTS                 0     Commit weights
 COMMIT              2       LIMITS                  0     Commit limit group
+COMMIT              3       EXCH_TILE               0     Commit exchange tile
+                                                          group
+COMMIT              4       EXCH_MASTER             0     Commit exchange
+                                                          master group
 PERIOD              7:0     PERIOD_M1               07    Intervals per period
                                                           minus one
 STATUS, IRQ_EN      0       VF_TABLE_ERR            0     Commit refused
@@ -371,8 +393,11 @@ STATUS, IRQ_EN      9       CURRENT                 0     Peak-current throttle
 STATUS, IRQ_EN      10      CAP                     0     Cap throttle rose
 STATUS, IRQ_EN      11      CORE_FAULT              0     Core regulator
                                                           timeout
+STATUS, IRQ_EN      12      EXCH                    0     Exchange fault
 COUNTER_CLEAR       0       DROOP_COUNTS            0     Clear DROOP_COUNT1/2
 COUNTER_CLEAR       1       RESIDENCY               0     Clear RES_*
+COUNTER_CLEAR       2       EXCHANGE                0     Clear EXCH_ROTATIONS
+                                                          and EXCH_RESYNCS
 TIME                7:0     PERIOD_INDEX            0     Interval in period
 TIME                31:16   INTERVAL_COUNT          0     Intervals since
                                                           reset, wrapping
@@ -1912,3 +1937,564 @@ of about 64 periods. The thermal gains suit a thermal time constant of about
 proportional term alone keeps the temperature between the setpoint and the
 limit, and the trim then removes the remaining error with a time constant of
 about 150 periods.
+
+Budget Exchange
+===============
+
+A package holds several compute tiles, each with its own Murnavo-PCU, and the
+tiles share one package power total. With ``EXCHANGE_EN`` the tiles sit on a
+ring, each linked to one upstream and one downstream neighbour. Every tile
+keeps a floor of its own and borrows the rest of its budget from one pool,
+which circulates as a token. An idle tile gives budget back to the pool and a
+busy tile takes it, so the sum of the tiles' budgets stays within the
+package total. One tile of the ring is the master. It creates the token,
+releases it once per exchange period, sets the level that limits each tile's
+share, and rebuilds the token from scratch when it is lost or the
+configuration changes.
+
+Budget moves in exchange units of ``U = 2^UNIT_SHIFT`` power steps, and
+UNIT_SHIFT must be equal on every tile of a ring. Each tile has a floor F and
+a ceiling C in units and holds h units, its held budget. The master also has
+the package total T. The token carries the pool p, the number of free units,
+and the level L. The rule that the whole protocol keeps is conservation: at
+every moment the sum of h over the member tiles plus p of the live token is
+at most T.
+
+Link ports
+----------
+
+The ring link uses the ports below. They exist in every build.
+
+===================== ===== ========== =========================================
+Port                  Dir   Type       Description
+===================== ===== ========== =========================================
+``exch_in_i``         in    exch_msg_t Message from the upstream neighbour
+``exch_in_valid_i``   in    1          Message valid
+``exch_in_ready_o``   out   1          Message accepted when high with valid
+``exch_out_o``        out   exch_msg_t Message to the downstream neighbour
+``exch_out_valid_o``  out   1          Message valid
+``exch_out_ready_i``  in    1          Downstream accepts when high with valid
+===================== ===== ========== =========================================
+
+A message is transferred in a cycle in which valid and ready are both high.
+A sender holds its message and valid until the message is taken and never
+withdraws it except by reset. Ready may depend on nothing but the receiver's
+own state, so ``exch_in_ready_o`` is driven from a register. The tile wrappers
+do any clock crossing, and the ports are synchronous to ``clk_i``. A ring
+holds 2 to 16 tiles.
+
+A tile holds at most one message at a time. It raises ``exch_in_ready_o``
+only when it holds none, and it takes no new message before the one it holds
+has been taken downstream or dropped. The ring therefore never holds more
+messages than it has tiles.
+
+While ``rst_ni`` is low, ``exch_in_ready_o`` and ``exch_out_valid_o`` are
+low and ``exch_out_o`` is zero. A tile in reset therefore stalls the ring
+behind it, and the only message lost is the one it held. Without
+``EXCHANGE_EN`` the three outputs are held at zero and the inputs are
+ignored. Such a tile never takes a message, so it stalls its upstream
+neighbour for good and cannot sit on a ring.
+
+With exchange disabled (EXCH_CFG.EN = 0) a tile keeps ``exch_in_ready_o``
+high and drops every message it takes, so a stale message dies there. A
+message already on ``exch_out_o`` when EN is cleared stays there until it is
+taken, because it cannot be withdrawn, and nothing follows it.
+
+Messages
+--------
+
+Every message is one 32-bit word of type ``mvp_pkg::exch_msg_t``. Its fields
+are given below, most significant first.
+
+======= ======= ============ ==================================================
+Bits    Width   Field        Meaning
+======= ======= ============ ==================================================
+31:30   2       KIND         0 unknown, 1 TOKEN, 2 RESYNC, 3 floor TOKEN
+29:27   3       EPOCH        Epoch of the message, wrapping
+26:23   4       MASTER       TILE_ID of the master that created the message
+22:0    23      PAYLOAD      By kind, below
+======= ======= ============ ==================================================
+
+Kind 0 is never sent, so an all-zero word is an unknown message. The payload
+of a TOKEN and of a floor TOKEN (``exch_token_t``) is laid out as follows.
+
+======= ======= ============ ==================================================
+Bits    Width   Field        Meaning
+======= ======= ============ ==================================================
+22:13   10      POOL         Free units p (zero in a floor TOKEN)
+12:3    10      LEVEL        Level L in units. In a floor TOKEN bits 6:3 hold
+                             the floor shift s and bits 12:7 are zero.
+2       1       RESYNC_REQ   A tile asks the master for a resynchronization
+1       1       SHORT        A tile got less than it asked for
+0       1       CAPPED       A tile's ask was held down by F + L alone
+======= ======= ============ ==================================================
+
+The payload of a RESYNC (``exch_resync_t``) is laid out as follows.
+
+======= ======= ============ ==================================================
+Bits    Width   Field        Meaning
+======= ======= ============ ==================================================
+22:15   8       RESERVED     Sent as zero, ignored
+14:1    14      FLOOR_SUM    Sum of the counted floors in units
+0       1       DUPLICATE    A member already held this epoch
+======= ======= ============ ==================================================
+
+Units, floors, ceilings, h, T, p and L are 10 bits. Sums formed on the way
+(F + L, h + STEP, the ask plus MARGIN) are exact and saturate at 1023, and
+the floor sum cannot overflow, because 16 counts of at most 1023 are below
+2^14.
+
+Registers
+---------
+
+The exchange registers sit at offsets 0x400 to 0x45C of the global map. The
+tile group (EXCH_TILE and EXCH_ASK) and the master group (EXCH_TOTAL and
+EXCH_TIME) are shadowed. Unlike the groups of *Shadow Groups* they are
+adopted through a resynchronization and not at a control-period boundary
+(see *Configuration changes*).
+
+====== ================== ==== ================================================
+Offset Name               Type Description
+====== ================== ==== ================================================
+0x400  EXCH_CFG           RW   Enable, master, tile id and unit
+0x404  EXCH_TILE_SHADOW   RW   Floor and ceiling, shadow
+0x408  EXCH_ASK_SHADOW    RW   Margin and step, shadow
+0x40C  EXCH_TOTAL_SHADOW  RW   Package total and level step, shadow
+0x410  EXCH_TIME_SHADOW   RW   Exchange period and timeout, shadow
+0x420  EXCH_TILE_ACTIVE   RO   Floor and ceiling, active
+0x424  EXCH_ASK_ACTIVE    RO   Margin and step, active
+0x428  EXCH_TOTAL_ACTIVE  RO   Package total and level step, active
+0x42C  EXCH_TIME_ACTIVE   RO   Exchange period and timeout, active
+0x440  EXCH_STATUS        RO   State, epoch, held budget
+0x444  EXCH_TOKEN         RO   Level and pool of the last token
+0x448  EXCH_DEMAND        RO   Target and cap of the last pass
+0x44C  EXCH_FORCE         RO   In-force count and minimum feasible budget
+0x450  EXCH_FAULT         W1C  Exchange faults
+0x454  EXCH_ROTATIONS     RO   Token passes, saturating
+0x458  EXCH_RESYNCS       RO   Resynchronizations, saturating
+0x45C  EXCH_FLOOR_SUM     RO   Floor sum of the last RESYNC
+====== ================== ==== ================================================
+
+Offsets 0x414 to 0x41C and 0x430 to 0x43C are reserved. The fields are listed
+below. Every count is in exchange units unless the table says otherwise.
+
+================== ====== ============= ===== ===================================
+Register           Bits   Field         Reset Meaning
+================== ====== ============= ===== ===================================
+EXCH_CFG           0      EN            0     Exchange enabled
+EXCH_CFG           1      MASTER        0     This tile is the master
+EXCH_CFG           7:4    TILE_ID       0     Tile id, sent in MASTER
+EXCH_CFG           11:8   UNIT_SHIFT    8     Unit is 2^n power steps, 0 to 10
+EXCH_TILE_*        9:0    FLOOR         000   Floor F
+EXCH_TILE_*        25:16  CEILING       3FF   Ceiling C
+EXCH_ASK_*         9:0    MARGIN        004   Added to the granted sum
+EXCH_ASK_*         25:16  STEP          008   Added to h while the cap binds
+EXCH_TOTAL_*       9:0    TOTAL         000   Package total T (master)
+EXCH_TOTAL_*       25:16  LSTEP         008   Level step (master)
+EXCH_TIME_*        7:0    PERIOD        08    Intervals between token
+                                                releases, 0 acts as 1 (master)
+EXCH_TIME_*        27:16  TIMEOUT       200   Intervals, 0 disables (master)
+EXCH_STATUS        1:0    STATE         0     0 disabled, 1 joining, 2 member,
+                                                3 draining
+EXCH_STATUS        2      FAULT         0     Some EXCH_FAULT bit is set
+EXCH_STATUS        3      RESYNC_OUT    0     Master: its RESYNC is out
+EXCH_STATUS        6:4    EPOCH         0     Epoch held (member) or counter
+                                                (master)
+EXCH_STATUS        7      RAISE         0     Counted value not yet taken
+EXCH_STATUS        11:8   SHIFT         0     Floor shift in force
+EXCH_STATUS        25:16  HELD          000   Held budget h
+EXCH_TOKEN         9:0    LEVEL         000   Level of the last token
+EXCH_TOKEN         25:16  POOL          000   Pool of the last token
+EXCH_DEMAND        9:0    TARGET        000   Target d of the last pass
+EXCH_DEMAND        25:16  CAP           000   Cap in units
+EXCH_FORCE         9:0    IN_FORCE      000   In-force count
+EXCH_FORCE         25:16  MF            000   Minimum feasible budget, units
+EXCH_FAULT         0      TIMEOUT       0     Master: nothing came back in time
+EXCH_FAULT         1      FLOOR_SUM     0     Master: floor sum above T
+EXCH_FAULT         2      MASTER        0     A message named another master
+EXCH_FAULT         3      MF_FLOOR      0     Minimum feasible budget above F
+EXCH_FAULT         4      UNKNOWN       0     Unknown message dropped
+EXCH_ROTATIONS     31:0   COUNT         0     Tokens of the held epoch
+EXCH_RESYNCS       31:0   COUNT         0     RESYNCs started or acted on
+EXCH_FLOOR_SUM     13:0   SUM           0000  Floor sum, see below
+================== ====== ============= ===== ===================================
+
+EXCH_TOKEN shows, on a member, the level of the last TOKEN of its epoch and
+the pool that left with it. On the master it shows its level L and the pool
+of the last token that came back. On a member EXCH_FLOOR_SUM is the floor
+sum it forwarded in the last RESYNC it acted on, and on the master it is the
+total of the last unmarked return, its own count included. EXCH_ROTATIONS
+counts the TOKENs of its epoch that a member passed on, or that came back to
+the master. EXCH_RESYNCS counts the RESYNCs that a member acted on, or that
+the master started. Both saturate at 2^32 - 1 and clear with
+COUNTER_CLEAR.EXCHANGE. STATE reads 3 (draining) while a member holds a
+RESYNC and while the master drains before it sends one.
+
+A write is refused with PSLVERR, and nothing changes, in these cases besides
+those of *Errors*:
+
+* a write to EXCH_CFG that sets EN while CTRL.AUTO_MODE is zero,
+* a write to CTRL that clears AUTO_MODE while EXCH_CFG.EN is set,
+* a write to EXCH_CFG that changes MASTER, TILE_ID or UNIT_SHIFT while EN
+  reads one, or sets UNIT_SHIFT above 10,
+* a write to EXCH_TILE_SHADOW or EXCH_ASK_SHADOW while COMMIT.EXCH_TILE is
+  pending, or to EXCH_TOTAL_SHADOW or EXCH_TIME_SHADOW while
+  COMMIT.EXCH_MASTER is pending.
+
+Exchange and software DVFS mode exclude each other, because a software target
+is not held to the cap. Software sets AUTO_MODE before EN, and clears EN
+before AUTO_MODE. MASTER, TILE_ID and UNIT_SHIFT can be written in the same
+write that sets EN.
+
+Every EXCH_FAULT bit is sticky. STATUS.EXCH is set in the cycle after any
+EXCH_FAULT bit is set, and it is the summary and the interrupt source
+(IRQ_EN.EXCH). Clearing STATUS.EXCH releases nothing. Clearing
+EXCH_FAULT.MASTER releases a master (see *Faults*). The other bits only
+record.
+
+Cap and in-force count
+----------------------
+
+The exchange cap is a fourth input to the capping controller's minimum,
+next to the three loop outputs, before the clamp to the minimum feasible
+budget and BUDGET_MAX. It is ``min(2^20 - 1, cap x U)`` in the power format.
+A count is rounded up to units by ``ceil(x / U)``, saturating at 1023. The
+cap in units is given in the table below for each state.
+
+================================= =============================================
+State                             Cap in units
+================================= =============================================
+Disabled                          None (the input is 2^20 - 1)
+Joining                           F
+Draining                          The lower of the active and the shadow F
+                                  while COMMIT.EXCH_TILE is pending, else F
+Member, or master, after a pass   min(h, d) of that pass
+Member after it acted on a RESYNC h
+Member or master under a shift s  ``F >> s``
+================================= =============================================
+
+The cap binds when it is the applied minimum (below the three loop outputs
+and BUDGET_MAX) and the last allocation left at least one core below its
+request and table limit for lack of budget. The allocator reports that
+second condition beside the granted sum. While the cap binds, the three
+integrators hold. While the minimum feasible budget is above ``h x U``, the
+cap throttle rises one level per control period as it does at the minimum
+budget.
+
+The in-force count I is the package budget of the tile's last published
+allocation, rounded up to units. While a capping run is in progress it is
+raised to the larger of the cap that the run sampled at its start and the
+run's minimum feasible budget, both rounded up, because the run can produce
+either. MF in EXCH_FORCE is the minimum feasible budget of the last capping
+run rounded up to units. Units within the in-force count are never given
+back.
+
+Token pass
+----------
+
+A member tile passes a TOKEN of the epoch it holds. When the TOKEN is the
+first of that epoch to reach the tile (EXCH_STATUS.RAISE set), h first
+rises to the count the tile added to the floor sum (see *Member action*).
+The tile then sets its target d and moves units in four steps.
+
+#. Let m be the minimum feasible budget in units. If m is above h, the tile
+   takes ``min(p, m - h)`` from p into h, because its budget is that high
+   whatever its cap. It sets SHORT if p could not cover it.
+#. If the cap binds, the ask is ``h + STEP``. Otherwise it is the granted
+   sum of the last allocation, rounded up to units, plus MARGIN. The target
+   is ``d = max(F, min(ask, F + L, C))``, so a ceiling below the floor acts
+   as the floor.
+#. The in-force count I is taken as defined in *Cap and in-force count*.
+#. If h is above d, the tile deposits ``max(0, h - max(d, I))`` from h into
+   p. If h is below d, it takes ``min(p, d - h)`` from p into h and sets
+   SHORT if that is less than ``d - h``. It sets CAPPED when the ask is
+   above F + L and F + L is below C. Its cap for the next capping run is
+   ``min(h, d)``.
+
+An idle tile therefore cuts its cap at one pass and gives the units back at
+the next, once a capping run has brought its in-force count down. A tile
+sets the flags and never clears them, and a member with a pending commit, or
+a joining tile, also sets RESYNC_REQ. The master clears all three flags when
+it releases the token.
+
+The master is a tile with a budget of its own. It holds the token between
+rotations and releases it at the first interval start at which it holds the
+token and at least PERIOD intervals have passed since the last release. At
+the release it clears the flags, makes its own pass with the four steps
+above, and sends the token. When the token comes back, the master counts a
+rotation and updates the level once:
+
+* SHORT set: ``L = max(0, L - LSTEP)``,
+* otherwise, CAPPED set and p above zero: ``L = min(T, L + LSTEP)``,
+* otherwise L is unchanged.
+
+This converges to a max-min fair share above the floors. A returning token
+with RESYNC_REQ set, or a commit pending on the master, starts a
+resynchronization instead of the next release.
+
+Resynchronization
+-----------------
+
+The token is rebuilt from scratch by a change of epoch. The master starts a
+resynchronization when it becomes enabled, when EXCH_FAULT.MASTER is
+cleared, when its token or RESYNC has not come back within TIMEOUT
+intervals, when a returning token carries RESYNC_REQ, when a commit of
+either of its groups is pending and no RESYNC of its own is out, and when
+its RESYNC comes back marked as a duplicate. The timeout is counted from the
+cycle in which the message is taken downstream, so a master whose output is
+stalled does not time out. A commit that comes while a RESYNC is out stays
+pending, and the master starts again once that RESYNC has come back or
+timed out.
+
+The master first drains like a member (see *Member action*). Its cap is its
+floor, and it waits until its in-force count is at or below the larger of
+that floor and m. It then adopts both pending groups, sets h to
+``min(h, max(F', I))`` for F' the lower of its old and new floors, adds one
+to its epoch counter, and sends a RESYNC of that epoch with a floor sum of
+zero. The epoch counter is zero after reset, so the first RESYNC after reset
+carries epoch 1. While it drains and while its RESYNC is out, the master
+drops every TOKEN that reaches it, whatever its epoch, and every RESYNC other
+than its own.
+
+When its RESYNC comes back unmarked, the master counts itself as a member
+does, with ``R = max(F, I)``, sets h to R and forms the total ``S = FLOOR_SUM
++ R``. If S is at most T, it sends a TOKEN of the epoch with ``p = T - S``
+and ``L = p``, making its own pass first as at every release. Otherwise see
+*Floor sum above the total*. When its RESYNC comes back marked, the epoch
+collided with one still held on the ring, and the master starts again at
+once with the next epoch.
+
+Member action
+~~~~~~~~~~~~~
+
+A member holds the pair of master id and epoch of the last RESYNC it acted
+on. An unmarked RESYNC is new to the member when its MASTER and EPOCH differ
+from that pair, and every unmarked RESYNC is new to a joining tile. The
+member holds a new RESYNC, with its input stalled, until its in-force count
+is at or below F', the lower of the active and the shadow floor while
+COMMIT.EXCH_TILE is pending and the active floor otherwise, or at or below m
+where m is higher. Its cap while it drains is F'. It then acts, all in one
+cycle:
+
+#. it adopts its pending tile group, and COMMIT.EXCH_TILE clears,
+#. it sets h to ``min(h, max(F', I))``, so h never rises here,
+#. it counts ``R = max(F, I)``, with F the floor now active, adds R to
+   FLOOR_SUM and keeps R,
+#. it takes the RESYNC's MASTER and EPOCH as its pair, sets RAISE, and
+   forwards the RESYNC.
+
+A joining tile acts the same way with h taken as zero and becomes a member.
+The first TOKEN of the epoch that reaches the member raises h to R before
+the four steps and clears RAISE. A higher floor is therefore taken in two
+steps, so that no tile rises before every other has drained: the sum counts
+it at the RESYNC, and h rises to it only when the first TOKEN of the new
+epoch reaches the tile.
+
+A member that receives an unmarked RESYNC of the pair it already holds marks
+it as a duplicate and forwards it without acting. A marked RESYNC is
+forwarded by every member and joining tile without acting. The ring is in
+order, so every older message is ahead of a RESYNC and dies at the master or
+at a disabled tile before the RESYNC returns.
+
+Floor sum above the total
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+When the total S of an unmarked return is above T, the master sets
+EXCH_FAULT.FLOOR_SUM and sends a floor TOKEN of the epoch with p = 0 and the
+shift s, the smallest for which ``S >> s`` is at most T (at most 14). A
+member that receives a floor TOKEN of its pair sets h to ``F >> s``, clears
+RAISE, caps at ``F >> s`` and forwards the token, setting RESYNC_REQ if it
+has a commit pending. The master sets its own h and cap the same way. The
+floors therefore yield as core floors do in the allocator, and because
+``sum(F >> s) <= S >> s``, the shifted floors fit within T. The floor TOKEN
+circulates once per PERIOD like a token, with no level update, until a
+RESYNC_REQ or a commit at the master starts a resynchronization.
+
+Message handling
+----------------
+
+Every message that reaches a tile is handled as the table below gives. A
+tile that forwards a message changes only the fields named.
+
+============ ===================================== =============================
+Tile         Message                               Action
+============ ===================================== =============================
+Disabled     Any                                   Drop
+Enabled      Unknown kind                          Drop, set UNKNOWN
+Master       Naming another master                 Drop, set MASTER
+Master       TOKEN or floor TOKEN of its epoch,    Take back (rotation)
+             its token out
+Master       Any other TOKEN or floor TOKEN        Drop
+Master       Its RESYNC, unmarked, while out       Form the token
+Master       Its RESYNC, marked, while out         Start again, next epoch
+Master       Any other RESYNC                      Drop
+Joining      TOKEN or floor TOKEN                  Forward, set RESYNC_REQ
+Joining      RESYNC, unmarked                      Drain, act, join
+Member       TOKEN of its pair                     Pass (four steps)
+Member       Floor TOKEN of its pair               Cap at ``F >> s``, forward
+Member       TOKEN or floor TOKEN of another pair  Forward
+Member       RESYNC, unmarked, of its pair         Mark DUPLICATE, forward
+Member       RESYNC, unmarked, of another pair     Drain, act, forward
+Member or    RESYNC, marked                        Forward
+joining
+============ ===================================== =============================
+
+A member or joining tile with a commit pending sets RESYNC_REQ in every
+TOKEN and floor TOKEN it forwards. A member does not check the MASTER field
+beyond the pair, so only a master detects a second master.
+
+Configuration changes
+---------------------
+
+The tile group (FLOOR, CEILING, MARGIN, STEP) and the master group (TOTAL,
+LSTEP, PERIOD, TIMEOUT) have the commit bits COMMIT.EXCH_TILE and
+COMMIT.EXCH_MASTER. A commit bit reads pending from the cycle after the
+commit write until the group is adopted. A member adopts its tile group when
+it acts on a new RESYNC, and the master adopts both groups as it sends its
+RESYNC. The member with a pending commit sets RESYNC_REQ in every token that
+passes, so its commit is adopted within one rotation and one
+resynchronization. A tile with EN = 0 adopts a committed group in the cycle
+after the commit write, and a pending commit is adopted in the cycle after
+EN is cleared. The master group is read only on the master.
+
+Joining
+~~~~~~~
+
+A tile whose EN has just been set is joining, not yet a member. Its cap is
+its floor, it forwards messages, it sets RESYNC_REQ in every token, and it
+joins when it acts on the next unmarked RESYNC. Its floor enters the pool's
+accounting only when the first TOKEN of that epoch reaches it.
+
+Reset and disable
+~~~~~~~~~~~~~~~~~
+
+A tile that leaves reset has EN = 0, so it drops every message, the ring
+stops until software enables it again, and its own loops set its budget
+meanwhile. A write that clears EN has the same effect on the exchange state
+from the cycle after its access cycle. The tile forgets its pair, h, the
+level and any held message, and its epoch counter (on the master) restarts
+at zero. A master that is reset or disabled and enabled again can therefore
+reuse an epoch that is still held on the ring. A member holding that epoch
+marks the new RESYNC as a duplicate, and the master starts again with the
+next epoch.
+
+Faults
+~~~~~~
+
+The master sets TIMEOUT at every timeout, and FLOOR_SUM at every total above
+T. A master that receives a message naming another master sets MASTER and
+then drops every message and starts nothing until software clears
+EXCH_FAULT.MASTER, after which it starts a resynchronization. With two
+masters on one ring each absorbs the other's RESYNCs, so neither RESYNC
+returns, no token is issued and both record the fault. MF_FLOOR is set when a
+capping run's minimum feasible budget, rounded up to units, is above the
+active floor while EN is set. UNKNOWN is set when an enabled tile drops an
+unknown message.
+
+Collisions
+~~~~~~~~~~
+
+Where two events meet in one cycle the outcome is fixed, as the table below
+gives.
+
+========================================== ====================================
+Case                                       Outcome
+========================================== ====================================
+Commit write in the cycle in which the     The write's group is adopted at the
+tile acts on a RESYNC, or the master sends next RESYNC. The commit bit clears
+its RESYNC                                 and reads pending again from the
+                                           next cycle.
+Shadow write in that cycle                 PSLVERR, the commit is pending
+Hardware set and W1C of one EXCH_FAULT bit The bit is set
+Counter increment and ``COUNTER_CLEAR``    The counter becomes 1
+Counter increment and counter read         Read returns the value before the
+                                           increment
+Write that clears EN in the cycle a        The message is dropped, and a
+message is taken                           message already on ``exch_out_o``
+                                           stays until taken
+Token taken in the cycle of a capping      The run is a run in progress of the
+sample                                     pass and counts in the in-force
+                                           count
+Token taken in the cycle of an allocator   The pass uses the in-force count
+publication                                before the publication, which is
+                                           at or above the published budget
+========================================== ====================================
+
+A pass reads the granted sum, the binding flag, m and the in-force count as
+they are in the cycle a in which the token is taken. The new cap is in place
+from the cycle in which the token is presented downstream. A capping run
+that samples its cap from cycle a up to that cycle samples the smaller of
+the old cap and I of cycle a, so its budget stays within units the pass
+keeps.
+
+Timing
+------
+
+A member presents a message on ``exch_out_o`` H = 4 cycles after the cycle
+in which it took it, unless it holds a RESYNC to drain, and the master
+presents a token H cycles after the interval start at which it releases it.
+A token rotation therefore takes ``N x H`` cycles on a ring of N tiles with
+free outputs, and the token is released every ``max(PERIOD, ceil((N x H) /
+575))`` intervals.
+
+A member drains within one capping run and its allocation, which is at most
+``(PERIOD_M1 + 1) + 3`` intervals after its cap falls for the control period
+of three or more intervals that the allocator needs. A RESYNC therefore
+comes back within ``N x (PERIOD_M1 + 4)`` intervals plus ``N x H`` cycles.
+TIMEOUT must be at least that bound for the largest PERIOD_M1 on the ring,
+or the master can time out every RESYNC and never issue a token. The reset
+value, 512 intervals, covers 16 tiles at PERIOD_M1 up to 27.
+
+Budget moves from an idle tile A to a busy tile B as follows, for a
+rotation of P_r intervals, a control period of P_c intervals and a
+publication delay of at most three intervals. The first pass at A after its
+granted sum has fallen cuts its cap to d and deposits nothing, because its
+in-force count is still h. The first pass at least ``P_c + 3`` intervals
+later deposits ``h - d``. B takes at most STEP units per pass while its cap
+binds, from the same rotation when B is downstream of A and from the next one
+otherwise, so Δ units reach B in ``ceil(Δ / STEP)`` passes of B. B's cap
+applies at its next capping run. With L high enough that ``F + L`` never
+limits B, the time from A's first pass to B's budget is at most
+
+   ``P_r x (ceil((P_c + 3) / P_r) + ceil(Δ / STEP)) + P_c + 3``
+
+intervals. B is SHORT in every rotation before the deposit, so L falls by
+LSTEP in each of them, and every LSTEP that L must regain adds one rotation.
+
+Exposures
+---------
+
+Conservation holds for the held budgets, but the budgets that tiles apply
+can pass T in these cases, which software must allow for.
+
+* A joining tile's cap is its floor, which is outside the pool's accounting
+  from the write that sets EN until the first TOKEN of the epoch it joined
+  reaches it. The package can be over T by that floor for up to one rotation
+  and one resynchronization.
+* A tile that leaves reset, or whose EN is cleared, is set by its own loops
+  up to its BUDGET_MAX until it joins again. Its held budget leaves the
+  accounting, so the others keep at most their share, and after the master's
+  next timeout they drain to their floors. The package can be over T by that
+  tile's BUDGET_MAX less its floor until then.
+* A minimum feasible budget above h holds the budget above ``h x U`` until
+  the tile's next pass takes the difference from the pool, at most one
+  rotation. The cap throttle rises meanwhile.
+* Under a floor shift a member keeps units within its in-force count above
+  ``F >> s`` until a capping run has brought it down.
+
+The epoch is 3 bits, so a stale RESYNC that eight or more later RESYNCs
+follow can carry the epoch of the master's current one and be taken for its
+return. To avoid this, software sets EN on a tile, the master included, no
+earlier than TIMEOUT intervals after the tile left reset or had EN cleared.
+Every message queued behind the tile then reaches it while it still drops
+them, because TIMEOUT covers a RESYNC's way around the ring. On a ring of up
+to 10 tiles the epoch cannot repeat even without this rule. The ring then
+holds at most nine messages behind a stalled tile, the oldest of them dies
+at that tile when it leaves reset, and the master sends a new RESYNC only
+after the last was taken downstream.
+
+Protocol model
+--------------
+
+The message protocol is checked in Murphi by ``dv/model/exch_ring.m``
+(``make model-exch_ring``, outside CI).

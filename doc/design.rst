@@ -862,3 +862,58 @@ the package-current path of the leakage unit (``u_leak_current.sum_q`` to
 ``u_leak_current.g_current.amps_q``). Its detailed routing finished the first
 pass in 56 minutes with 23,192 violations at a peak of 21.7 GB and was
 stopped there, so no routed figures exist for the whole present design.
+
+Budget Exchange Tests
+=====================
+
+The protocol model of budget exchange (*Protocol model* in the interface
+datasheet) found the faults below on the way to its present rules. Each is a
+test case for the exchange unit and for the ring harness, which must show
+the sum of the held budgets and the pool within the total in force in every
+cycle of it.
+
+Message model counterexamples
+-----------------------------
+
+The cases are listed below with the rule that was wrong and its fix.
+
+==== ===================================== ===================================
+Case Sequence                              Rule and fix
+==== ===================================== ===================================
+M1   T is lowered from 2 to 1 by a commit  The lowered total was taken to be
+     while a member holds 2 units after    in force at the unmarked return.
+     its minimum feasible budget rose. A   It is now in force from the return
+     timeout starts a RESYNC that adopts   of the first floor TOKEN, and the
+     T = 1. The member acts with h = 2     higher total holds until then.
+     and counts 2, the master forms a
+     floor TOKEN with s = 1, and until the
+     token reaches the member the held sum
+     is 2 against T = 1.
+M2   The master starts a RESYNC with its   A tile set h to the larger of F'
+     floor of 1, a joining tile acts with  and I when it acted on a RESYNC,
+     h = 0, and a third tile whose         as the plan had it. Now h only
+     minimum feasible budget has risen to  falls at a RESYNC,
+     2 acts with ``h = max(F', I) = 2``.   ``h = min(h, max(F', I))``, a
+     The held sum is 3 against T = 2       joining tile takes h = 0, and h
+     before the floor sum is checked.      rises to the counted R at the
+                                           first TOKEN of the epoch.
+M3   Tile 2 is disabled and drops every    The timeout was free to fire while
+     RESYNC, and the master times out      a message was still on its way.
+     eight times, while a RESYNC of epoch  TIMEOUT must cover a RESYNC's way
+     2 waits at the master's input. The    around the ring, and software sets
+     master then takes it for the return   EN only TIMEOUT intervals after a
+     of its new RESYNC of epoch 2, which   reset or disable. The model's
+     tile 2, enabled again, has counted    timeout fires early at most twice,
+     at 2. The first TOKEN raises tile 2   as a disturbance.
+     to 2 units outside the pool.
+M4   Floors of 2, 2 and 1 against T = 2    The first floor TOKEN set h to
+     give a floor sum of 5 and s = 1. The  ``F >> s`` on every tile. Its
+     floor TOKEN raises the idle tile 1    first round now only lowers h, and
+     from 0 to 1 while tile 2 still holds  later rounds set ``F >> s``.
+     1 above its shifted floor of 0, so
+     the held sum is 3 against T = 2.
+==== ===================================== ===================================
+
+M3 is also the counterexample to the 3-bit epoch without the TIMEOUT and
+enable rules: eight early timeouts bring the epoch of a waiting RESYNC
+round again on a ring of three tiles.

@@ -1958,7 +1958,9 @@ a ceiling C in units and holds h units, its held budget. The master also has
 the package total T. The token carries the pool p, the number of free units,
 and the level L. The rule that the whole protocol keeps is conservation: at
 every moment the sum of h over the member tiles plus p of the live token is
-at most T.
+at most T. A total that a commit lowers is in force from the unmarked return
+of the RESYNC that adopts it, or under a floor shift from the return of the
+first floor TOKEN, and the higher total holds until then.
 
 Link ports
 ----------
@@ -1983,10 +1985,13 @@ own state, so ``exch_in_ready_o`` is driven from a register. The tile wrappers
 do any clock crossing, and the ports are synchronous to ``clk_i``. A ring
 holds 2 to 16 tiles.
 
-A tile holds at most one message at a time. It raises ``exch_in_ready_o``
-only when it holds none, and it takes no new message before the one it holds
-has been taken downstream or dropped. The ring therefore never holds more
-messages than it has tiles.
+A member holds at most one message at a time. It raises
+``exch_in_ready_o`` only when it holds none, and it takes no new message
+before the one it holds has been taken downstream or dropped. The master
+absorbs every message and forwards none, so it raises ``exch_in_ready_o`` in
+every cycle out of reset, whatever it holds. A ring of full members
+therefore always drains into the master and cannot lock, and it never holds
+more messages than it has tiles.
 
 While ``rst_ni`` is low, ``exch_in_ready_o`` and ``exch_out_valid_o`` are
 low and ``exch_out_o`` is zero. A tile in reset therefore stalls the ring
@@ -2170,7 +2175,7 @@ Draining                          The lower of the active and the shadow F
                                   while COMMIT.EXCH_TILE is pending, else F
 Member, or master, after a pass   min(h, d) of that pass
 Member after it acted on a RESYNC h
-Member or master under a shift s  ``F >> s``
+Member or master under a shift s  h, which is at most ``F >> s``
 ================================= =============================================
 
 The cap binds when it is the applied minimum (below the three loop outputs
@@ -2246,20 +2251,20 @@ stalled does not time out. A commit that comes while a RESYNC is out stays
 pending, and the master starts again once that RESYNC has come back or
 timed out.
 
-The master first drains like a member (see *Member action*). Its cap is its
-floor, and it waits until its in-force count is at or below the larger of
-that floor and m. It then adopts both pending groups, sets h to
-``min(h, max(F', I))`` for F' the lower of its old and new floors, adds one
-to its epoch counter, and sends a RESYNC of that epoch with a floor sum of
+The master first drains like a member (see *Member action*). Its cap is F',
+the lower of its active and shadow floors while its tile commit is pending
+and its floor otherwise, and it waits until its in-force count is at or
+below the larger of F' and m. It then adopts both pending groups, sets h to
+``min(h, max(F', I))``, adds one to its epoch counter, and sends a RESYNC of that epoch with a floor sum of
 zero. The epoch counter is zero after reset, so the first RESYNC after reset
 carries epoch 1. While it drains and while its RESYNC is out, the master
 drops every TOKEN that reaches it, whatever its epoch, and every RESYNC other
 than its own.
 
 When its RESYNC comes back unmarked, the master counts itself as a member
-does, with ``R = max(F, I)``, sets h to R and forms the total ``S = FLOOR_SUM
-+ R``. If S is at most T, it sends a TOKEN of the epoch with ``p = T - S``
-and ``L = p``, making its own pass first as at every release. Otherwise see
+does, with ``R = max(F, I)``, and forms the total ``S = FLOOR_SUM + R``. If
+S is at most T, it sets h to R and sends a TOKEN of the epoch with
+``p = T - S`` and ``L = p``, making its own pass first as at every release. Otherwise see
 *Floor sum above the total*. When its RESYNC comes back marked, the epoch
 collided with one still held on the ring, and the master starts again at
 once with the next epoch.
@@ -2301,14 +2306,21 @@ Floor sum above the total
 
 When the total S of an unmarked return is above T, the master sets
 EXCH_FAULT.FLOOR_SUM and sends a floor TOKEN of the epoch with p = 0 and the
-shift s, the smallest for which ``S >> s`` is at most T (at most 14). A
-member that receives a floor TOKEN of its pair sets h to ``F >> s``, clears
-RAISE, caps at ``F >> s`` and forwards the token, setting RESYNC_REQ if it
-has a commit pending. The master sets its own h and cap the same way. The
-floors therefore yield as core floors do in the allocator, and because
-``sum(F >> s) <= S >> s``, the shifted floors fit within T. The floor TOKEN
-circulates once per PERIOD like a token, with no level update, until a
-RESYNC_REQ or a commit at the master starts a resynchronization.
+shift s, the smallest for which ``S >> s`` is at most T (at most 14). The
+floors then yield as core floors do in the allocator, and because
+``sum(F >> s) <= S >> s``, the shifted floors fit within T.
+
+The floor TOKEN circulates once per PERIOD like a token, with no level
+update, until a RESYNC_REQ or a commit at the master starts a
+resynchronization. Its first round only lowers. A member that receives the
+first floor TOKEN of its pair (RAISE set) sets h to ``min(h, F >> s)`` and
+clears RAISE, and every later floor TOKEN of its pair sets h to ``F >> s``.
+The master lowers its own h the same way when it forms the floor TOKEN and
+sets it to ``F >> s`` at every release after the first return. A member
+that held less than its shifted floor (a tile that has just joined) is
+therefore raised only once every other tile has been cut. Each tile caps at
+its h and forwards the token, setting RESYNC_REQ if it has a commit
+pending.
 
 Message handling
 ----------------
@@ -2331,7 +2343,7 @@ Master       Any other RESYNC                      Drop
 Joining      TOKEN or floor TOKEN                  Forward, set RESYNC_REQ
 Joining      RESYNC, unmarked                      Drain, act, join
 Member       TOKEN of its pair                     Pass (four steps)
-Member       Floor TOKEN of its pair               Cap at ``F >> s``, forward
+Member       Floor TOKEN of its pair               Lower or set h, forward
 Member       TOKEN or floor TOKEN of another pair  Forward
 Member       RESYNC, unmarked, of its pair         Mark DUPLICATE, forward
 Member       RESYNC, unmarked, of another pair     Drain, act, forward
@@ -2437,13 +2449,15 @@ A token rotation therefore takes ``N x H`` cycles on a ring of N tiles with
 free outputs, and the token is released every ``max(PERIOD, ceil((N x H) /
 575))`` intervals.
 
-A member drains within one capping run and its allocation, which is at most
-``(PERIOD_M1 + 1) + 3`` intervals after its cap falls for the control period
-of three or more intervals that the allocator needs. A RESYNC therefore
-comes back within ``N x (PERIOD_M1 + 4)`` intervals plus ``N x H`` cycles.
-TIMEOUT must be at least that bound for the largest PERIOD_M1 on the ring,
-or the master can time out every RESYNC and never issue a token. The reset
-value, 512 intervals, covers 16 tiles at PERIOD_M1 up to 27.
+A member's in-force count falls within one control period and one
+allocation after its cap falls, which is at most ``PERIOD_M1 + 4`` intervals
+for the control periods of three or more intervals that the allocator
+needs. A RESYNC therefore comes back within ``N x (PERIOD_M1 + 4)``
+intervals plus ``N x H`` cycles, and TIMEOUT must be at least that bound for
+the largest PERIOD_M1 on the ring. The reset value, 512 intervals, covers
+16 tiles at PERIOD_M1 up to 27. A shorter TIMEOUT can time out every RESYNC,
+so that no token is ever issued, and it lets RESYNCs of older epochs wait on
+the ring while the master counts through all eight epochs.
 
 Budget moves from an idle tile A to a busy tile B as follows, for a
 rotation of P_r intervals, a control period of P_c intervals and a
@@ -2482,16 +2496,19 @@ can pass T in these cases, which software must allow for.
 * Under a floor shift a member keeps units within its in-force count above
   ``F >> s`` until a capping run has brought it down.
 
-The epoch is 3 bits, so a stale RESYNC that eight or more later RESYNCs
-follow can carry the epoch of the master's current one and be taken for its
-return. To avoid this, software sets EN on a tile, the master included, no
-earlier than TIMEOUT intervals after the tile left reset or had EN cleared.
-Every message queued behind the tile then reaches it while it still drops
-them, because TIMEOUT covers a RESYNC's way around the ring. On a ring of up
-to 10 tiles the epoch cannot repeat even without this rule. The ring then
-holds at most nine messages behind a stalled tile, the oldest of them dies
-at that tile when it leaves reset, and the master sends a new RESYNC only
-after the last was taken downstream.
+A stale RESYNC can carry the epoch of the master's current one, either
+because the master counted through all eight epochs while it waited on the
+ring or because the master was reset and counts again from zero. The master
+then takes it for its return and forms the pool from a floor sum that a
+tile has since counted differently. To avoid this, software sets EN on a
+tile, the master included, no earlier than TIMEOUT intervals after the tile
+left reset or had EN cleared. Every message then on the ring reaches the
+tile while it still drops messages, because TIMEOUT covers a RESYNC's way
+around the ring, except a message stalled behind a tile in reset, which
+that tile drops when it leaves reset. With this rule and TIMEOUT at or above
+its bound, a stale RESYNC of the current epoch needs eight master timeouts
+while it is stalled behind a tile in reset, and the tile drops it when it
+leaves reset.
 
 Protocol model
 --------------

@@ -2513,5 +2513,149 @@ leaves reset.
 Protocol model
 --------------
 
-The message protocol is checked in Murphi by ``dv/model/exch_ring.m``
-(``make model-exch_ring``, outside CI).
+The message protocol is checked in Murphi by ``dv/model/exch_ring.m``, which
+``make model-exch_ring`` runs outside CI with rumur. The model follows this
+section rule for rule, and each Murphi rule names the subsection it comes
+from. It has three tiles on one ring, with tile 0 the master and tile 1
+able to become a second master. Each link is a one-message buffer, each
+member holds at most one message, and a message that no rule of a state
+expects stops the check with an error. The quantities are scaled down as
+the table below gives. The epoch keeps its three bits.
+
+======================== =====================================================
+Quantity                 Values in the model
+======================== =====================================================
+Units (h, p, L, I, cap)  0 to 2
+Total T                  2 at the start, 1 or 2 by commit
+Floor F                  1, 0, 1 at the start (1, 1, 1 in the floor-sum
+                         start), 0 to 2 by commit
+Ceiling C                2, 2, 1, fixed
+Minimum feasible budget  0, and on tile 2 one rise to 2
+Ask                      0 to 2, chosen at every pass
+LSTEP                    1
+======================== =====================================================
+
+The ask stands for both the binding ask and the granted sum plus MARGIN, so
+STEP, MARGIN and the binding flag are not modelled apart. A capping run and
+its allocation are one step that sets the in-force count to the minimum
+feasible budget or to the larger of it and the cap, so intermediate budgets
+are left out. The cycle order of a pass against a capping sample and a
+publication is the subject of the pipeline model and is not in this one.
+Reset keeps the configuration in the model, which stands for software
+writing it again before it sets EN.
+
+Each run starts in one of four start states and has at most the number of
+disturbances given in the table below. Enables, reset releases, capping
+runs and asks are free in every run.
+
+=============== ======= =======================================================
+Start           Number  Disturbances
+=============== ======= =======================================================
+Main            2       Reset or EN clear of any tile, floor commit, total
+                        commit, early timeout, rise of the minimum feasible
+                        budget
+Unknown word    2       One unknown word put on a link, reset or EN clear, the
+                        rise
+Two masters     2       Tile 1 made a master while disabled, reset or EN
+                        clear, the rise
+Floor sum       1       Reset or EN clear, floor commit, the rise
+=============== ======= =======================================================
+
+Software's enable rule is built in: EN is set on a tile only when every
+message that was on the ring at its reset or EN clear has gone, or waits for
+a tile in reset. A timeout fires freely only when every message on the ring
+waits for a tile in reset, which TIMEOUT at or above its bound implies, and
+any other timeout is an early one and counts as a disturbance. Software
+removes a second master by clearing EN and MASTER, and clears
+EXCH_FAULT.MASTER, at any time.
+
+The model checks the properties below.
+
+=============================== ==============================================
+Property                        Check
+=============================== ==============================================
+Conservation                    The sum of h over all tiles plus p of every
+                                TOKEN on a link or held by the master is at
+                                most the total in force, in every state
+One token                       At most one TOKEN or floor TOKEN of master 0
+                                and its present epoch is on the ring or held
+One message per member          A member draining a RESYNC has nothing on its
+                                output link
+No deposit in force             A pass that deposits leaves h at or above I
+Expected messages               The master never sees a second TOKEN of its
+                                epoch or one of the other kind
+Token comes back                After the resets stop, at most four master
+                                starts come before a TOKEN of the epoch
+                                returns, and no state is stuck
+=============================== ==============================================
+
+The last property is a bounded-progress encoding, not a liveness property
+of the checker. The resets stop in any state in which every tile is out of
+reset and enabled and tile 1 is not a master. From there no disturbance
+comes, the minimum feasible budget is fixed, and a capping run only lowers
+an in-force count, so every step other than a master start moves a message
+on or lowers a count. A run without a return would need endless starts,
+which the bound of four catches, and a state with no step left is reported
+by the checker's deadlock detection. The first return folds the state into
+one final state. The checker's own liveness property was tried on an
+earlier version of the model and dropped, because its second phase worked
+through at most about 2,000 states a second against more than a million
+pending. Two faults planted in copies of the model show that this check can
+fail: a master that ignores the return of its RESYNC breaks the bound of
+four starts, and a member that never ends its drain after the resets stop
+is reported as a deadlock.
+
+``make model-exch_ring`` passes. It explores 4,449,406 states with
+18,430,686 rules fired in 101 s on eight threads of a shared, heavily loaded
+machine, and takes 1 min 57 s with the build. Every cover point of the model is reached, among them a
+RESYNC marked as a duplicate (19,310 states), a stale TOKEN of the epoch
+while its RESYNC is out (13,968), the master in reset while a neighbour is
+in reset (699), a floor TOKEN on the ring, a master stopped by a second
+master and a member draining with a floor commit pending.
+
+The model leaves out rings of more than three tiles, so it never holds more
+than three messages and cannot show an epoch that comes round again behind
+a tile in reset. It leaves out runs with more than two disturbances, the
+cycle timing of a pass, ceiling commits, UNIT_SHIFT, EXCH_PERIOD (the
+master releases at any time), the counters and the fault bits other than
+the master's stop. It found the four faults listed as test cases under
+*Budget Exchange Tests* in the design datasheet, and the rules above are
+those that fixed them.
+
+Where the plan left a choice, these rules were decided and are part of the
+model:
+
+* h only falls when a tile acts on a RESYNC, a joining tile counts as
+  holding nothing, and h rises to the counted value at the first TOKEN of
+  the epoch,
+* a lowered total is in force from the return that completes its
+  resynchronization, and the first round of a floor TOKEN only lowers h,
+* the master drains before it sends its RESYNC, counts itself at the
+  return with ``R = max(F, I)``, and makes its own pass at every release,
+* a member's pair is master and epoch, a marked RESYNC is forwarded by
+  everyone without acting, and only a master detects a second master, then
+  drops everything and starts nothing until its fault is cleared,
+* a RESYNC that reaches the master while none of its own is out is
+  dropped,
+* a commit of either master group starts a resynchronization, but not
+  while a RESYNC of the master is out, and a commit pending at a token's
+  return starts one instead of the next release,
+* members hold one message, while the master takes a message in every
+  cycle, so the ring cannot lock,
+* the timeout counts from the cycle the message is taken downstream,
+  TIMEOUT must cover a RESYNC's way around the ring, and software sets EN
+  only TIMEOUT intervals after a reset or EN clear,
+* SHORT lowers the level before CAPPED can raise it, and L stays within 0
+  and T,
+* CAPPED is set when the ask is above F + L and F + L is below C, and a
+  ceiling below the floor acts as the floor,
+* a disabled tile puts no cap on its budget and adopts a commit at once,
+  and clearing EN drops a held message but not one already on
+  ``exch_out_o``,
+* MASTER, TILE_ID and UNIT_SHIFT change only with EN clear or in the write
+  that sets it,
+* every enabled tile drops an unknown word and sets UNKNOWN,
+* the floor TOKEN circulates every PERIOD until a RESYNC_REQ or a master
+  commit starts a resynchronization,
+* a capping run that samples its cap during a pass gets the smaller of the
+  old cap and the pass's in-force count.

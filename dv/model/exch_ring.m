@@ -2,22 +2,20 @@
 -- exch_ring.m : budget exchange messages on a ring of three tiles
 -- ============================================================================
 
--- Tile 0 is the master. Tile 1 can be made a second master once. Tile i
--- sends to tile i+1 through link[i], a one-message buffer. Units are scaled
--- down to 0..3, and the epoch keeps its full three bits.
+-- Tile i sends to tile i+1 through link[i], a one-message buffer
 
 const
-  NumTiles  : 3;
-  MaxUnits  : 2;
-  MaxFloor  : 2;
-  MaxMf     : 2;
-  MfTile    : 2;
-  NumEpochs : 8;
-  MaxSum    : 6;
-  MaxShift  : 3;
-  LevelStep : 1;
-  MaxEvents : 2;
-  MaxStarts : 4;
+  NumTiles        : 3;
+  MaxUnits        : 2;
+  MaxFloor        : 2;
+  MaxMf           : 2;
+  MfTile          : 2;
+  NumEpochs       : 8;
+  MaxSum          : 6;
+  MaxShift        : 3;
+  LevelStep       : 1;
+  MaxDisturbances : 2;
+  MaxStarts       : 4;
 
 type
   tile_t  : 0..NumTiles-1;
@@ -103,7 +101,7 @@ var
   quiet              : boolean;
   second_master_used : boolean;
   unknown_sent       : boolean;
-  events             : 0..MaxEvents;
+  disturbances       : 0..MaxDisturbances;
   scenario           : scenario_t;
   quiet_starts       : 0..MaxStarts + 1;
   finished           : boolean;
@@ -148,7 +146,6 @@ begin
   if !enabled[i] then return MaxUnits; endif;
   if is_master[i] then
     if phase[i] = PhaseDrain then return LowFloor(i); endif;
-    if phase[i] = PhaseStopped then return cap[i]; endif;
     return cap[i];
   endif;
   if drain[i].valid then return LowFloor(i); endif;
@@ -176,12 +173,12 @@ end;
 function Budget() : num_t;
 begin
   if scenario = ScenarioFloorSum then return 1; endif;
-  return MaxEvents;
+  return MaxDisturbances;
 end;
 
 function Spare() : boolean;
 begin
-  return events < Budget();
+  return disturbances < Budget();
 end;
 
 -- Every message on the ring waits for a tile in reset
@@ -440,7 +437,7 @@ begin
   undefine total_bound;
   undefine second_master_used;
   undefine unknown_sent;
-  undefine events;
+  undefine disturbances;
   undefine scenario;
   undefine quiet_starts;
   finished := true;
@@ -606,12 +603,12 @@ end;
 
 ruleset i : tile_t do
 
-  -- Reset of one tile: it loses what it held and stalls its input
+  -- Reset of one tile, which loses what it held (Reset and disable)
   rule "reset"
     !finished & !quiet & !in_reset[i] & Spare()
   ==>
   begin
-    events := events + 1;
+    disturbances := disturbances + 1;
     MarkOlder(i);
     in_reset[i] := true;
     ClearTile(i);
@@ -621,6 +618,7 @@ ruleset i : tile_t do
     AdoptAtOnce(i);
   end;
 
+  -- Reset ends with EN clear (Reset and disable)
   rule "reset release"
     !finished & in_reset[i]
   ==>
@@ -647,7 +645,7 @@ ruleset i : tile_t do
     !finished & !quiet & !in_reset[i] & enabled[i] & Spare()
   ==>
   begin
-    events := events + 1;
+    disturbances := disturbances + 1;
     MarkOlder(i);
     ClearTile(i);
     if is_master[i] then epoch_count[i] := 0; endif;
@@ -695,10 +693,10 @@ ruleset i : tile_t do
     phase[i] := PhaseResyncOut;
   end;
 
-  -- Timeout once the message has left. With TIMEOUT at or above its
-  -- bound, every message still on the ring by then is stalled behind a
-  -- tile in reset. Any other timeout is an early one and counts as an
-  -- event.
+  -- Timeout once the message has left (Resynchronization, Timing). With
+  -- TIMEOUT at or above its bound, every message still on the ring by then
+  -- waits for a tile in reset. Any other timeout is an early one and
+  -- counts as a disturbance.
   rule "master timeout"
     !finished & !in_reset[i] & is_master[i] & enabled[i] & !link[i].valid
     & (phase[i] = PhaseResyncOut | phase[i] = PhaseTokenOut)
@@ -706,7 +704,7 @@ ruleset i : tile_t do
   ==>
   begin
     if !RingStalled() then
-      events := events + 1;
+      disturbances := disturbances + 1;
     endif;
     phase[i] := PhaseDrain;
     CountStart();
@@ -714,6 +712,7 @@ ruleset i : tile_t do
   end;
 
   -- A pending commit on the master starts a resynchronization
+  -- (Resynchronization)
   rule "master commit start"
     !finished & !in_reset[i] & is_master[i] & enabled[i]
     & (tile_pending[i] | (i = 0 & master_pending))
@@ -725,7 +724,7 @@ ruleset i : tile_t do
     ClearMsg(token[i]);
   end;
 
-  -- Software clears EXCH_FAULT.MASTER
+  -- Software clears EXCH_FAULT.MASTER (Faults)
   rule "clear master fault"
     !finished & phase[i] = PhaseStopped
   ==>
@@ -735,14 +734,14 @@ ruleset i : tile_t do
   end;
 
 
-  -- Unknown word on a link, once
+  -- Unknown word on a link, once (Message handling)
   rule "unknown message"
     !finished & !quiet & scenario = ScenarioUnknown & !unknown_sent
     & !in_reset[i] & !link[i].valid
     & !drain[i].valid & Spare()
   ==>
   begin
-    events := events + 1;
+    disturbances := disturbances + 1;
     NewMsg(link[i]);
     link[i].kind := KindUnknown;
     unknown_sent := true;
@@ -750,8 +749,8 @@ ruleset i : tile_t do
 
 end;
 
--- Capping run with its allocation, one atomic step here. Its budget is
--- anything from the minimum feasible budget up to the cap.
+-- Capping run with its allocation as one step (Cap and in-force count).
+-- Its budget is the minimum feasible budget or the cap above it.
 ruleset i : tile_t; v : units_t do
   rule "capping run"
     !finished & !in_reset[i] & v >= mf[i] & v <= Max(mf[i], CapOf(i)) & v != in_force[i]
@@ -762,14 +761,15 @@ ruleset i : tile_t; v : units_t do
   end;
 end;
 
--- Minimum feasible budget moves, also above the floor
+-- Minimum feasible budget rises above the floor, once (Cap and in-force
+-- count)
 ruleset i : tile_t; v : mf_t do
   rule "minimum feasible budget"
     !finished & !quiet & i = MfTile & !in_reset[i] & mf[i] = 0 & v = MaxMf
     & Spare()
   ==>
   begin
-    events := events + 1;
+    disturbances := disturbances + 1;
     mf[i] := v;
   end;
 end;
@@ -782,7 +782,7 @@ ruleset i : tile_t; f : floor_t do
     & Spare()
   ==>
   begin
-    events := events + 1;
+    disturbances := disturbances + 1;
     if enabled[i] then
       floor_shadow[i] := f;
       tile_pending[i] := true;
@@ -800,7 +800,7 @@ ruleset t : 1..MaxUnits do
     & Spare()
   ==>
   begin
-    events := events + 1;
+    disturbances := disturbances + 1;
     if enabled[0] then
       total_shadow := t;
       master_pending := true;
@@ -811,20 +811,20 @@ ruleset t : 1..MaxUnits do
   end;
 end;
 
--- Tile 1 made a second master while disabled, once
+-- Tile 1 made a second master while disabled, once (Faults)
 rule "second master"
   !finished & !quiet & scenario = ScenarioTwoMasters & !second_master_used
   & !in_reset[1] & !enabled[1]
   & Spare()
 ==>
 begin
-  events := events + 1;
+  disturbances := disturbances + 1;
   is_master[1] := true;
   epoch_count[1] := 0;
   second_master_used := true;
 end;
 
--- Software removes the second master: EN cleared, then MASTER
+-- Software removes the second master, EN cleared, then MASTER (Faults)
 rule "second master removed"
   !finished & is_master[1] & !in_reset[1]
 ==>
@@ -836,9 +836,8 @@ begin
   undefine epoch_count[1];
 end;
 
--- From here on no reset, disable, commit, injected word, early timeout or
--- change of the minimum feasible budget, every tile is enabled, and capping
--- runs only lower the in-force count.
+-- Resets stop. From here on there is no disturbance, every tile is
+-- enabled, and capping runs only lower the in-force count.
 rule "resets stop"
   !finished & !quiet & !is_master[1]
   & forall j : tile_t do !in_reset[j] & enabled[j] endforall
@@ -888,7 +887,7 @@ begin
   quiet := false;
   second_master_used := false;
   unknown_sent := false;
-  events := 0;
+  disturbances := 0;
   quiet_starts := 0;
   finished := false;
   finished_toggle := false;

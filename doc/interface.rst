@@ -175,9 +175,9 @@ these cases:
 * a write with ``apb_pstrb_i`` other than ``4'hF``,
 * a write to a register that the lock blocks (see *Lock*),
 * a write to a shadow register of a group whose commit is pending (see *Shadow Groups*),
-* a write that would leave budget exchange enabled in software DVFS mode, or
-  that changes the exchange configuration while it is enabled (see *Budget
-  Exchange*).
+* a write that would leave budget exchange enabled in software DVFS mode,
+  that changes EXCH_CFG.MASTER, TILE_ID or UNIT_SHIFT while EXCH_CFG.EN is
+  set, or that sets UNIT_SHIFT above 10 (see *Budget Exchange*).
 
 An address whose two low bits are not zero is unmapped. A write to a
 register or field of a feature removed by a build option is accepted without
@@ -203,9 +203,9 @@ Option at zero       Removed registers and fields
 ``CORE_RAIL_EN``     VREG_TIMEOUT, VREG_FAULT, HEADROOM of VF_CFG (shadow and
                      active), STATUS.CORE_FAULT, IRQ_EN.CORE_FAULT,
                      VREG_STATUS, CURRENT
-``EXCHANGE_EN``      Every register at offsets 0x400 to 0x45C, ID bit 11
-                     reads zero, COMMIT.EXCH_TILE, COMMIT.EXCH_MASTER,
-                     STATUS.EXCH, IRQ_EN.EXCH, COUNTER_CLEAR.EXCHANGE
+``EXCHANGE_EN``      Every register at offsets 0x400 to 0x45C,
+                     COMMIT.EXCH_TILE, COMMIT.EXCH_MASTER, STATUS.EXCH,
+                     IRQ_EN.EXCH, COUNTER_CLEAR.EXCHANGE
 ==================== ==========================================================
 
 PKG_CURRENT stays with per-core rails, because the package power is then
@@ -2072,7 +2072,7 @@ Offset Name               Type Description
 0x42C  EXCH_TIME_ACTIVE   RO   Exchange period and timeout, active
 0x440  EXCH_STATUS        RO   State, epoch, held budget
 0x444  EXCH_TOKEN         RO   Level and pool of the last token
-0x448  EXCH_DEMAND        RO   Target and cap of the last pass
+0x448  EXCH_DEMAND        RO   Target of the last pass and present cap
 0x44C  EXCH_FORCE         RO   In-force count and minimum feasible budget
 0x450  EXCH_FAULT         W1C  Exchange faults
 0x454  EXCH_ROTATIONS     RO   Token passes, saturating
@@ -2334,6 +2334,7 @@ Tile         Message                               Action
 Disabled     Any                                   Drop
 Enabled      Unknown kind                          Drop, set UNKNOWN
 Master       Naming another master                 Drop, set MASTER
+Master       Any, while MASTER is set              Drop
 Master       TOKEN or floor TOKEN of its epoch,    Take back (rotation)
              its token out
 Master       Any other TOKEN or floor TOKEN        Drop
@@ -2375,7 +2376,9 @@ Joining
 A tile whose EN has just been set is joining, not yet a member. Its cap is
 its floor, it forwards messages, it sets RESYNC_REQ in every token, and it
 joins when it acts on the next unmarked RESYNC. Its floor enters the pool's
-accounting only when the first TOKEN of that epoch reaches it.
+accounting only when the first TOKEN of that epoch reaches it. From the
+RESYNC to that TOKEN it holds nothing, so its cap is zero and its budget
+sits at its minimum feasible budget.
 
 Reset and disable
 ~~~~~~~~~~~~~~~~~
@@ -2486,10 +2489,11 @@ can pass T in these cases, which software must allow for.
   reaches it. The package can be over T by that floor for up to one rotation
   and one resynchronization.
 * A tile that leaves reset, or whose EN is cleared, is set by its own loops
-  up to its BUDGET_MAX until it joins again. Its held budget leaves the
-  accounting, so the others keep at most their share, and after the master's
-  next timeout they drain to their floors. The package can be over T by that
-  tile's BUDGET_MAX less its floor until then.
+  up to its BUDGET_MAX until it joins again. The units it held leave the
+  accounting and no other tile can take them, so the package can be over T
+  by that tile's BUDGET_MAX less the units it held. The ring stops at the
+  tile, and the members that the master's next RESYNCs reach before it
+  drain to their floors.
 * A minimum feasible budget above h holds the budget above ``h x U`` until
   the tile's next pass takes the difference from the pool, at most one
   rotation. The cap throttle rises meanwhile.
@@ -2561,8 +2565,8 @@ Two masters     2       Tile 1 made a master while disabled, reset or EN
 Floor sum       1       Reset or EN clear, floor commit, the rise
 =============== ======= =======================================================
 
-Software's enable rule is built in: EN is set on a tile only when every
-message that was on the ring at its reset or EN clear has gone, or waits for
+Software's enable rule is built in, so EN is set on a tile only when every
+message that was on the ring at its reset or EN clear has gone or waits for
 a tile in reset. A timeout fires freely only when every message on the ring
 waits for a tile in reset, which TIMEOUT at or above its bound implies, and
 any other timeout is an early one and counts as a disturbance. Software

@@ -882,11 +882,11 @@ Case Sequence                              Rule and fix
 ==== ===================================== ===================================
 M1   T is lowered from 2 to 1 by a commit  The lowered total was taken to be
      while a member holds 2 units after    in force at the unmarked return.
-     its minimum feasible budget rose. A   It is now in force from the return
-     timeout starts a RESYNC that adopts   of the first floor TOKEN, and the
-     T = 1. The member acts with h = 2     higher total holds until then.
-     and counts 2, the master forms a
-     floor TOKEN with s = 1, and until the
+     its minimum feasible budget rose. A   It is now in force from the first
+     timeout starts a RESYNC that adopts   unmarked return whose floor sum
+     T = 1. The member acts with h = 2     fits it, and the higher total
+     and counts 2, the master forms a      holds until then, also under a
+     floor TOKEN with s = 1, and until the floor shift.
      token reaches the member the held sum
      is 2 against T = 1.
 M2   The master starts a RESYNC with its   A tile set h to the larger of F'
@@ -906,10 +906,10 @@ M3   Tile 2 is disabled and drops every    The timeout was free to fire while
      tile 2, enabled again, has counted    timeout fires early at most twice,
      at 2. The first TOKEN raises tile 2   as a disturbance.
      to 2 units outside the pool.
-M4   Floors of 2, 2 and 1 against T = 2    The first floor TOKEN set h to
-     give a floor sum of 5 and s = 1. The  ``F >> s`` on every tile. Its
-     floor TOKEN raises the idle tile 1    first round now only lowers h, and
-     from 0 to 1 while tile 2 still holds  later rounds set ``F >> s``.
+M4   Floors of 2, 2 and 1 against T = 2    The floor TOKEN set h to
+     give a floor sum of 5 and s = 1. The  ``F >> s`` on every tile. It now
+     floor TOKEN raises the idle tile 1    only lowers h, to
+     from 0 to 1 while tile 2 still holds  ``min(h, max(F >> s, I))``.
      1 above its shifted floor of 0, so
      the held sum is 3 against T = 2.
 ==== ===================================== ===================================

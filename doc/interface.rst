@@ -1958,9 +1958,9 @@ a ceiling C in units and holds h units, its held budget. The master also has
 the package total T. The token carries the pool p, the number of free units,
 and the level L. The rule that the whole protocol keeps is conservation: at
 every moment the sum of h over the member tiles plus p of the live token is
-at most T. A total that a commit lowers is in force from the unmarked return
-of the RESYNC that adopts it, or under a floor shift from the return of the
-first floor TOKEN, and the higher total holds until then.
+at most T. A total that a commit lowers is in force from the first unmarked
+return whose floor sum fits it, and the higher total holds until then, also
+under a floor shift.
 
 Link ports
 ----------
@@ -2175,7 +2175,7 @@ Draining                          The lower of the active and the shadow F
                                   while COMMIT.EXCH_TILE is pending, else F
 Member, or master, after a pass   min(h, d) of that pass
 Member after it acted on a RESYNC h
-Member or master under a shift s  h, which is at most ``F >> s``
+Member or master under a shift s  ``min(h, F >> s)``
 ================================= =============================================
 
 The cap binds when it is the applied minimum (below the three loop outputs
@@ -2312,15 +2312,15 @@ floors then yield as core floors do in the allocator, and because
 
 The floor TOKEN circulates once per PERIOD like a token, with no level
 update, until a RESYNC_REQ or a commit at the master starts a
-resynchronization. Its first round only lowers. A member that receives the
-first floor TOKEN of its pair (RAISE set) sets h to ``min(h, F >> s)`` and
-clears RAISE, and every later floor TOKEN of its pair sets h to ``F >> s``.
-The master lowers its own h the same way when it forms the floor TOKEN and
-sets it to ``F >> s`` at every release after the first return. A member
-that held less than its shifted floor (a tile that has just joined) is
-therefore raised only once every other tile has been cut. Each tile caps at
-its h and forwards the token, setting RESYNC_REQ if it has a commit
-pending.
+resynchronization. It only ever lowers h. A member that receives a floor
+TOKEN of its pair sets h to ``min(h, max(F >> s, I))`` and its cap to
+``min(h, F >> s)``, clears RAISE, and forwards the token, setting
+RESYNC_REQ if it has a commit pending. Units within its in-force count stay
+held until a capping run at the shifted cap has brought the count down, and
+the next round lowers h to them. The master does the same when it forms the
+floor TOKEN and at every release. A tile that held less than its shifted
+floor, such as one that has just joined, stays there, because raising it
+while another tile still holds more than its shifted floor could pass T.
 
 Message handling
 ----------------
@@ -2497,8 +2497,10 @@ can pass T in these cases, which software must allow for.
 * A minimum feasible budget above h holds the budget above ``h x U`` until
   the tile's next pass takes the difference from the pool, at most one
   rotation. The cap throttle rises meanwhile.
-* Under a floor shift a member keeps units within its in-force count above
-  ``F >> s`` until a capping run has brought it down.
+* Under a floor shift the held budgets keep units in force above the
+  shifted floors until capping runs have brought them down, and a total
+  lowered in the same resynchronization is not yet in force. The package
+  stays within the higher total.
 
 A stale RESYNC can carry the epoch of the master's current one, either
 because the master counted through all eight epochs while it waited on the
@@ -2609,13 +2611,14 @@ fail: a master that ignores the return of its RESYNC breaks the bound of
 four starts, and a member that never ends its drain after the resets stop
 is reported as a deadlock.
 
-``make model-exch_ring`` passes. It explores 4,449,406 states with
-18,430,686 rules fired in 101 s on eight threads of a shared, heavily loaded
-machine, and takes 1 min 57 s with the build. Every cover point of the model is reached, among them a
-RESYNC marked as a duplicate (19,310 states), a stale TOKEN of the epoch
-while its RESYNC is out (13,968), the master in reset while a neighbour is
-in reset (699), a floor TOKEN on the ring, a master stopped by a second
-master and a member draining with a floor commit pending.
+``make model-exch_ring`` passes. It explores 4,531,004 states with
+18,571,969 rules fired in 90 s on eight threads of a shared, heavily loaded
+machine, and takes 1 min 46 s with the build. Every cover point of the
+model is reached, among them a RESYNC marked as a duplicate (20,846
+states), a stale TOKEN of the epoch while its RESYNC is out (13,968), the
+master in reset while a neighbour is in reset (699), a floor TOKEN on the
+ring, a master stopped by a second master and a member draining with a
+floor commit pending.
 
 The model leaves out rings of more than three tiles, so it never holds more
 than three messages and cannot show an epoch that comes round again behind
@@ -2632,8 +2635,9 @@ model:
 * h only falls when a tile acts on a RESYNC, a joining tile counts as
   holding nothing, and h rises to the counted value at the first TOKEN of
   the epoch,
-* a lowered total is in force from the return that completes its
-  resynchronization, and the first round of a floor TOKEN only lowers h,
+* a lowered total is in force from the first unmarked return whose floor
+  sum fits it, and a floor TOKEN only lowers h, to the larger of the
+  shifted floor and the in-force count,
 * the master drains before it sends its RESYNC, counts itself at the
   return with ``R = max(F, I)``, and makes its own pass at every release,
 * a member's pair is master and epoch, a marked RESYNC is forwarded by

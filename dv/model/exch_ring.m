@@ -189,6 +189,14 @@ begin
   endforall;
 end;
 
+-- Floor shift: h falls to the shifted floor or the in-force count, and
+-- the cap to the shifted floor (Floor sum above the total)
+procedure ShiftCut(i : tile_t; s : shift_t);
+begin
+  held[i] := Min(held[i], Max(ShiftRight(floor[i], s), in_force[i]));
+  cap[i] := Min(held[i], ShiftRight(floor[i], s));
+end;
+
 procedure ClearMsg(var m : msg_t);
 begin
   undefine m;
@@ -341,16 +349,13 @@ begin
           undefine counted[i];
         endif;
         TokenPass(i, out, ask);
-      elsif raise[i] then
-        -- First floor TOKEN of the epoch only cuts to the shifted floor
-        held[i] := Min(held[i], ShiftRight(floor[i], m.shift));
-        cap[i] := held[i];
-        raise[i] := false;
-        undefine counted[i];
       else
-        -- Later floor TOKENs raise to it, every tile having been cut
-        held[i] := ShiftRight(floor[i], m.shift);
-        cap[i] := held[i];
+        -- Floor TOKEN only lowers h, keeping units in force
+        ShiftCut(i, m.shift);
+        if raise[i] then
+          raise[i] := false;
+          undefine counted[i];
+        endif;
       endif;
     endif;
     if tile_pending[i] then out.resync_request := true; endif;
@@ -470,7 +475,6 @@ begin
         Finish();
         return;
       endif;
-      if i = 0 & m.kind = KindFloor then total_bound := total; endif;
       if m.resync_request then
         phase[i] := PhaseDrain;
         CountStart();
@@ -521,11 +525,10 @@ begin
           token[i].kind := KindFloor;
           token[i].pool := 0;
           token[i].shift := s;
-          held[i] := Min(held[i], ShiftRight(floor[i], s));
-          cap[i] := held[i];
-          raise[i] := true;
+          ShiftCut(i, s);
         endif;
         phase[i] := PhaseTokenHeld;
+        -- A lowered total holds once a floor sum fits it
         if i = 0 & sum <= total then total_bound := total; endif;
       endif;
     endif;
@@ -581,12 +584,8 @@ ruleset i : tile_t; ask : units_t do
     if t.kind = KindToken then
       t.level := level[i];
       TokenPass(i, t, ask);
-    elsif raise[i] then
-      -- First round of a floor TOKEN: the master has cut already
-      raise[i] := false;
     else
-      held[i] := ShiftRight(floor[i], t.shift);
-      cap[i] := held[i];
+      ShiftCut(i, t.shift);
     endif;
     link[i] := t;
     token[i] := t;

@@ -2446,11 +2446,15 @@ Timing
 ------
 
 A member presents a message on ``exch_out_o`` H = 4 cycles after the cycle
-in which it took it, unless it holds a RESYNC to drain, and the master
-presents a token H cycles after the interval start at which it releases it.
-A token rotation therefore takes ``N x H`` cycles on a ring of N tiles with
-free outputs, and the token is released every ``max(PERIOD, ceil((N x H) /
-575))`` intervals.
+in which it took it, and the master presents a token H cycles after the
+interval start at which it releases it. A capping sample in the cycle in
+which a pass would write its result delays the message by one cycle, and
+at most one pass in a control period meets one. A RESYNC that a member
+drains is presented in the cycle after it acts.
+
+A token rotation takes ``N x H`` cycles on a ring of N tiles with free
+outputs, and one more for each pass that a capping sample delays. The token
+is released every ``max(PERIOD, ceil((N x H + N) / 575))`` intervals.
 
 A member's in-force count falls within one control period and one
 allocation after its cap falls, which is at most ``PERIOD_M1 + 4`` intervals

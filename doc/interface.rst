@@ -2391,7 +2391,8 @@ level and any held message, and its epoch counter (on the master) restarts
 at zero. A master that is reset or disabled and enabled again can therefore
 reuse an epoch that is still held on the ring. A member holding that epoch
 marks the new RESYNC as a duplicate, and the master starts again with the
-next epoch.
+next epoch. Software sets EN again no earlier than TIMEOUT intervals after
+the reset or the clearing write, for the reason given under *Exposures*.
 
 Faults
 ~~~~~~

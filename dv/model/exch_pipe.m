@@ -2,10 +2,10 @@
 -- exch_pipe.m : exchange unit pipeline of one tile, cycle by cycle
 -- ============================================================================
 
--- One firing of "clock" is one cycle of clk_i, and its parameters are the
--- events of that cycle: the output buffer's ready, one control-path or APB
--- event with its value, and the pool and target of a token decoded in
--- the cycle. Budgets are in units (UNIT_SHIFT = 0).
+-- One firing of a clock rule is one cycle of clk_i. Its parameters are the
+-- events of that cycle: one control-path or APB event with its value, the
+-- downstream ready, and a message taken at the input with the pool and
+-- target of a token. Budgets are in units (UNIT_SHIFT = 0).
 
 const
   MaxUnits  : 2;
@@ -19,14 +19,15 @@ const
 type
   units_t : 0..MaxUnits;
   power_t : 0..MaxPower;
-  kind_t  : enum { Token, FloorToken, ResyncNew, Pass };
+  wide_t  : 0..2 * MaxUnits + 2;
+  kind_t  : enum { NoMsg, Token, FloorToken, ResyncNew };
+  stage_t : enum { Idle, Pass1, Pass2, Pass3, Drain, Out };
   phase_t : enum { NoStart, Started, Published };
   event_t : enum { EvNone, EvBoundary, EvBoundaryPublish, EvStart, EvPublish,
-                    EvCommit };
+                   EvCommit };
 
 var
-  -- Registers of the tile group and EXCH_CFG.EN
-  enable_q      : boolean;
+  -- Tile group with its commit
   pending_q     : boolean;
   floor_q       : units_t;
   floor_shadow  : units_t;
@@ -34,35 +35,18 @@ var
   -- Member state
   member_q      : boolean;
   held_q        : units_t;
+  raise_q       : boolean;
+  count_q       : units_t;
   cap_q         : units_t;
 
-  -- Input buffer
-  in_valid_q    : boolean;
-  in_kind_q     : kind_t;
-
-  -- Target stage
-  target_valid_q : boolean;
-  target_kind_q  : kind_t;
-
-  -- Update stage
-  update_valid_q : boolean;
-  update_kind_q  : kind_t;
-  update_held_q  : units_t;
-  update_goal_q  : units_t;
-  update_pool_q  : units_t;
-  update_drain_q : units_t;
-  update_count_q : units_t;
-  update_adopt_q : boolean;
-
-  -- Allocation view, loaded while a message is in the pipeline
+  -- The one message the tile holds, and what its pass read in cycle a
+  stage_q       : stage_t;
+  kind_q        : kind_t;
+  fill_q        : units_t;
+  rest_q        : units_t;
+  target_q      : units_t;
   force_q       : units_t;
   minimum_q     : units_t;
-
-  -- Sample window from the boundary to the run's sample
-  wait_q        : boolean;
-
-  -- Output buffer
-  out_valid_q   : boolean;
 
   -- Capping controller
   run_q         : boolean;
@@ -72,7 +56,7 @@ var
   budget_q      : power_t;
   excess_q      : boolean;
 
-  -- Timebase of the environment
+  -- Environment
   phase         : phase_t;
 
 -- ============================================================================
@@ -84,67 +68,44 @@ begin
   return (power + UnitSteps - 1) / UnitSteps;
 end;
 
-function max2(a : 0..2 * MaxUnits + 2; b : 0..2 * MaxUnits + 2) : 0..2 * MaxUnits + 2;
+function max2(a : wide_t; b : wide_t) : wide_t;
 begin
   if a > b then return a; else return b; endif;
 end;
 
-function min2(a : 0..2 * MaxUnits + 2; b : 0..2 * MaxUnits + 2) : 0..2 * MaxUnits + 2;
+function min2(a : wide_t; b : wide_t) : wide_t;
 begin
   if a < b then return a; else return b; endif;
 end;
 
--- Cap and held budget at the capping controller's inputs. A disabled tile
--- presents no cap, which is the largest value here.
+-- F', the lower of the active and shadow floors while a commit is pending
+function drain_floor() : units_t;
+begin
+  if pending_q then return min2(floor_q, floor_shadow); endif;
+  return floor_q;
+end;
+
+-- Held budget as counted: while RAISE is set the count R stands for h
+function held_count() : units_t;
+begin
+  if !member_q then return floor_q; endif;
+  if raise_q then return count_q; endif;
+  return held_q;
+end;
+
+-- Cap at the capping controller's input
 function cap_out() : units_t;
 begin
-  if enable_q then return cap_q; else return MaxUnits; endif;
-end;
-
-function held_out() : units_t;
-begin
-  if enable_q then return held_q; else return MaxUnits; endif;
-end;
-
--- In-force count from the capping controller's registers
-function in_force() : units_t;
-var
-  count : units_t;
-begin
-  count := ceil_units(budget_q);
-  if run_q then
-    count := max2(count, max2(run_cap_q, ceil_units(run_minimum_q)));
-  endif;
-  return count;
-end;
-
-function pipeline_empty() : boolean;
-begin
-  return !in_valid_q & !target_valid_q & !update_valid_q;
-end;
-
-function decoding_token() : boolean;
-begin
-  return target_valid_q & target_kind_q = Token & member_q;
+  switch stage_q
+  case Pass1, Pass2, Pass3: return min2(cap_q, force_q);
+  case Drain:               return min2(cap_q, drain_floor());
+  else                      return cap_q;
+  endswitch;
 end;
 
 -- ============================================================================
 -- Environment
 -- ============================================================================
-
--- A message is accepted at the clock edge that ends a cycle in which the
--- input buffer is empty or moves on, so this rule, between two firings of
--- "clock", is an accept at the edge just passed. A message that is only
--- forwarded (another epoch, a duplicate RESYNC) changes no register, so
--- the model sends it only as a token to a tile that is not a member.
-ruleset kind : kind_t do
-  rule "message"
-    enable_q & !in_valid_q & kind != Pass
-  ==>
-    in_valid_q := true;
-    in_kind_q  := kind;
-  end;
-end;
 
 -- Budget of a publication: the loops' minimum with the cap, clamped up to
 -- the run's minimum feasible budget
@@ -163,7 +124,7 @@ begin
   case EvBoundaryPublish: return publishable(value);
   case EvStart:           return phase = NoStart;
   case EvPublish:         return publishable(value);
-  case EvCommit:          return !(enable_q & pending_q) & value <= FloorMax;
+  case EvCommit:          return !pending_q & value <= FloorMax;
   endswitch;
   return false;
 end;
@@ -175,221 +136,162 @@ end;
 -- A token's target is max(min(ask, F + L, C), F), which takes every value
 -- from F to C as the ask (h + STEP or the granted sum plus MARGIN) and the
 -- level L vary, so the model takes the target itself as a free value.
-procedure cycle(ready : boolean; event : event_t; value : power_t;
-                pool : units_t; target : units_t);
+procedure cycle(event : event_t; value : power_t; ready : boolean;
+                kind : kind_t; pool : units_t; target : units_t);
 var
-  out_free      : boolean;
-  out_load      : boolean;
-  update_done   : boolean;
-  write         : boolean;
-  held_d        : 0..2 * MaxUnits + 2;
-  cap_d         : 0..2 * MaxUnits + 2;
-  pool_d        : 0..2 * MaxUnits + 2;
-  keep          : 0..2 * MaxUnits + 2;
-  fill          : 0..2 * MaxUnits + 2;
-  boundary      : boolean;
-  start         : boolean;
-  publish       : boolean;
-  goal          : 0..2 * MaxUnits + 2;
-  drain         : 0..2 * MaxUnits + 2;
-  floor_d       : units_t;
-  pending_d     : boolean;
-  member_d      : boolean;
-  epoch_act     : boolean;
-  move_in       : boolean;
-  force_now     : units_t;
-  cap_sample    : units_t;
-  held_sample   : units_t;
-  old_held      : units_t;
-  old_enable    : boolean;
-  true_force    : units_t;
+  start      : boolean;
+  publish    : boolean;
+  boundary   : boolean;
+  cap_now    : units_t;
+  held_now   : units_t;
+  force_now  : units_t;
+  min_now    : units_t;
+  run_now    : boolean;
+  base       : wide_t;
+  fill       : wide_t;
+  rest       : wide_t;
+  kept       : wide_t;
+  decreased  : boolean;
+  old_count  : units_t;
+  acted      : boolean;
 begin
-  boundary    := event = EvBoundary | event = EvBoundaryPublish;
-  start       := event = EvStart;
-  publish     := event = EvPublish | event = EvBoundaryPublish;
-  old_enable  := enable_q;
-  cap_sample  := cap_out();
-  held_sample := held_out();
-  force_now   := in_force();
-  if enable_q then old_held := held_q; endif;
-  floor_d     := floor_q;
-  pending_d   := pending_q;
-  member_d    := member_q;
-  write       := false;
-  epoch_act   := false;
-  if enable_q then
-    held_d := held_q;
-    cap_d  := cap_q;
+  start    := event = EvStart;
+  publish  := event = EvPublish | event = EvBoundaryPublish;
+  boundary := event = EvBoundary | event = EvBoundaryPublish;
+  cap_now  := cap_out();
+  held_now := held_count();
+  old_count := held_now;
+  decreased := false;
+  acted     := false;
+
+  -- In-force count and m as the capping controller shows them, a run that
+  -- starts in this cycle included
+  force_now := ceil_units(budget_q);
+  run_now   := run_q | start;
+  if start then
+    force_now := max2(force_now, max2(cap_now, ceil_units(value)));
+    min_now   := ceil_units(value);
+  else
+    if run_q then
+      force_now := max2(force_now, max2(run_cap_q, ceil_units(run_minimum_q)));
+    endif;
+    min_now := ceil_units(run_minimum_q);
   endif;
 
-  -- Output buffer
-  out_free := !out_valid_q | ready;
-  out_load := false;
-
-  -- Update stage
-  update_done := false;
-  if update_valid_q then
-    assert enable_q "message in the update stage of a disabled tile";
-    switch update_kind_q
-    case Token:
-      if !wait_q & out_free then
-        if update_held_q < update_goal_q then
-          held_d := update_held_q
-                    + min2(update_pool_q, update_goal_q - update_held_q);
-        else
-          keep   := max2(update_goal_q, force_q);
-          held_d := min2(update_held_q, keep);
+  -- Message stages
+  switch stage_q
+  case Idle:
+    if kind != NoMsg then
+      force_q  := force_now;
+      minimum_q := min_now;
+      kind_q := kind;
+      switch kind
+      case Token:
+        -- Steps 1 and 2 on what the tile shows in the cycle it takes the
+        -- token. Step 4 is made at the write.
+        if member_q then
+          base := held_now;
+          fill := base;
+          if min_now > base then
+            fill := base + min2(pool, min_now - base);
+          endif;
+          fill_q   := fill;
+          rest_q   := pool - (fill - base);
+          target_q := target;
         endif;
-        pool_d := update_held_q + update_pool_q - held_d;
-        assert pool_d <= Total "pool above the total";
-        cap_d  := min2(held_d, update_goal_q);
-        write       := true;
-        out_load    := true;
-        update_done := true;
-      endif;
-    case FloorToken:
-      if !wait_q & out_free then
-        keep   := max2(floor_q / FloorDiv, force_q);
-        held_d := min2(held_q, keep);
-        cap_d  := min2(held_d, floor_q / FloorDiv);
-        write       := true;
-        out_load    := true;
-        update_done := true;
-      endif;
-    case ResyncNew:
-      if !wait_q & out_free
-         & force_q <= max2(update_drain_q, minimum_q) then
-        held_d := max2(update_drain_q, force_q);
-        assert max2(update_count_q, force_q) >= held_d "floor sum below the held budget";
-        cap_d  := min2(cap_q, held_d);
-        if update_adopt_q then
-          floor_d   := floor_shadow;
-          pending_d := false;
-        endif;
-        member_d    := true;
-        epoch_act   := true;
-        write       := true;
-        out_load    := true;
-        update_done := true;
-      endif;
-    case Pass:
-      if out_free then
-        out_load    := true;
-        update_done := true;
-      endif;
-    endswitch;
-  endif;
-
-  -- Target stage. The interlock keeps the update stage empty here.
-  if target_valid_q then
-    assert enable_q "message in the target stage of a disabled tile";
-    assert !update_valid_q "target stage behind a full update stage";
-    update_kind_q := target_kind_q;
-    switch target_kind_q
-    case Token:
-      if member_q then
-        -- Step 1, minimum feasible budget above the held budget
-        fill := held_q;
-        if minimum_q > held_q then
-          fill := held_q + min2(pool, minimum_q - held_q);
-        endif;
-        -- Step 2, target
-        goal := target;
-        update_held_q := fill;
-        update_pool_q := pool - (fill - held_q);
-        update_goal_q := goal;
-      else
-        update_kind_q := Pass;
-      endif;
-    case FloorToken:
-      if !member_q then
-        update_kind_q := Pass;
-      endif;
-    case ResyncNew:
-      if pending_q then
-        drain := min2(floor_q, floor_shadow);
-        update_count_q := floor_shadow;
-      else
-        drain := floor_q;
-        update_count_q := floor_q;
-      endif;
-      update_drain_q := drain;
-      update_adopt_q := pending_q;
-      cap_d := min2(cap_q, drain);
+        stage_q := Pass1;
+      case FloorToken:
+        stage_q := Pass1;
+      case ResyncNew:
+        stage_q := Drain;
+      endswitch;
+    endif;
+  case Pass1, Pass2:
+    force_q := max2(force_q, force_now);
+    if stage_q = Pass1 then stage_q := Pass2; else stage_q := Pass3; endif;
+  case Pass3:
+    -- The write keeps the largest in-force count seen since the message
+    -- was taken, so it waits in a cycle in which a capping run samples
+    if start then
+      force_q := max2(force_q, force_now);
     else
-    endswitch;
-  endif;
+      if member_q & kind_q = Token then
+        if fill_q >= target_q then
+          kept := min2(fill_q, max2(target_q, force_q));
+        else
+          kept := fill_q + min2(rest_q, target_q - fill_q);
+        endif;
+        assert rest_q + fill_q - kept <= Total "pool above the total";
+        held_q  := kept;
+        cap_q   := min2(kept, target_q);
+        raise_q := false;
+        undefine count_q;
+        decreased := held_q < old_count;
+      elsif member_q & kind_q = FloorToken then
+        -- Units in force stay held, so h falls to F >> s only as the
+        -- in-force count does
+        kept    := min2(held_now, max2(floor_q / FloorDiv, force_q));
+        held_q  := kept;
+        cap_q   := min2(kept, floor_q / FloorDiv);
+        raise_q := false;
+        undefine count_q;
+        decreased := held_q < old_count;
+      endif;
+      stage_q := Out;
+    endif;
+  case Drain:
+    -- The act reads the in-force count of the cycle before, so it waits in
+    -- a cycle in which a capping run samples
+    if !start & force_q <= max2(drain_floor(), minimum_q) then
+      -- Act, with the values read in the cycle before
+      if !member_q then
+        held_q := 0;
+      else
+        held_q := min2(held_q, max2(drain_floor(), force_q));
+      endif;
+      if pending_q then
+        floor_q   := floor_shadow;
+        pending_q := false;
+        undefine floor_shadow;
+      endif;
+      count_q  := max2(floor_q, force_q);
+      raise_q  := true;
+      member_q := true;
+      cap_q    := held_q;
+      acted    := true;
+      stage_q  := Out;
+    else
+      force_q   := force_now;
+      minimum_q := min_now;
+    endif;
+  case Out:
+    if ready then
+      stage_q := Idle;
+    endif;
+  endswitch;
 
-  -- Input buffer and interlock
-  move_in := in_valid_q & !target_valid_q & !update_valid_q;
-
-  -- Allocation view
-  if !pipeline_empty() then
-    force_q   := force_now;
-    minimum_q := ceil_units(run_minimum_q);
-  endif;
-
-  -- Stage moves
-  if update_done then
-    update_valid_q := false;
-    undefine update_kind_q;
-    undefine update_held_q;
-    undefine update_goal_q;
-    undefine update_pool_q;
-    undefine update_drain_q;
-    undefine update_count_q;
-    undefine update_adopt_q;
-  endif;
-  if target_valid_q then
-    update_valid_q := true;
-    target_valid_q := false;
-    undefine target_kind_q;
-  endif;
-  if move_in then
-    target_valid_q := true;
-    target_kind_q  := in_kind_q;
-    in_valid_q     := false;
-    undefine in_kind_q;
-  endif;
-
-  -- Output buffer
-  if out_valid_q & ready then
-    out_valid_q := false;
-  endif;
-  if out_load then
-    out_valid_q := true;
-  endif;
-
-  -- Member registers
-  if enable_q then
-    held_q := held_d;
-    cap_q  := cap_d;
-  endif;
-  floor_q   := floor_d;
-  pending_q := pending_d;
-  member_q  := member_d;
-  if !pending_q then undefine floor_shadow; endif;
-
-  -- Sample window
-  if boundary then
-    wait_q := true;
-  elsif wait_q & run_q then
-    wait_q := false;
+  if stage_q = Idle | stage_q = Out then
+    undefine kind_q;
+    undefine fill_q;
+    undefine rest_q;
+    undefine target_q;
+    undefine force_q;
+    undefine minimum_q;
   endif;
 
   -- Capping controller and allocator
   if start then
     run_q         := true;
-    run_cap_q     := cap_sample;
-    run_held_q    := held_sample;
+    run_cap_q     := cap_now;
+    run_held_q    := held_now;
     run_minimum_q := value;
     phase         := Started;
   endif;
   if publish then
-    budget_q  := value;
-    excess_q  := value = run_minimum_q & value > UnitSteps * run_held_q;
-    run_q     := false;
-    phase     := Published;
+    budget_q := value;
+    excess_q := value = run_minimum_q & value > UnitSteps * run_held_q;
+    run_q    := false;
+    phase    := Published;
   endif;
   if boundary then
     if run_q & !publish then
@@ -403,51 +305,49 @@ begin
   endif;
 
   -- Software
-  switch event
-  case EvCommit:
-    if enable_q then
-      pending_q    := true;
-      floor_shadow := value;
-    else
-      floor_q := value;
-    endif;
-  else
-  endswitch;
-
-  -- Idle registers
-  if pipeline_empty() then
-    undefine force_q;
-    undefine minimum_q;
+  if event = EvCommit then
+    pending_q    := true;
+    floor_shadow := value;
   endif;
 
-  -- Local rule: a unit given back is never in force
-  true_force := in_force();
-  if old_enable & enable_q & write & member_q then
-    if held_q < old_held | epoch_act then
-      assert held_q >= true_force "deposited unit in force";
+  -- Local rule: a unit given back is never in force, which counts a run in
+  -- progress with its sampled cap and its minimum feasible budget
+  if decreased | acted then
+    assert UnitSteps * held_count() >= budget_q | excess_q
+      "deposited unit in the published budget";
+    if run_q then
+      assert held_count() >= run_cap_q "deposited unit under a sampled cap";
+    endif;
+    if run_q then
+      assert held_count() >= ceil_units(run_minimum_q)
+        "deposited unit in the minimum feasible budget of a run read";
     endif;
   endif;
-
 end;
 
--- A token in the target stage is decoded with a free pool and target. The
--- two rules share the cycle, and the split keeps the free values out of
--- the cycles that decode no token.
-ruleset ready : boolean; event : event_t; value : power_t do
+ruleset event : event_t; value : power_t; ready : boolean do
   rule "clock"
-    event_allowed(event, value) & !decoding_token()
+    event_allowed(event, value) & (ready -> stage_q = Out)
   ==>
-    cycle(ready, event, value, 0, 0);
+    cycle(event, value, ready, NoMsg, 0, 0);
   end;
 end;
 
-ruleset ready : boolean; event : event_t; value : power_t;
-        pool : units_t; target : units_t do
-  rule "clock, token decoded"
-    event_allowed(event, value) & decoding_token()
-    & held_q + pool <= Total & target >= floor_q
+ruleset event : event_t; value : power_t; kind : kind_t do
+  rule "clock, message taken"
+    event_allowed(event, value) & stage_q = Idle
+    & (kind = FloorToken | kind = ResyncNew)
   ==>
-    cycle(ready, event, value, pool, target);
+    cycle(event, value, false, kind, 0, 0);
+  end;
+end;
+
+ruleset event : event_t; value : power_t; pool : units_t; target : units_t do
+  rule "clock, token taken"
+    event_allowed(event, value) & stage_q = Idle
+    & held_count() + pool <= Total & target >= floor_q
+  ==>
+    cycle(event, value, false, Token, pool, target);
   end;
 end;
 
@@ -455,26 +355,22 @@ end;
 -- Reset
 -- ============================================================================
 
--- The tile has just been enabled and is not yet a member. Its cap and held
--- budget are its floor, and nothing has been published since reset.
+-- The tile has just been enabled and is joining. Nothing has been
+-- published since reset.
 ruleset floor : 0..FloorMax do
-  startstate "enabled"
-    enable_q       := true;
-    pending_q      := false;
-    floor_q        := floor;
-    member_q       := false;
-    held_q         := floor;
-    cap_q          := floor;
-    in_valid_q     := false;
-    target_valid_q := false;
-    update_valid_q := false;
-    wait_q         := true;
-    out_valid_q    := false;
-    run_q          := false;
-    run_minimum_q  := 0;
-    budget_q       := 0;
-    excess_q       := false;
-    phase          := NoStart;
+  startstate "joining"
+    pending_q     := false;
+    floor_q       := floor;
+    member_q      := false;
+    raise_q       := false;
+    held_q        := floor;
+    cap_q         := floor;
+    stage_q       := Idle;
+    run_q         := false;
+    run_minimum_q := 0;
+    budget_q      := 0;
+    excess_q      := false;
+    phase         := NoStart;
   end;
 end;
 
@@ -483,12 +379,15 @@ end;
 -- ============================================================================
 
 invariant "cap within the held budget"
-  (enable_q & member_q) -> cap_q <= held_q;
+  member_q -> cap_out() <= held_count();
+
+invariant "sampled cap within the held budget"
+  (member_q & run_q) -> run_cap_q <= held_count();
 
 -- The published budget is above h x U only where the run's minimum feasible
 -- budget set it, and that run raised the cap throttle
 invariant "budget within the held budget"
-  (enable_q & member_q) -> (budget_q <= UnitSteps * held_q | excess_q);
+  member_q -> (budget_q <= UnitSteps * held_count() | excess_q);
 
-liveness "pipeline drains"
-  pipeline_empty() & !out_valid_q;
+liveness "message leaves"
+  stage_q = Idle;

@@ -502,6 +502,376 @@ directly. The request register of the setup cycle loads four fields of
 different types from the APB inputs, and the gate of THROTTLE_CFG clocks DWELL
 and also CURRENT_LEVEL, which is built only with the current limit.
 
+Budget Exchange
+===============
+
+``mvp_budget_exch`` is present with ``EXCHANGE_EN``. It holds the tile's
+share of the package total, passes the token and takes part in
+resynchronizations, as the interface datasheet specifies. Toward the control
+path it presents one value, the exchange cap, and it reads what the capping
+controller and the allocator report about the budget in force. The unit
+works only when a message arrives, when it drains, and, on the master, at
+interval starts.
+
+Structure
+---------
+
+A tile holds at most one message at a time, from the cycle it is taken to
+the cycle it is taken downstream or dropped. The input and output buffers
+are therefore one message register, ``msg_q``, which moves through the
+stages below with a state register. ``exch_in_ready_o`` is high in the Idle
+state only, and ``exch_out_valid_o`` in the Out state only, so both come
+from a flop.
+
+========= =================================================================
+State     Work
+========= =================================================================
+Idle      Nothing held. A message taken here is registered with what the
+          pass reads (see *Read registers*).
+Decode    RAISE, step 1 and the ask
+Target    Step 2, the target d and the take
+Write     Step 4 with the in-force count, the new h, cap and pool, and the
+          outgoing message
+Drain     A new RESYNC held until the tile may act
+Out       The message on ``exch_out_o`` until it is taken
+========= =================================================================
+
+A message that is only forwarded (another pair, a marked or duplicate
+RESYNC, a token at a joining tile) goes through the same states with no
+write, so every hop takes the same time. A dropped message returns to Idle
+from Decode.
+
+The registers are listed in the table below with the events that load
+them. Groups of eight bits or more are clocked through ``mvp_clock_gate``,
+and no register of the unit loads in a cycle without one of these events.
+
+====================================== ===== ===================================
+Register                               Bits  Loads on
+====================================== ===== ===================================
+``msg_q``                              32    Take, write, RESYNC mark
+``state_q``                            3     Take, stage move, act, hand-off
+``force_q``                            10    Take, and every Decode, Target,
+                                             waiting Write and Drain cycle
+``minimum_q``                          10    Take, and every Drain cycle
+``granted_q``, ``bind_q``              11    Take
+``fill_q``, ``rest_q``, ``target_q``   30    Decode, Target
+``held_q``, ``cap_q``                  20    Write, act, enable
+``count_q``, ``raise_q``               11    Act, write
+``member_q``, ``pair_q``               8     Act, enable
+``epoch_q``, ``level_q``,              34    Master only: RESYNC start, token
+``resync_out_q``, ``timer_q``                return, interval start
+``fault_q``, event pulses              7     Fault or count event
+====================================== ===== ===================================
+
+``force_q`` is the in-force count I of the interface datasheet, formed from
+the capping controller's outputs (see *In-force count*). ``minimum_q`` is m,
+the minimum feasible budget rounded up to units. ``fill_q`` is h after
+step 1, ``rest_q`` the pool after step 1, and ``target_q`` the target d.
+``count_q`` is R, the count the tile added to the last floor sum, and
+``pair_q`` the master id and epoch of the last RESYNC it acted on. The
+counters EXCH_ROTATIONS and EXCH_RESYNCS sit in the register file, which
+the unit pulses once per event.
+
+The master's own pass uses the same states, entered at the release instead
+of at a take. Its epoch counter, level, RESYNC flag and period and timeout
+count load only at a RESYNC start, a token return and an interval start.
+
+Read registers
+~~~~~~~~~~~~~~
+
+In cycle a, in which a message is taken, the unit registers the in-force
+count, m, the granted sum rounded up to units plus MARGIN, and the binding
+flag, all as they are in cycle a. The capping controller shows a run that
+samples in cycle a as in progress in that cycle, so the pass counts it. The
+rounding up, ``ceil(x / U)`` saturated at 1023, is a shift by UNIT_SHIFT
+with the OR of the bits shifted out added, and it is done in cycle a on the
+capping controller's registered outputs.
+
+Token pass schedule
+-------------------
+
+A member's pass of a TOKEN of its pair runs as the table below gives, with
+a the cycle in which the token is taken.
+
+======= =============== =====================================================
+Cycle   State           Work
+======= =============== =====================================================
+a       Idle            Message, I, m, ask inputs registered
+a+1     Decode          h raised to R if RAISE is set, step 1 (fill and
+                        rest), ask ``h + STEP`` or granted plus MARGIN
+a+2     Target          ``d = max(F, min(ask, F + L, C))``, the take
+                        ``min(rest, d - fill)``, CAPPED
+a+3     Write           ``h' = min(fill, max(d, I))`` if fill is at least d,
+                        else fill plus the take, pool ``rest + fill - h'``,
+                        cap ``min(h', d)``, SHORT, RESYNC_REQ
+a+4     Out             Token presented downstream
+======= =============== =====================================================
+
+Each stage is at most a few 10-bit adds, compares and selects. Step 1 uses
+``min(h + p, max(h, m))`` and the ask uses the same form plus STEP, so that
+no add waits on another in Decode.
+
+The Write stage keeps I at the largest in-force count seen from cycle a to
+the cycle before the write: ``force_q`` loads ``max(force_q, I)`` in Decode
+and Target. A capping run that starts in cycle a+1 or a+2 is therefore
+counted with its sampled cap and its minimum feasible budget, so no unit
+within either is given back. The Write stage does not write in a cycle in
+which the capping controller samples (``sample_i`` high), because the
+registered I cannot yet show that run. It waits one cycle, loading
+``force_q`` once more, and the token is then presented in cycle a+5.
+Samples are one per control period, so at most one pass in a period waits.
+
+From cycle a+1 until the write the cap output is ``min(cap, force_q)``, so a
+run that samples during the pass samples no more than the pass will keep.
+From the cycle after the write it is the new cap.
+
+A floor TOKEN of the tile's pair takes the same states. The Write stage sets
+``h' = min(h, max(F >> s, I))`` and the cap to ``min(h', F >> s)``, so units
+within the in-force count stay held until a capping run at the shifted cap
+has brought the count down. RAISE is cleared.
+
+RESYNC schedule
+---------------
+
+A new RESYNC enters Drain in cycle a+1. While the tile drains, its cap
+output is ``min(cap, F')``, with F' the drain floor of the interface
+datasheet, so draining never raises a cap. ``force_q`` and ``minimum_q``
+reload in every Drain cycle. The tile acts in the first Drain cycle c in
+which ``force_q`` is at or below ``max(F', minimum_q)`` and no capping run
+samples. The act reads I and m of cycle c - 1, which show every run in
+progress, and writes in cycle c: the group adoption, ``h' = min(h, max(F',
+I))``, ``R = max(F, I)`` into ``count_q`` and the floor sum, RAISE, the pair
+and ``cap = h'``. The RESYNC is presented in cycle c + 1.
+
+On the master, the RESYNC start drains the master in the same way before
+the RESYNC is sent, and the return of an unmarked RESYNC is a write with
+``R = max(F, I)`` read in the cycle the return is taken.
+
+In-force count
+--------------
+
+The in-force count is formed in cycle a from the capping controller's
+outputs:
+
+   I = max(ceil(B_pub / U), run ? max(ceil(cap_run / U), ceil(MF_run / U)) : 0)
+
+B_pub is the package budget of the last published allocation, run is high
+from the cycle in which a capping run samples to the cycle of its
+allocation's publication or abandonment, cap_run is the cap that run
+sampled, and MF_run its minimum feasible budget. A publication never raises
+I, because the published budget is at most ``max(MF_run, cap_run)``, so a
+count read before a publication is at or above the true one. Only a sample
+can raise I, and the two waits above cover it.
+
+Cap to the capping controller
+-----------------------------
+
+``exch_cap_o`` is ``min(2^20 - 1, c x U)`` for the cap c in units that the
+interface datasheet gives for the tile's state, with the pass and drain
+forms above. It is formed from registers through the shift by UNIT_SHIFT.
+The capping controller samples it in cycle t, the cycle in which MF is
+handed over, together with ``exch_held_o``, and uses the samples for the
+whole run. A pass that writes in cycle t + 1 or later changes the cap of the
+next run only. With EN at zero both outputs are all ones, so the minimum is
+of the three loops and the cap throttle rule of the exchange never acts.
+
+Ports of the exchange unit
+--------------------------
+
+The ports of ``mvp_budget_exch`` are listed below. Every port is synchronous
+to ``clk_i``. The configuration and status structs are added to ``mvp_pkg``
+with the unit, and their fields are the registers of the interface
+datasheet.
+
+======================== === ================== ===== ==============================================
+Port                     Dir Type               Width Meaning and timing
+======================== === ================== ===== ==============================================
+``clk_i``                in  logic              1     Clock
+``rst_ni``               in  logic              1     Asynchronous reset, active low
+``exch_in_i``            in  ``exch_msg_t``     32    Message from upstream
+``exch_in_valid_i``      in  logic              1     Message valid
+``exch_in_ready_o``      out logic              1     From a register, high in Idle
+``exch_out_o``           out ``exch_msg_t``     32    Message to downstream, from ``msg_q``
+``exch_out_valid_o``     out logic              1     From a register, high in Out
+``exch_out_ready_i``     in  logic              1     Downstream takes the message
+``cfg_i``                in  ``exch_cfg_t``     122   EXCH_CFG, the active tile and master groups,
+                                                      the shadow floor and COMMIT.EXCH_TILE pending
+``adopt_o``              out ``exch_adopt_t``   2     One-cycle pulses that adopt the tile and the
+                                                      master group, in the act or RESYNC start cycle
+``status_o``             out ``exch_status_t``  130   EXCH_STATUS, EXCH_TOKEN, EXCH_DEMAND,
+                                                      EXCH_FORCE and EXCH_FLOOR_SUM fields, registered
+``fault_o``              out ``exch_fault_t``   5     One-cycle set pulses of the EXCH_FAULT bits
+``rotation_o``           out logic              1     One-cycle pulse per counted rotation
+``resync_o``             out logic              1     One-cycle pulse per counted RESYNC
+``exch_cap_o``           out ``power_t``        20    Exchange cap, all ones with EN = 0
+``exch_held_o``          out ``power_t``        20    ``min(2^20 - 1, h x U)`` with R for h while
+                                                      RAISE is set, all ones with EN = 0
+``sample_i``             in  logic              1     Capping run samples in this cycle (cycle t)
+``bind_i``               in  logic              1     The cap binds
+``budget_pub_i``         in  ``power_t``        20    Package budget of the last published allocation
+``run_i``                in  logic              1     Capping run in progress, high from cycle t
+``run_cap_i``            in  ``power_t``        20    Cap the run in progress sampled
+``run_minimum_i``        in  ``power_t``        20    MF of the run in progress or of the last run
+``granted_i``            in  ``power_t``        20    GRANTED_SUM of the last publication
+``interval_start_i``     in  logic              1     Interval start from ``mvp_timebase``
+======================== === ================== ===== ==============================================
+
+``exch_cfg_t`` holds EN, MASTER, TILE_ID (4 bits) and UNIT_SHIFT (4 bits),
+FLOOR, CEILING, MARGIN and STEP (10 bits each), the shadow FLOOR and the
+pending bit, and TOTAL, LSTEP (10 bits each), PERIOD (8 bits) and TIMEOUT
+(12 bits). Without ``EXCHANGE_EN`` the unit is not built, the link outputs
+are held at zero and the capping controller's exchange inputs are tied to
+all ones.
+
+The control-period strobe is not a port, because the sample strobe marks
+the only control-path cycle that the unit needs. The allocator's flag
+reaches the unit through ``bind_i``.
+
+Capping controller ports
+------------------------
+
+``mvp_cap_ctrl`` gains the ports below. The existing ports keep their
+meaning.
+
+======================== === =========== ===== ===========================================
+Port                     Dir Type        Width Meaning and timing
+======================== === =========== ===== ===========================================
+``exch_cap_i``           in  ``power_t`` 20    Exchange cap, sampled in cycle t
+``exch_held_i``          in  ``power_t`` 20    h x U, sampled in cycle t
+``publish_i``            in  logic       1     Allocator publishes a target set
+``limited_i``            in  logic       1     Allocator's flag, read with ``publish_i``
+``boundary_i``           in  logic       1     Control-period boundary, abandons a run
+``exch_sample_o``        out logic       1     ``start_i``, the cycle t of a run
+``exch_run_o``           out logic       1     ``start_i`` or a run sampled and not yet
+                                               published or abandoned
+``exch_run_cap_o``       out ``power_t`` 20    ``exch_cap_i`` in cycle t, then its sample
+``exch_run_minimum_o``   out ``power_t`` 20    MF in cycle t, then its sample
+``exch_budget_o``        out ``power_t`` 20    Budget of the last published allocation,
+                                               loaded in the publication cycle, zero after
+                                               reset
+``exch_bind_o``          out logic       1     The cap binds, loaded in the publication cycle
+======================== === =========== ===== ===========================================
+
+The cap is a fourth input to the minimum, compared in cycle t + 6 with the
+three loop outputs, before the clamp to MF and BUDGET_MAX. A loop output
+equal to the cap wins the tie, and LIMITING_LOOP keeps its meaning among
+the loops and BUDGET_MAX. The cap is applied when it is below the three
+outputs and not above BUDGET_MAX, and that flag is registered in cycle t + 7.
+At the publication of the run's allocation ``exch_bind_o`` becomes the
+applied flag AND ``limited_i``, and it holds until the next publication. A
+publication in a boundary cycle counts, and the run is not abandoned.
+
+In a run whose cap is applied while ``exch_bind_o`` is set, the three cut
+steps are zero, so the trims hold. The cap throttle rises by one in a run
+whose budget is above the sampled ``exch_held_i``, as it does at the
+minimum budget with SHORT_AVG above SHORT_LIMIT, and falls by one only in a
+run that meets neither condition and whose budget is not at its minimum.
+
+``exch_run_o`` and the two run outputs select the inputs of cycle t with
+``start_i``, so a pass that reads in cycle t counts the run. That select is
+the only path from an input to an output of the controller.
+
+Allocator flag
+--------------
+
+``mvp_budget_alloc`` gains ``limited_o``, registered and high or low in the
+cycle in which ``target_valid_o`` is high and GRANTED_SUM changes, and held
+until the next publication. It is the OR over the cores of ``r_i < q_i``,
+with r_i the published ratio after the final check and q_i the clamped
+request of *Costs and limits* (with per-core rails, of *Codes and limits*),
+which is already capped at RMAX. A core below q_i was held there by its
+share, by the rail code of the run or by the final check, each for lack of
+budget. The flag is zero after reset and without ``EXCHANGE_EN``.
+
+Pipeline model
+--------------
+
+``dv/model/exch_pipe.m`` steps one tile's exchange unit together with the
+capping controller's sample, run and publication, cycle by cycle, and is
+run by ``make model-exch_pipe`` outside CI. Every cycle may carry a capping
+sample, a publication, a boundary, a floor commit and a message taken, so a
+token or RESYNC meets a sample or a publication at every offset of the
+schedule. The model keeps the registers of the tables above that the pass
+reads or writes: the state, ``force_q``, ``minimum_q``, ``fill_q``,
+``rest_q``, ``target_q``, ``held_q``, ``cap_q``, ``count_q``, ``raise_q``,
+``member_q``, the floor with its shadow and pending bit, and the capping
+controller's run, sampled cap, sampled held budget, run MF, published
+budget and throttle rise. It checks the properties below. A state that the
+design does not expect is an error, and so is a value out of range.
+
+* The cap at the capping controller's input, in every state including a
+  pass and a drain, is within the held budget (R while RAISE is set).
+* The cap that a run in progress sampled is within the held budget.
+* The published budget is within ``h x U`` unless the run's MF set it and
+  that run raised the cap throttle.
+* Every write that lowers h leaves the published budget, the sampled cap and
+  the MF of the run in progress within the new h.
+* A pass conserves units, and the pool it sends is at most T.
+* From every state the tile can return to Idle (a Rumur liveness property,
+  which asks for a path, not for fairness).
+
+The sizes are two units of held budget, T = 2, C = 2, floors of 0 and 1,
+U = 1 power step and a floor shift of 1. A token's pool is any value with
+``h + p`` at most T and its target any value from F to C, which covers every
+ask, level, binding flag and granted sum. The model leaves out the rounding
+to units (U is one step), the master's release, level, timeout and epoch
+counter, the epoch and pair checks (a RESYNC in the model is always new, and
+messages that are only forwarded change no register), message flags, a
+disabled tile and reset, unknown messages, and the cycle t + 7 at which a
+run decides, which the model merges with the publication. ``make
+model-exch_pipe`` reported 133,969 states and 760,600 rules fired in 25 s,
+with no error.
+
+Copies of the model with one of the waits or the running maximum removed
+were run to confirm that the checks can fail: without the write's wait on a
+sample, without the maximum in Decode and Target, and without the act's wait
+on a sample, each stops at the check of a run's MF.
+
+The rules below were decided for the unit and are followed by the model.
+
+* The pass reads I, m, the granted sum and the binding flag in the cycle it
+  takes the token, and the write keeps the largest I seen up to the cycle
+  before it.
+* The write and the act do not take place in a cycle in which a capping run
+  samples, and wait one cycle.
+* During a pass the cap output is ``min(cap, I)``, and during a drain
+  ``min(cap, F')``.
+* A floor TOKEN lowers h only to ``max(F >> s, I)``.
+* The capping controller samples the cap and ``h x U`` in cycle t. The cap
+  throttle compares the run's budget with that sample.
+* The cap binds as of the last publication, and the trims hold in a run in
+  which the cap is applied while it binds.
+* A publication in a boundary cycle is a publication.
+
+Budget Exchange Tests
+---------------------
+
+Each case below is a counterexample of the pipeline model, with the fix now
+in this section. Each becomes a directed test of the unit and of the tile
+harness.
+
+=== ========================================== ===============================================
+#   Cycle order                                What broke, and the fix
+=== ========================================== ===============================================
+P1  Joining tile, F = 1, a commit of F = 0 and A run sampled MF = 1 in the act cycle. The act
+    a RESYNC taken in one cycle. A capping     counted R = 0 from the count of the cycle before,
+    run samples MF = 1 in the next cycle, in   the run's sample of h was the floor, so the
+    which the tile acts, and publishes MF.     budget of 1 stood above R = 0 without a throttle
+                                               rise. Fix: the act waits in a sample cycle.
+P2  A member with R = 1 from a budget of 1     The floor TOKEN set h to ``F >> s`` = 0 below the
+    published earlier takes a floor TOKEN.     published budget of 1, giving up a unit in force.
+                                               Fix: h falls only to ``max(F >> s, I)``.
+P3  A floor TOKEN taken with I = 1. A run      The write lowered h to 1 from the I of cycle a,
+    samples MF = 2 in cycle a + 2 and          below the MF of the run that started during the
+    publishes MF in cycle a + 3, the write.    pass, and the throttle did not rise because the
+                                               run had sampled h = 2. Fix: the write keeps the
+                                               largest I from the take to the write, and waits
+                                               in a sample cycle.
+P4  A joining tile with F = 0 commits F = 1    While it drained, the cap was F' = 1 above h = 0.
+    and acts on a RESYNC, then a floor TOKEN   Fix: the drain cap is ``min(cap, F')``.
+    sets h = 0, and a new RESYNC arrives.
+=== ========================================== ===============================================
+
 Function Evaluator
 ==================
 

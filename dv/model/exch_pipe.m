@@ -320,7 +320,7 @@ begin
     endif;
     if run_q then
       assert held_count() >= ceil_units(run_minimum_q)
-        "deposited unit in the minimum feasible budget of a run read";
+        "deposited unit in the minimum feasible budget of a run in progress";
     endif;
   endif;
 end;

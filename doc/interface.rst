@@ -1912,3 +1912,41 @@ of about 64 periods. The thermal gains suit a thermal time constant of about
 proportional term alone keeps the temperature between the setpoint and the
 limit, and the trim then removes the remaining error with a time constant of
 about 150 periods.
+
+Token and the control path
+--------------------------
+
+A pass meets the control path only through the values it reads and the cap
+it leaves. The table below gives the cycles for a token taken in cycle a,
+with t the cycle in which a capping run samples.
+
+========================================== ====================================
+Case                                       Outcome
+========================================== ====================================
+Sample in cycle a                          The run counts in the pass's
+                                           in-force count with the cap it
+                                           sampled and its minimum feasible
+                                           budget
+Sample in cycle a + 1 or a + 2             The run samples ``min(cap, I)`` and
+                                           counts in the count that the write
+                                           keeps
+Sample in the cycle of the write           The write waits one cycle and the
+                                           token is presented one cycle later
+Publication in any cycle of the pass       The count read before it is at or
+                                           above the published budget
+Sample in the act cycle of a RESYNC        The act waits one cycle
+========================================== ====================================
+
+The capping controller samples the exchange cap and ``h x U`` in cycle t
+and uses both for the whole run. The cap is a fourth input to the minimum,
+a loop output equal to it wins the tie, and CAP_STATUS.LIMITING_LOOP keeps
+its meaning. The cap is applied when it is below the three loop outputs and
+not above BUDGET_MAX. The cap binds from the publication of a run in which
+it was applied and whose allocation left a core below its clamped request
+q_i, until the next publication. In a run in which the cap is applied while
+it binds, the three trims hold. The cap throttle rises by one in a run whose
+budget is above the sampled ``h x U`` and falls only in a run whose budget
+is neither above it nor at its minimum. A token presented downstream carries
+a cap that the next run samples, so an idle tile's cut reaches its budget at
+the first publication after its first pass, and its deposit waits for its
+next pass after that.

@@ -56,6 +56,15 @@ var
   budget_q      : power_t;
   excess_q      : boolean;
 
+  -- Ghost: the run in progress, or the run that set the published budget,
+  -- sampled the cap of a joining tile or the count R while RAISE was set.
+  -- A floor TOKEN that drops R can leave h below such a run's budget (the
+  -- joining cap or a minimum feasible budget above h) until a run that
+  -- samples the new h is published and raises the cap throttle.
+  count_run_q    : boolean;
+  count_budget_q : boolean;
+  dropped_q      : boolean;
+
   -- Environment
   phase         : phase_t;
 
@@ -229,8 +238,11 @@ begin
         decreased := held_q < old_count;
       elsif member_q & kind_q = FloorToken then
         -- Units in force stay held, so h falls to F >> s only as the
-        -- in-force count does
-        kept    := min2(held_now, max2(floor_q / FloorDiv, force_q));
+        -- in-force count does. The count R is dropped and h never rises,
+        -- because the shifted floor sum has no room for R.
+        old_count := held_q;
+        dropped_q := dropped_q | raise_q;
+        kept    := min2(held_q, max2(floor_q / FloorDiv, force_q));
         held_q  := kept;
         cap_q   := min2(kept, floor_q / FloorDiv);
         raise_q := false;
@@ -244,6 +256,7 @@ begin
     -- a cycle in which a capping run samples
     if !start & force_q <= max2(drain_floor(), minimum_q) then
       -- Act, with the values read in the cycle before
+      dropped_q := false;
       if !member_q then
         held_q := 0;
       else
@@ -285,11 +298,13 @@ begin
     run_cap_q     := cap_now;
     run_held_q    := held_now;
     run_minimum_q := value;
+    count_run_q   := !member_q | raise_q;
     phase         := Started;
   endif;
   if publish then
     budget_q := value;
     excess_q := value = run_minimum_q & value > UnitSteps * run_held_q;
+    count_budget_q := count_run_q;
     run_q    := false;
     phase    := Published;
   endif;
@@ -302,6 +317,7 @@ begin
   if !run_q then
     undefine run_cap_q;
     undefine run_held_q;
+    count_run_q := false;
   endif;
 
   -- Software
@@ -313,12 +329,10 @@ begin
   -- Local rule: a unit given back is never in force, which counts a run in
   -- progress with its sampled cap and its minimum feasible budget
   if decreased | acted then
-    assert UnitSteps * held_count() >= budget_q | excess_q
+    assert UnitSteps * held_count() >= budget_q | excess_q | (dropped_q & count_budget_q)
       "deposited unit in the published budget";
-    if run_q then
+    if run_q & !(dropped_q & count_run_q) then
       assert held_count() >= run_cap_q "deposited unit under a sampled cap";
-    endif;
-    if run_q then
       assert held_count() >= ceil_units(run_minimum_q)
         "deposited unit in the minimum feasible budget of a run in progress";
     endif;
@@ -370,6 +384,9 @@ ruleset floor : 0..FloorMax do
     run_minimum_q := 0;
     budget_q      := 0;
     excess_q      := false;
+    count_run_q    := false;
+    count_budget_q := false;
+    dropped_q      := false;
     phase         := NoStart;
   end;
 end;
@@ -382,12 +399,12 @@ invariant "cap within the held budget"
   member_q -> cap_out() <= held_count();
 
 invariant "sampled cap within the held budget"
-  (member_q & run_q) -> run_cap_q <= held_count();
+  (member_q & run_q & !(dropped_q & count_run_q)) -> run_cap_q <= held_count();
 
 -- The published budget is above h x U only where the run's minimum feasible
 -- budget set it, and that run raised the cap throttle
 invariant "budget within the held budget"
-  member_q -> (budget_q <= UnitSteps * held_count() | excess_q);
+  member_q -> (budget_q <= UnitSteps * held_count() | excess_q | (dropped_q & count_budget_q));
 
 liveness "message leaves"
   stage_q = Idle;

@@ -141,16 +141,21 @@ begin
 end;
 
 -- Cap in units presented to the capping controller (Cap and in-force count)
+-- A drain only lowers the cap, to the lower floor
 function CapOf(i : tile_t) : units_t;
+var
+  c : num_t;
 begin
   if !enabled[i] then return MaxUnits; endif;
-  if is_master[i] then
-    if phase[i] = PhaseDrain then return LowFloor(i); endif;
-    return cap[i];
+  if !is_master[i] & role[i] = RoleJoining then
+    c := floor[i];
+  else
+    c := cap[i];
   endif;
-  if drain[i].valid then return LowFloor(i); endif;
-  if role[i] = RoleJoining then return floor[i]; endif;
-  return cap[i];
+  if (is_master[i] & phase[i] = PhaseDrain) | (!is_master[i] & drain[i].valid) then
+    c := Min(c, LowFloor(i));
+  endif;
+  return c;
 end;
 
 -- A tile is drained when its in-force count is within the lower floor or m

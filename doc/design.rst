@@ -680,12 +680,19 @@ interval starts.
 Structure
 ---------
 
-A tile holds at most one message at a time, from the cycle it is taken to
-the cycle it is taken downstream or dropped. The input and output buffers
+A member holds at most one message at a time, from the cycle it is taken
+to the cycle it is taken downstream or dropped. The input and output buffers
 are therefore one message register, ``msg_q``, which moves through the
-stages below with a state register. ``exch_in_ready_o`` is high in the Idle
-state only, and ``exch_out_valid_o`` in the Out state only, so both come
-from a flop.
+stages below with a state register. On a member ``exch_in_ready_o`` is high
+in the Idle state only, and ``exch_out_valid_o`` is high in the Out state
+only, so both come from a flop.
+
+The master and a tile with EN clear keep ``exch_in_ready_o`` high in every
+cycle out of reset. A disabled tile drops each message in the cycle it is
+taken. The master decides on a message in the cycle it is taken, and only
+a returning token of its epoch or the return of its own RESYNC is loaded,
+which can arrive only while ``msg_q`` is free, because the master's own pass
+and drain take place while it holds the token or before its RESYNC is out.
 
 ========= =================================================================
 State     Work
@@ -702,8 +709,9 @@ Out       The message on ``exch_out_o`` until it is taken
 
 A message that is only forwarded (another pair, a marked or duplicate
 RESYNC, a token at a joining tile) goes through the same states with no
-write, so every hop takes the same time. A dropped message returns to Idle
-from Decode.
+write, including the wait of the Write state on a capping sample, so every
+hop follows the one latency rule of the interface datasheet. A dropped
+message returns to Idle from Decode.
 
 The registers are listed in the table below with the events that load
 them. Groups of eight bits or more are clocked through ``mvp_clock_gate``,
@@ -729,7 +737,8 @@ Register                               Bits  Loads on
 
 ``force_q`` is the in-force count I of the interface datasheet, formed from
 the capping controller's outputs (see *In-force count*). ``minimum_q`` is m,
-the minimum feasible budget rounded up to units. ``fill_q`` is h after
+the minimum feasible budget rounded up to units. Both are copied to the
+EXCH_FORCE fields of ``status_o`` at every write and act. ``fill_q`` is h after
 step 1, ``rest_q`` the pool after step 1, and ``target_q`` the target d.
 ``count_q`` is R, the count the tile added to the last floor sum, and
 ``pair_q`` the master id and epoch of the last RESYNC it acted on. The
@@ -792,7 +801,9 @@ From the cycle after the write it is the new cap.
 A floor TOKEN of the tile's pair takes the same states. The Write stage sets
 ``h' = min(h, max(F >> s, I))`` and the cap to ``min(h', F >> s)``, so units
 within the in-force count stay held until a capping run at the shifted cap
-has brought the count down. RAISE is cleared.
+has brought the count down. Here h is ``held_q`` and never ``count_q``, so
+a floor TOKEN that finds RAISE set drops R and clears RAISE without raising
+h.
 
 RESYNC schedule
 ---------------
@@ -970,7 +981,7 @@ design does not expect is an error, and so is a value out of range.
   that run raised the cap throttle.
 * Every write that lowers h leaves the published budget, the sampled cap and
   the MF of the run in progress within the new h.
-* A pass conserves units, and the pool it sends is at most T.
+* The pool that a pass sends is at most T.
 * From every state the tile can return to Idle (a Rumur liveness property,
   which asks for a path, not for fairness).
 
@@ -982,14 +993,39 @@ to units (U is one step), the master's release, level, timeout and epoch
 counter, the epoch and pair checks (a RESYNC in the model is always new, and
 messages that are only forwarded change no register), message flags, a
 disabled tile and reset, unknown messages, and the cycle t + 7 at which a
-run decides, which the model merges with the publication. ``make
-model-exch_pipe`` reported 133,969 states and 760,600 rules fired in 25 s,
-with no error.
+run decides, which the model merges with the publication.
 
-Copies of the model with one of the waits or the running maximum removed
-were run to confirm that the checks can fail: without the write's wait on a
-sample, without the maximum in Decode and Target, and without the act's wait
-on a sample, each stops at the check of a run's MF.
+One exception to the budget checks is the exposure of a dropped count. A
+floor TOKEN that finds RAISE set drops R and keeps h, so a run that sampled
+R, or the joining cap, before that TOKEN can publish a budget above the new
+``h x U`` without a throttle rise. The model marks such a run with ghost
+state and excuses its budget and its samples until the next publication,
+and only after a floor TOKEN has dropped R since the last act. The next run
+samples the new h and raises the throttle if its budget is still above it.
+The interface datasheet lists this under *Exposures*, and PC5 is its test.
+
+``make model-exch_pipe`` passes. It explores 528,992 states with 3,243,664
+rules fired in 79 s by the checker's count, on eight threads of a machine
+shared with other jobs. ``make model``, which builds and runs both models,
+took 2 min 54 s.
+
+Copies of the model with one rule changed were run to confirm that the
+checks can fail. Each stops at the check given in the table below.
+
+=============================================== ==============================
+Change in the copy                              Failing check
+=============================================== ==============================
+No wait of the write on a sample                Budget within the held budget
+No running maximum of I in Decode and Target    MF of a run in progress
+No wait of the act on a sample                  MF of a run in progress
+Drain cap F' in place of ``min(cap, F')``       Cap within the held budget
+Floor TOKEN sets h to ``F >> s``                MF of a run in progress
+=============================================== ==============================
+
+A copy of the protocol model in which a floor TOKEN raises h to R while
+RAISE is set, as an earlier version of this model did, breaks conservation
+with floors of 1, 2 and 1 against T = 2. That is why the floor TOKEN uses h
+and never R in both models.
 
 The rules below were decided for the unit and are followed by the model.
 
@@ -1000,7 +1036,10 @@ The rules below were decided for the unit and are followed by the model.
   samples, and wait one cycle.
 * During a pass the cap output is ``min(cap, I)``, and during a drain
   ``min(cap, F')``.
-* A floor TOKEN lowers h only to ``max(F >> s, I)``.
+* A floor TOKEN sets ``h' = min(h, max(F >> s, I))`` with h the held budget
+  and never R, so it never raises h and drops R.
+* Every message that is neither dropped nor drained takes the Write state's
+  wait, so the hop latency is the same for every kind.
 * The capping controller samples the cap and ``h x U`` in cycle t. The cap
   throttle compares the run's budget with that sample.
 * The cap binds as of the last publication, and the trims hold in a run in
@@ -1010,31 +1049,69 @@ The rules below were decided for the unit and are followed by the model.
 Budget Exchange Tests
 ---------------------
 
-Each case below is a counterexample of the pipeline model, with the fix now
-in this section. Each becomes a directed test of the unit and of the tile
-harness.
+The protocol model (*Protocol model* in the interface datasheet) and the
+pipeline model above found the cases below on the way to the present rules.
+Each of MC1 to MC4 and PC1 to PC4 broke a check under an earlier rule, and
+PC5 is the exposure of a dropped count that the pipeline model excuses.
+MC1 to MC4 are cases of the protocol model and run on the ring
+harness, which checks the sum of the held budgets and the pools against the
+total in force in every cycle. PC1 to PC5 are cases of the pipeline model
+and run on the unit with the capping controller and the allocator, with a
+capping sample or a publication placed in the cycle given. Every case is a
+directed test, listed in the table below with its sequence of events and
+what it checks.
 
-=== ========================================== ===============================================
-#   Cycle order                                What broke, and the fix
-=== ========================================== ===============================================
-P1  Joining tile, F = 1, a commit of F = 0 and A run sampled MF = 1 in the act cycle. The act
-    a RESYNC taken in one cycle. A capping     counted R = 0 from the count of the cycle before,
-    run samples MF = 1 in the next cycle, in   the run's sample of h was the floor, so the
-    which the tile acts, and publishes MF.     budget of 1 stood above R = 0 without a throttle
-                                               rise. Fix: the act waits in a sample cycle.
-P2  A member with R = 1 from a budget of 1     The floor TOKEN set h to ``F >> s`` = 0 below the
-    published earlier takes a floor TOKEN.     published budget of 1, giving up a unit in force.
-                                               Fix: h falls only to ``max(F >> s, I)``.
-P3  A floor TOKEN taken with I = 1. A run      The write lowered h to 1 from the I of cycle a,
-    samples MF = 2 in cycle a + 2 and          below the MF of the run that started during the
-    publishes MF in cycle a + 3, the write.    pass, and the throttle did not rise because the
-                                               run had sampled h = 2. Fix: the write keeps the
-                                               largest I from the take to the write, and waits
-                                               in a sample cycle.
-P4  A joining tile with F = 0 commits F = 1    While it drained, the cap was F' = 1 above h = 0.
-    and acts on a RESYNC, then a floor TOKEN   Fix: the drain cap is ``min(cap, F')``.
-    sets h = 0, and a new RESYNC arrives.
-=== ========================================== ===============================================
+==== ======================================== ====================================
+Case Sequence                                 Check
+==== ======================================== ====================================
+MC1  T is lowered from 2 to 1 by a commit     The held sum and pool stay within
+     while a member holds 2 units after its   T = 2 until a return whose floor sum
+     minimum feasible budget rose. A timeout  fits T = 1. FLOOR_SUM is set and the
+     starts a RESYNC that adopts T = 1. The   floor TOKEN carries s = 1.
+     member acts with h = 2 and counts 2,
+     and the master forms a floor TOKEN.
+MC2  The master starts a RESYNC with its      No act raises h. The joining tile
+     floor of 1, a joining tile acts, and a   holds 0 and the third tile keeps
+     third tile whose minimum feasible        ``min(h, max(F', I))`` until the
+     budget has risen to 2 acts.              first TOKEN raises each to its R.
+                                              The held sum stays within T = 2.
+MC3  Tile 2 is disabled and drops every       No timeout fires before the
+     RESYNC while a RESYNC of epoch 2 waits   effective timeout, also with
+     at the master's input. The master times  TIMEOUT written below it. With the
+     out repeatedly, and tile 2 is enabled    enable wait kept, the stale RESYNC
+     again.                                   is never taken as a return and the
+                                              first TOKEN after the enable comes
+                                              back.
+MC4  Floors of 2, 2 and 1 against T = 2 give  No tile's h rises at the floor
+     a floor sum of 5 and s = 1, with tile 1  TOKEN. Tile 1 stays at 0, tile 2
+     idle at h = 0 and tile 2 holding 1 unit  falls to its shifted floor only as
+     in force.                                its in-force count falls, and the
+                                              held sum stays within T.
+PC1  A joining tile with F = 1 commits F = 0  The act does not take place in the
+     and takes a RESYNC. A capping run        sample cycle. R counts the run's MF,
+     samples MF = 1 in the cycle in which it  and the published budget is within
+     could act, and publishes MF.             ``R x U``.
+PC2  A member with R = 1 from a budget of 1   h stays at 1 after the floor TOKEN,
+     published before its act takes a floor   at or above the in-force count.
+     TOKEN with ``F >> s = 0``.
+PC3  A floor TOKEN is taken with I = 1 by a   h stays at 2, the MF of the run
+     tile holding 2. A run samples MF = 2 in  that started during the pass. With
+     cycle a + 2 and publishes MF in cycle    the sample in cycle a + 3 instead,
+     a + 3, the cycle of the write.           the write waits one cycle and the
+                                              token is presented in cycle a + 5.
+PC4  A joining tile with F = 0 commits F = 1  The cap at the capping controller's
+     and acts on a RESYNC, a floor TOKEN      input never rises above h during
+     sets h = 0, and a new RESYNC arrives.    the drain.
+PC5  A joining tile with F = 0 commits F = 1  h stays at 0 and RAISE clears. The
+     and acts (R = 1, h = 0). A run samples   run's budget of 1 stands above
+     ``h x U`` = R and MF = 1 while the       ``h x U`` until the next run, which
+     floor TOKEN of the epoch passes.         samples h = 0 and raises the cap
+                                              throttle.
+==== ======================================== ====================================
+
+MC3 is also the counterexample to the 3-bit epoch without the timeout and
+enable rules. Eight early timeouts bring the epoch of a waiting RESYNC round
+again on a ring of three tiles.
 
 Function Evaluator
 ==================
@@ -1401,58 +1478,3 @@ the package-current path of the leakage unit (``u_leak_current.sum_q`` to
 ``u_leak_current.g_current.amps_q``). Its detailed routing finished the first
 pass in 56 minutes with 23,192 violations at a peak of 21.7 GB and was
 stopped there, so no routed figures exist for the whole present design.
-
-Budget Exchange Tests
-=====================
-
-The protocol model of budget exchange (*Protocol model* in the interface
-datasheet) found the faults below on the way to its present rules. Each is a
-test case for the exchange unit and for the ring harness, which must show
-the sum of the held budgets and the pool within the total in force in every
-cycle of it.
-
-Message model counterexamples
------------------------------
-
-The cases are listed below with the rule that was wrong and its fix.
-
-==== ===================================== ===================================
-Case Sequence                              Rule and fix
-==== ===================================== ===================================
-M1   T is lowered from 2 to 1 by a commit  The lowered total was taken to be
-     while a member holds 2 units after    in force at the unmarked return.
-     its minimum feasible budget rose. A   It is now in force from the first
-     timeout starts a RESYNC that adopts   unmarked return whose floor sum
-     T = 1. The member acts with h = 2     fits it, and the higher total
-     and counts 2, the master forms a      holds until then, also under a
-     floor TOKEN with s = 1, and until the floor shift.
-     token reaches the member the held sum
-     is 2 against T = 1.
-M2   The master starts a RESYNC with its   A tile set h to the larger of F'
-     floor of 1, a joining tile acts with  and I when it acted on a RESYNC,
-     h = 0, and a third tile whose         as the plan had it. Now h only
-     minimum feasible budget has risen to  falls at a RESYNC,
-     2 acts with ``h = max(F', I) = 2``.   ``h = min(h, max(F', I))``, a
-     The held sum is 3 against T = 2       joining tile takes h = 0, and h
-     before the floor sum is checked.      rises to the counted R at the
-                                           first TOKEN of the epoch.
-M3   Tile 2 is disabled and drops every    The timeout was free to fire while
-     RESYNC, and the master times out      a message was still on its way.
-     eight times, while a RESYNC of epoch  TIMEOUT must cover a RESYNC's way
-     2 waits at the master's input. The    around the ring, and software sets
-     master then takes it for the return   EN only TIMEOUT intervals after a
-     of its new RESYNC of epoch 2, which   reset or disable. The model's
-     tile 2, enabled again, has counted    timeout fires early at most twice,
-     at 2. The first TOKEN raises tile 2   as a disturbance.
-     to 2 units outside the pool.
-M4   Floors of 2, 2 and 1 against T = 2    The floor TOKEN set h to
-     give a floor sum of 5 and s = 1. The  ``F >> s`` on every tile. It now
-     floor TOKEN raises the idle tile 1    only lowers h, to
-     from 0 to 1 while tile 2 still holds  ``min(h, max(F >> s, I))``.
-     1 above its shifted floor of 0, so
-     the held sum is 3 against T = 2.
-==== ===================================== ===================================
-
-M3 is also the counterexample to the 3-bit epoch without the TIMEOUT and
-enable rules: eight early timeouts bring the epoch of a waiting RESYNC
-round again on a ring of three tiles.

@@ -2098,7 +2098,8 @@ EXCH_TOTAL_*       9:0    TOTAL         000   Package total T (master)
 EXCH_TOTAL_*       25:16  LSTEP         008   Level step (master)
 EXCH_TIME_*        7:0    PERIOD        08    Intervals between token
                                                 releases, 0 acts as 1 (master)
-EXCH_TIME_*        27:16  TIMEOUT       200   Intervals, 0 disables (master)
+EXCH_TIME_*        27:16  TIMEOUT       200   Intervals, 0 disables, raised to
+                                                a minimum (master, see *Timing*)
 EXCH_STATUS        1:0    STATE         0     0 disabled, 1 joining, 2 member,
                                                 3 draining
 EXCH_STATUS        2      FAULT         0     Some EXCH_FAULT bit is set
@@ -2112,8 +2113,8 @@ EXCH_TOKEN         9:0    LEVEL         000   Level of the last token
 EXCH_TOKEN         25:16  POOL          000   Pool of the last token
 EXCH_DEMAND        9:0    TARGET        000   Target d of the last pass
 EXCH_DEMAND        25:16  CAP           000   Cap in units
-EXCH_FORCE         9:0    IN_FORCE      000   In-force count
-EXCH_FORCE         25:16  MF            000   Minimum feasible budget, units
+EXCH_FORCE         9:0    IN_FORCE      000   In-force count of the last write
+EXCH_FORCE         25:16  MF            000   m of the last write
 EXCH_FAULT         0      TIMEOUT       0     Master: nothing came back in time
 EXCH_FAULT         1      FLOOR_SUM     0     Master: floor sum above T
 EXCH_FAULT         2      MASTER        0     A message named another master
@@ -2166,50 +2167,74 @@ budget and BUDGET_MAX. It is ``min(2^20 - 1, cap x U)`` in the power format.
 A count is rounded up to units by ``ceil(x / U)``, saturating at 1023. The
 cap in units is given in the table below for each state.
 
-================================= =============================================
-State                             Cap in units
-================================= =============================================
-Disabled                          None (the input is 2^20 - 1)
-Joining                           F
-Draining                          The lower of the active and the shadow F
-                                  while COMMIT.EXCH_TILE is pending, else F
-Member, or master, after a pass   min(h, d) of that pass
-Member after it acted on a RESYNC h
-Member or master under a shift s  ``min(h, F >> s)``
-================================= =============================================
+==================================== ==========================================
+State                                Cap in units
+==================================== ==========================================
+Disabled                             None (the input is 2^20 - 1)
+Joining                              F
+Member or master after a TOKEN pass  ``min(h, d)`` of that pass
+Member after it acted on a RESYNC,   h
+master after it sent its RESYNC or
+formed the token
+Member or master after a floor       ``min(h, F >> s)``
+TOKEN with shift s
+During a pass                        ``min(c, I)``, see *Token and the control
+                                     path*
+Draining                             ``min(c, F')``
+==================================== ==========================================
 
-The cap binds when it is the applied minimum (below the three loop outputs
-and BUDGET_MAX) and the last allocation left at least one core below its
-request and table limit for lack of budget. The allocator reports that
-second condition beside the granted sum. While the cap binds, the three
-integrators hold. While the minimum feasible budget is above ``h x U``, the
-cap throttle rises one level per control period as it does at the minimum
-budget.
+Here c is the cap that the tile had before the pass or the drain (F for a
+joining tile, and 1023 for a master that was just enabled), and F' is the
+drain floor, the lower of the active and the shadow floor while
+COMMIT.EXCH_TILE is pending and the active floor otherwise. Neither a pass
+nor a drain ever raises the cap.
 
-The in-force count I is the package budget of the tile's last published
-allocation, rounded up to units. While a capping run is in progress it is
-raised to the larger of the cap that the run sampled at its start and the
-run's minimum feasible budget, both rounded up, because the run can produce
-either. MF in EXCH_FORCE is the minimum feasible budget of the last capping
-run rounded up to units. Units within the in-force count are never given
-back.
+The capping controller samples the exchange cap and ``h x U`` in the cycle
+t in which a run starts, and it uses both for the whole run. While RAISE is
+set, R stands for h in that sample. A loop output equal to the cap wins the
+tie, and CAP_STATUS.LIMITING_LOOP keeps its meaning. The cap is applied when
+it is below the three loop outputs and not above BUDGET_MAX. It binds from
+the publication of a run in which it was applied and whose allocation left
+a core below its clamped request q_i, until the next publication. Such a
+core was held below its request and table limit for lack of budget, and the
+allocator reports that condition beside the granted sum. In a run in which
+the cap is applied while it binds, the three integrators hold. The cap
+throttle rises by one level in a run whose budget is above the sampled
+``h x U``, which only a minimum feasible budget above it can cause, as it
+does at the minimum budget. It falls only in a run whose budget is neither
+above that sample nor at its minimum.
+
+The in-force count that a tile shows in a cycle is the package budget of
+its last published allocation, rounded up to units. While a capping run is
+in progress it is raised to the larger of the cap that the run sampled at
+its start and the run's minimum feasible budget, both rounded up, because
+the run can produce either. The count I that a pass uses is the largest
+that the tile shows from the cycle in which it takes the token to the cycle
+before its write, so a run that starts during the pass is counted. An act
+on a RESYNC uses the count of the cycle before the act. The minimum feasible
+budget m is that of the last capping run, rounded up to units, as it is in
+the cycle the token is taken, or in the cycle before the act. EXCH_FORCE
+shows the I and m that the last pass, floor TOKEN, act or RESYNC return used.
+Units within the in-force count are never given back.
 
 Token pass
 ----------
 
-A member tile passes a TOKEN of the epoch it holds. When the TOKEN is the
-first of that epoch to reach the tile (EXCH_STATUS.RAISE set), h first
-rises to the count the tile added to the floor sum (see *Member action*).
+A member tile passes a TOKEN of its pair (see *Member action*). When the
+TOKEN is the first of that epoch to reach the tile (EXCH_STATUS.RAISE set),
+h first rises to the count R that the tile added to the floor sum.
 The tile then sets its target d and moves units in four steps.
 
-#. Let m be the minimum feasible budget in units. If m is above h, the tile
-   takes ``min(p, m - h)`` from p into h, because its budget is that high
-   whatever its cap. It sets SHORT if p could not cover it.
+#. Let m be the minimum feasible budget in units, read as given in *Cap and
+   in-force count*. If m is above h, the tile takes ``min(p, m - h)`` from
+   p into h, because its budget is that high whatever its cap. It sets
+   SHORT if p could not cover it.
 #. If the cap binds, the ask is ``h + STEP``. Otherwise it is the granted
    sum of the last allocation, rounded up to units, plus MARGIN. The target
    is ``d = max(F, min(ask, F + L, C))``, so a ceiling below the floor acts
    as the floor.
-#. The in-force count I is taken as defined in *Cap and in-force count*.
+#. The in-force count I is the largest from the take to the write, as
+   defined in *Cap and in-force count*.
 #. If h is above d, the tile deposits ``max(0, h - max(d, I))`` from h into
    p. If h is below d, it takes ``min(p, d - h)`` from p into h and sets
    SHORT if that is less than ``d - h``. It sets CAPPED when the ask is
@@ -2224,9 +2249,10 @@ it releases the token.
 
 The master is a tile with a budget of its own. It holds the token between
 rotations and releases it at the first interval start at which it holds the
-token and at least PERIOD intervals have passed since the last release. At
-the release it clears the flags, makes its own pass with the four steps
-above, and sends the token. When the token comes back, the master counts a
+token and at least PERIOD intervals have passed since the last release. The
+first token of an epoch is released at the first interval start after it is
+formed. At the release the master clears the flags, makes its own pass with
+the four steps above, and sends the token. When the token comes back, the master counts a
 rotation and updates the level once:
 
 * SHORT set: ``L = max(0, L - LSTEP)``,
@@ -2237,13 +2263,46 @@ This converges to a max-min fair share above the floors. A returning token
 with RESYNC_REQ set, or a commit pending on the master, starts a
 resynchronization instead of the next release.
 
+Token and the control path
+--------------------------
+
+A pass meets the control path only through the values it reads and the cap
+it leaves. A pass reads the granted sum, the binding flag and m in the
+cycle a in which it takes the token, and it keeps the largest in-force count
+from cycle a to the cycle before its write. Its write takes place in cycle
+a + 3, or in cycle a + 4 when a capping run samples in cycle a + 3. The table
+below gives the outcome for each cycle t in which a capping run samples.
+
+========================================== ====================================
+Case                                       Outcome
+========================================== ====================================
+Sample in cycle a                          The run samples the old cap c and
+                                           counts in I with that cap and its
+                                           minimum feasible budget
+Sample after cycle a and before the write  The run samples ``min(c, I)`` and
+                                           counts in the I that the write
+                                           keeps
+Sample in the cycle of the write           The write waits one cycle, and the
+                                           message is presented one cycle
+                                           later
+Sample in the cycle after the write        The run samples the new cap
+Publication in any cycle of the pass       The count read before it is at or
+                                           above the published budget
+Sample in the cycle in which a tile could  The act waits one cycle
+act on a RESYNC
+========================================== ====================================
+
+A token presented downstream carries a cap that the next run samples, so
+an idle tile's cut reaches its budget at the first publication after its
+first pass, and its deposit waits for its next pass after that.
+
 Resynchronization
 -----------------
 
 The token is rebuilt from scratch by a change of epoch. The master starts a
 resynchronization when it becomes enabled, when EXCH_FAULT.MASTER is
-cleared, when its token or RESYNC has not come back within TIMEOUT
-intervals, when a returning token carries RESYNC_REQ, when a commit of
+cleared, when its token or RESYNC has not come back within TO intervals
+(see *Timing*), when a returning token carries RESYNC_REQ, when a commit of
 either of its groups is pending and no RESYNC of its own is out, and when
 its RESYNC comes back marked as a duplicate. The timeout is counted from the
 cycle in which the message is taken downstream, so a master whose output is
@@ -2251,23 +2310,24 @@ stalled does not time out. A commit that comes while a RESYNC is out stays
 pending, and the master starts again once that RESYNC has come back or
 timed out.
 
-The master first drains like a member (see *Member action*). Its cap is F',
-the lower of its active and shadow floors while its tile commit is pending
-and its floor otherwise, and it waits until its in-force count is at or
-below the larger of F' and m. It then adopts both pending groups, sets h to
-``min(h, max(F', I))``, adds one to its epoch counter, and sends a RESYNC of that epoch with a floor sum of
-zero. The epoch counter is zero after reset, so the first RESYNC after reset
-carries epoch 1. While it drains and while its RESYNC is out, the master
-drops every TOKEN that reaches it, whatever its epoch, and every RESYNC other
-than its own.
+The master first drains like a member (see *Member action*). Its cap is
+``min(c, F')``, and it waits until its in-force count is at or below the
+larger of F' and m. It then acts in one cycle in which no capping run
+samples. It adopts both pending groups, sets h and its cap to
+``min(h, max(F', I))``, adds one to its epoch counter, and presents a RESYNC
+of that epoch with a floor sum of zero in the next cycle. The epoch counter
+is zero after reset, so the first RESYNC after reset carries epoch 1.
+While it drains and while its RESYNC is out, the master drops every TOKEN
+that reaches it, whatever its epoch, and every RESYNC other than its own.
 
 When its RESYNC comes back unmarked, the master counts itself as a member
-does, with ``R = max(F, I)``, and forms the total ``S = FLOOR_SUM + R``. If
-S is at most T, it sets h to R and sends a TOKEN of the epoch with
-``p = T - S`` and ``L = p``, making its own pass first as at every release. Otherwise see
-*Floor sum above the total*. When its RESYNC comes back marked, the epoch
-collided with one still held on the ring, and the master starts again at
-once with the next epoch.
+does, with ``R = max(F, I)`` and I of the cycle the return is taken, and
+forms the total ``S = FLOOR_SUM + R``. If S is at most T, it sets h and its
+cap to R and holds a TOKEN of the epoch with ``p = T - S`` and ``L = p``. It
+releases that token at the next interval start, with its own pass, as at
+every release. Otherwise see *Floor sum above the total*. When its RESYNC
+comes back marked, the epoch collided with one still held on the ring, and
+the master starts again at once with the next epoch.
 
 Member action
 ~~~~~~~~~~~~~
@@ -2276,10 +2336,9 @@ A member holds the pair of master id and epoch of the last RESYNC it acted
 on. An unmarked RESYNC is new to the member when its MASTER and EPOCH differ
 from that pair, and every unmarked RESYNC is new to a joining tile. The
 member holds a new RESYNC, with its input stalled, until its in-force count
-is at or below F', the lower of the active and the shadow floor while
-COMMIT.EXCH_TILE is pending and the active floor otherwise, or at or below m
-where m is higher. Its cap while it drains is F'. It then acts, all in one
-cycle:
+is at or below F', or at or below m where m is higher. Its cap while it
+drains is ``min(c, F')``. It then acts, all in one cycle, in a cycle in
+which no capping run samples:
 
 #. it adopts its pending tile group, and COMMIT.EXCH_TILE clears,
 #. it sets h to ``min(h, max(F', I))``, so h never rises here,
@@ -2312,15 +2371,18 @@ floors then yield as core floors do in the allocator, and because
 
 The floor TOKEN circulates once per PERIOD like a token, with no level
 update, until a RESYNC_REQ or a commit at the master starts a
-resynchronization. It only ever lowers h. A member that receives a floor
-TOKEN of its pair sets h to ``min(h, max(F >> s, I))`` and its cap to
-``min(h, F >> s)``, clears RAISE, and forwards the token, setting
-RESYNC_REQ if it has a commit pending. Units within its in-force count stay
-held until a capping run at the shifted cap has brought the count down, and
-the next round lowers h to them. The master does the same when it forms the
-floor TOKEN and at every release. A tile that held less than its shifted
-floor, such as one that has just joined, stays there, because raising it
-while another tile still holds more than its shifted floor could pass T.
+resynchronization. A floor TOKEN only ever lowers h. A member that receives
+a floor TOKEN of its pair sets h to ``min(h, max(F >> s, I))`` and then its
+cap to ``min(h, F >> s)``, clears RAISE, and forwards the token, setting
+RESYNC_REQ if it has a commit pending. Here h is the held budget, never the
+count R, so a tile whose RAISE is set drops R and keeps h. I is the largest
+in-force count from the take to the write, as for a pass. Units within the
+in-force count stay held until a capping run at the shifted cap has brought
+the count down, and the next round lowers h to them. The master does the
+same when it forms the floor TOKEN and at every release. A tile that held
+less than its shifted floor, such as one that has just joined, stays there,
+because raising it while another tile still holds more than its shifted
+floor could pass T.
 
 Message handling
 ----------------
@@ -2344,7 +2406,7 @@ Master       Any other RESYNC                      Drop
 Joining      TOKEN or floor TOKEN                  Forward, set RESYNC_REQ
 Joining      RESYNC, unmarked                      Drain, act, join
 Member       TOKEN of its pair                     Pass (four steps)
-Member       Floor TOKEN of its pair               Lower or set h, forward
+Member       Floor TOKEN of its pair               Lower h, forward
 Member       TOKEN or floor TOKEN of another pair  Forward
 Member       RESYNC, unmarked, of its pair         Mark DUPLICATE, forward
 Member       RESYNC, unmarked, of another pair     Drain, act, forward
@@ -2391,8 +2453,8 @@ level and any held message, and its epoch counter (on the master) restarts
 at zero. A master that is reset or disabled and enabled again can therefore
 reuse an epoch that is still held on the ring. A member holding that epoch
 marks the new RESYNC as a duplicate, and the master starts again with the
-next epoch. Software sets EN again no earlier than TIMEOUT intervals after
-the reset or the clearing write, for the reason given under *Exposures*.
+next epoch. Software sets EN again no earlier than the wait given under
+*Exposures*.
 
 Faults
 ~~~~~~
@@ -2428,44 +2490,55 @@ Counter increment and counter read         Read returns the value before the
 Write that clears EN in the cycle a        The message is dropped, and a
 message is taken                           message already on ``exch_out_o``
                                            stays until taken
-Token taken in the cycle of a capping      The run is a run in progress of the
-sample                                     pass and counts in the in-force
-                                           count
-Token taken in the cycle of an allocator   The pass uses the in-force count
-publication                                before the publication, which is
-                                           at or above the published budget
 ========================================== ====================================
 
-A pass reads the granted sum, the binding flag, m and the in-force count as
-they are in the cycle a in which the token is taken. The new cap is in place
-from the cycle in which the token is presented downstream. A capping run
-that samples its cap from cycle a up to that cycle samples the smaller of
-the old cap and I of cycle a, so its budget stays within units the pass
-keeps.
+A message and a capping sample or an allocator publication in the same
+cycle are given under *Token and the control path*.
 
 Timing
 ------
 
-A member presents a message on ``exch_out_o`` H = 4 cycles after the cycle
-in which it took it, and the master presents a token H cycles after the
-interval start at which it releases it. A capping sample in the cycle in
-which a pass would write its result delays the message by one cycle, and
-at most one pass in a control period meets one. A RESYNC that a member
-drains is presented in the cycle after it acts.
+Every hop follows one rule. A tile that takes a message in cycle a and
+neither drops nor drains it presents it on ``exch_out_o`` in cycle a + 4,
+or in cycle a + 5 when a capping run of that tile samples in cycle a + 3.
+This holds for a pass, a floor TOKEN, a message that is only forwarded and
+a marked or duplicate RESYNC alike. The master presents a token that it
+releases at interval start s in cycle s + 4, or s + 5 under the same rule.
+A RESYNC that a tile drains, the master's own included, is presented in the
+cycle after the act, at the earliest in cycle a + 2, and the act never falls
+in a cycle in which a capping run samples. A tile holds its message on ``exch_out_o`` for as long as its
+downstream neighbour keeps ``exch_out_ready_i`` low. Samples come once per
+control period, so at most one hop of a tile in a control period takes five
+cycles. H = 4 is the hop latency below.
 
-A token rotation takes ``N x H`` cycles on a ring of N tiles with free
-outputs, and one more for each pass that a capping sample delays. The token
-is released every ``max(PERIOD, ceil((N x H + N) / 575))`` intervals.
+A member raises ``exch_in_ready_o`` again in the cycle after its message is
+taken downstream, and in cycle a + 2 after a message taken in cycle a that
+it drops. The master and a disabled tile keep it high, and each decides on
+a message in the cycle it is taken.
+
+A token rotation on a ring of N tiles with free outputs takes ``N x H``
+cycles plus one for each hop that a sample delays, so at most ``5 x N``
+cycles. That is at most 80 cycles, so the token is back within the interval
+of its release, and the master releases it every ``P_r = max(PERIOD, 1)``
+intervals.
 
 A member's in-force count falls within one control period and one
 allocation after its cap falls, which is at most ``PERIOD_M1 + 4`` intervals
 for the control periods of three or more intervals that the allocator
-needs. A RESYNC therefore comes back within ``N x (PERIOD_M1 + 4)``
-intervals plus ``N x H`` cycles, and TIMEOUT must be at least that bound for
-the largest PERIOD_M1 on the ring. The reset value, 512 intervals, covers
-16 tiles at PERIOD_M1 up to 27. A shorter TIMEOUT can time out every RESYNC,
-so that no token is ever issued, and it lets RESYNCs of older epochs wait on
-the ring while the master counts through all eight epochs.
+needs. A RESYNC therefore comes back within the rotation bound
+``W = N x (PERIOD_M1 + 4) + 1`` intervals, with the largest PERIOD_M1 on
+the ring, where the one interval covers the hops. The master times out
+after TO intervals (see *Resynchronization* for where the count starts).
+TO is 0 (no timeout) when TIMEOUT is 0, and otherwise
+
+   ``TO = max(TIMEOUT, 16 x (PERIOD_M1 + 4) + 1)``
+
+with TIMEOUT and the master's own PERIOD_M1 as they are when the count
+starts. The hardware raises TIMEOUT to this minimum, the bound for 16 tiles
+that share the master's control period, and EXCH_TIME_ACTIVE shows TIMEOUT
+as written. The reset value, 512 intervals, is above the minimum for
+PERIOD_M1 up to 27. The minimum is 13 bits wide, so it can pass the 12-bit
+TIMEOUT field for PERIOD_M1 above 251.
 
 Budget moves from an idle tile A to a busy tile B as follows, for a
 rotation of P_r intervals, a control period of P_c intervals and a
@@ -2492,7 +2565,9 @@ can pass T in these cases, which software must allow for.
 * A joining tile's cap is its floor, which is outside the pool's accounting
   from the write that sets EN until the first TOKEN of the epoch it joined
   reaches it. The package can be over T by that floor for up to one rotation
-  and one resynchronization.
+  and one resynchronization. Under a floor shift no TOKEN raises the tile,
+  and its budget falls to its minimum feasible budget at the publication
+  of the first capping run that samples its cap after its act.
 * A tile that leaves reset, or whose EN is cleared, is set by its own loops
   up to its BUDGET_MAX until it joins again. The units it held leave the
   accounting and no other tile can take them, so the package can be over T
@@ -2501,25 +2576,37 @@ can pass T in these cases, which software must allow for.
   drain to their floors.
 * A minimum feasible budget above h holds the budget above ``h x U`` until
   the tile's next pass takes the difference from the pool, at most one
-  rotation. The cap throttle rises meanwhile.
+  rotation. The cap throttle rises meanwhile. Under a floor shift there is no
+  pool, so the budget stays there, and a run that sampled R before a floor
+  TOKEN dropped it raises the throttle only from the next run.
 * Under a floor shift the held budgets keep units in force above the
   shifted floors until capping runs have brought them down, and a total
   lowered in the same resynchronization is not yet in force. The package
   stays within the higher total.
 
-A stale RESYNC can carry the epoch of the master's current one, either
-because the master counted through all eight epochs while it waited on the
-ring or because the master was reset and counts again from zero. The master
-then takes it for its return and forms the pool from a floor sum that a
-tile has since counted differently. To avoid this, software sets EN on a
-tile, the master included, no earlier than TIMEOUT intervals after the tile
-left reset or had EN cleared. Every message then on the ring reaches the
-tile while it still drops messages, because TIMEOUT covers a RESYNC's way
-around the ring, except a message stalled behind a tile in reset, which
-that tile drops when it leaves reset. With this rule and TIMEOUT at or above
-its bound, a stale RESYNC of the current epoch needs eight master timeouts
-while it is stalled behind a tile in reset, and the tile drops it when it
-leaves reset.
+The epoch has three bits, and the ring can hold stale messages. A stale
+RESYNC can carry the epoch of the master's current one, either because the
+master counted through all eight epochs while it waited on the ring or
+because the master was reset and counts again from zero. The master then
+takes it for its return and forms the pool from a floor sum that a tile has
+since counted differently, and the held budgets can pass T. Software must
+follow two rules to avoid this.
+
+#. TIMEOUT must be 0 or at least the rotation bound W of *Timing* for the
+   ring's size and its largest PERIOD_M1. The hardware enforces the minimum
+   for 16 tiles at the master's own PERIOD_M1 (see *Timing*). Software must
+   raise TIMEOUT above that where a tile of the ring has a larger
+   PERIOD_M1.
+#. Software must not set EN on a tile, the master included, earlier than
+   the master's TO intervals (W where TIMEOUT is 0) after the tile left
+   reset or had EN cleared. Every message then on the ring reaches the tile
+   while it still drops messages, except a message stalled behind a tile in
+   reset, which that tile drops when it leaves reset.
+
+With both rules, a stale RESYNC of the current epoch needs eight master
+timeouts while it is stalled behind a tile in reset, and that tile drops it
+when it leaves reset. The hardware cannot enforce the second rule, because
+a tile does not know the ring's timeout.
 
 Protocol model
 --------------
@@ -2616,97 +2703,65 @@ fail: a master that ignores the return of its RESYNC breaks the bound of
 four starts, and a member that never ends its drain after the resets stop
 is reported as a deadlock.
 
-``make model-exch_ring`` passes. It explores 4,531,004 states with
-18,571,969 rules fired in 90 s on eight threads of a shared, heavily loaded
-machine, and takes 1 min 46 s with the build. Every cover point of the
-model is reached, among them a RESYNC marked as a duplicate (20,846
-states), a stale TOKEN of the epoch while its RESYNC is out (13,968), the
-master in reset while a neighbour is in reset (699), a floor TOKEN on the
-ring, a master stopped by a second master and a member draining with a
-floor commit pending.
+``make model-exch_ring`` passes. It explores 4,365,860 states with
+17,776,506 rules fired in 77 s by the checker's count, on eight threads of
+a machine shared with other jobs, and ``make model``, which builds and runs
+both models, took 2 min 54 s. Every cover point of the model is reached,
+among them a RESYNC marked as a duplicate (19,838 states), a stale TOKEN of
+the epoch while its RESYNC is out (13,968), the master in reset while a
+neighbour is in reset (699), a floor TOKEN on the ring, a master stopped by
+a second master and a member draining with a floor commit pending.
 
 The model leaves out rings of more than three tiles, so it never holds more
 than three messages and cannot show an epoch that comes round again behind
 a tile in reset. It leaves out runs with more than two disturbances, the
 cycle timing of a pass, ceiling commits, UNIT_SHIFT, EXCH_PERIOD (the
 master releases at any time), the counters and the fault bits other than
-the master's stop. It found the four faults listed as test cases under
-*Budget Exchange Tests* in the design datasheet, and the rules above are
-those that fixed them.
+the master's stop. It found the faults MC1 to MC4, which are test cases
+under *Budget Exchange Tests* in the design datasheet, and the rules above
+are those that fixed them.
 
-Where the plan left a choice, these rules were decided and are part of the
-model:
+The rules below are decisions of this datasheet where the message protocol
+left a choice, and the model follows each of them.
 
-* h only falls when a tile acts on a RESYNC, a joining tile counts as
-  holding nothing, and h rises to the counted value at the first TOKEN of
-  the epoch,
-* a lowered total is in force from the first unmarked return whose floor
-  sum fits it, and a floor TOKEN only lowers h, to the larger of the
-  shifted floor and the in-force count,
-* the master drains before it sends its RESYNC, counts itself at the
-  return with ``R = max(F, I)``, and makes its own pass at every release,
-* a member's pair is master and epoch, a marked RESYNC is forwarded by
+* h only falls when a tile acts on a RESYNC, to ``min(h, max(F', I))``, a
+  joining tile counts as holding nothing, and h rises to the counted value
+  R at the first TOKEN of the epoch.
+* A lowered total is in force from the first unmarked return whose floor
+  sum fits it.
+* A floor TOKEN only lowers h, to ``min(h, max(F >> s, I))`` with h the
+  held budget and never R, and it drops R.
+* A drain only lowers the cap, to ``min(c, F')``.
+* The master drains before it sends its RESYNC, counts itself at the
+  return with ``R = max(F, I)``, and makes its own pass at every release.
+* A member's pair is master and epoch, a marked RESYNC is forwarded by
   everyone without acting, and only a master detects a second master, then
-  drops everything and starts nothing until its fault is cleared,
-* a RESYNC that reaches the master while none of its own is out is
-  dropped,
-* a commit of either master group starts a resynchronization, but not
+  drops everything and starts nothing until its fault is cleared.
+* A RESYNC that reaches the master while none of its own is out is
+  dropped.
+* A commit of either master group starts a resynchronization, but not
   while a RESYNC of the master is out, and a commit pending at a token's
-  return starts one instead of the next release,
-* members hold one message, while the master takes a message in every
-  cycle, so the ring cannot lock,
-* the timeout counts from the cycle the message is taken downstream,
+  return starts one instead of the next release.
+* Members hold one message, while the master takes a message in every
+  cycle, so the ring cannot lock.
+* The timeout counts from the cycle the message is taken downstream,
   TIMEOUT must cover a RESYNC's way around the ring, and software sets EN
-  only TIMEOUT intervals after a reset or EN clear,
+  only after the wait of *Exposures*. The model has both as assumptions.
 * SHORT lowers the level before CAPPED can raise it, and L stays within 0
-  and T,
+  and T.
 * CAPPED is set when the ask is above F + L and F + L is below C, and a
-  ceiling below the floor acts as the floor,
-* a disabled tile puts no cap on its budget and adopts a commit at once,
+  ceiling below the floor acts as the floor.
+* A disabled tile puts no cap on its budget and adopts a commit at once,
   and clearing EN drops a held message but not one already on
-  ``exch_out_o``,
+  ``exch_out_o``.
 * MASTER, TILE_ID and UNIT_SHIFT change only with EN clear or in the write
-  that sets it,
-* every enabled tile drops an unknown word and sets UNKNOWN,
-* the floor TOKEN circulates every PERIOD until a RESYNC_REQ or a master
-  commit starts a resynchronization,
-* a capping run that samples its cap during a pass gets the smaller of the
-  old cap and the pass's in-force count.
+  that sets it.
+* Every enabled tile drops an unknown word and sets UNKNOWN.
+* The floor TOKEN circulates every PERIOD until a RESYNC_REQ or a master
+  commit starts a resynchronization.
 
-Token and the control path
---------------------------
-
-A pass meets the control path only through the values it reads and the cap
-it leaves. The table below gives the cycles for a token taken in cycle a,
-with t the cycle in which a capping run samples.
-
-========================================== ====================================
-Case                                       Outcome
-========================================== ====================================
-Sample in cycle a                          The run counts in the pass's
-                                           in-force count with the cap it
-                                           sampled and its minimum feasible
-                                           budget
-Sample in cycle a + 1 or a + 2             The run samples ``min(cap, I)`` and
-                                           counts in the count that the write
-                                           keeps
-Sample in the cycle of the write           The write waits one cycle and the
-                                           token is presented one cycle later
-Publication in any cycle of the pass       The count read before it is at or
-                                           above the published budget
-Sample in the act cycle of a RESYNC        The act waits one cycle
-========================================== ====================================
-
-The capping controller samples the exchange cap and ``h x U`` in cycle t
-and uses both for the whole run. The cap is a fourth input to the minimum,
-a loop output equal to it wins the tie, and CAP_STATUS.LIMITING_LOOP keeps
-its meaning. The cap is applied when it is below the three loop outputs and
-not above BUDGET_MAX. The cap binds from the publication of a run in which
-it was applied and whose allocation left a core below its clamped request
-q_i, until the next publication. In a run in which the cap is applied while
-it binds, the three trims hold. The cap throttle rises by one in a run whose
-budget is above the sampled ``h x U`` and falls only in a run whose budget
-is neither above it nor at its minimum. A token presented downstream carries
-a cap that the next run samples, so an idle tile's cut reaches its budget at
-the first publication after its first pass, and its deposit waits for its
-next pass after that.
+These rules were decided in this datasheet and are outside the model: the
+hop latency and the rotation time of *Timing*, the hardware minimum of TO,
+the release of the first token of an epoch at the next interval start, and
+the values that EXCH_FORCE shows. The cycle rules of a pass against the
+control path are checked by the pipeline model of the design datasheet.

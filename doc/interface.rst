@@ -2183,11 +2183,11 @@ During a pass                        ``min(c, I)``, see *Token and the control
 Draining                             ``min(c, F')``
 ==================================== ==========================================
 
-Here c is the cap that the tile had before the pass or the drain (F for a
-joining tile, and 1023 for a master that was just enabled), and F' is the
-drain floor, the lower of the active and the shadow floor while
-COMMIT.EXCH_TILE is pending and the active floor otherwise. Neither a pass
-nor a drain ever raises the cap.
+Here c is the cap that the tile had before the pass or the drain. It is F
+for a joining tile, and a master that was just enabled has none, so its
+drain cap is F'. F' is the drain floor, the lower of the active and the
+shadow floor while COMMIT.EXCH_TILE is pending and the active floor
+otherwise. Neither a pass nor a drain ever raises the cap.
 
 The capping controller samples the exchange cap and ``h x U`` in the cycle
 t in which a run starts, and it uses both for the whole run. While RAISE is
@@ -2200,8 +2200,7 @@ core was held below its request and table limit for lack of budget, and the
 allocator reports that condition beside the granted sum. In a run in which
 the cap is applied while it binds, the three integrators hold. The cap
 throttle rises by one level in a run whose budget is above the sampled
-``h x U``, which only a minimum feasible budget above it can cause, as it
-does at the minimum budget. It falls only in a run whose budget is neither
+``h x U``, as it does at the minimum budget. It falls only in a run whose budget is neither
 above that sample nor at its minimum.
 
 The in-force count that a tile shows in a cycle is the package budget of
@@ -2252,8 +2251,8 @@ rotations and releases it at the first interval start at which it holds the
 token and at least PERIOD intervals have passed since the last release. The
 first token of an epoch is released at the first interval start after it is
 formed. At the release the master clears the flags, makes its own pass with
-the four steps above, and sends the token. When the token comes back, the master counts a
-rotation and updates the level once:
+the four steps above, and sends the token. When the token comes back, the
+master counts a rotation and updates the level once:
 
 * SHORT set: ``L = max(0, L - LSTEP)``,
 * otherwise, CAPPED set and p above zero: ``L = min(T, L + LSTEP)``,
@@ -2506,10 +2505,11 @@ a marked or duplicate RESYNC alike. The master presents a token that it
 releases at interval start s in cycle s + 4, or s + 5 under the same rule.
 A RESYNC that a tile drains, the master's own included, is presented in the
 cycle after the act, at the earliest in cycle a + 2, and the act never falls
-in a cycle in which a capping run samples. A tile holds its message on ``exch_out_o`` for as long as its
-downstream neighbour keeps ``exch_out_ready_i`` low. Samples come once per
-control period, so at most one hop of a tile in a control period takes five
-cycles. H = 4 is the hop latency below.
+in a cycle in which a capping run samples. A tile holds its message on
+``exch_out_o`` for as long as its downstream neighbour keeps
+``exch_out_ready_i`` low. Samples come once per control period, so at most
+one hop of a tile in a control period takes five cycles. H = 4 is the hop
+latency below.
 
 A member raises ``exch_in_ready_o`` again in the cycle after its message is
 taken downstream, and in cycle a + 2 after a message taken in cycle a that
@@ -2724,7 +2724,7 @@ are those that fixed them.
 The rules below are decisions of this datasheet where the message protocol
 left a choice, and the model follows each of them.
 
-* h only falls when a tile acts on a RESYNC, to ``min(h, max(F', I))``, a
+* An act on a RESYNC never raises h, it sets ``h = min(h, max(F', I))``, a
   joining tile counts as holding nothing, and h rises to the counted value
   R at the first TOKEN of the epoch.
 * A lowered total is in force from the first unmarked return whose floor

@@ -894,7 +894,7 @@ Port                     Dir Type               Width Meaning and timing
 ``exch_cfg_t`` holds EN, MASTER, TILE_ID (4 bits) and UNIT_SHIFT (4 bits),
 FLOOR, CEILING, MARGIN and STEP (10 bits each), the shadow FLOOR and the
 pending bit, and TOTAL, LSTEP (10 bits each), PERIOD (8 bits) and TIMEOUT
-(12 bits). Without ``EXCHANGE_EN`` the unit is not built, the link outputs
+(14 bits). Without ``EXCHANGE_EN`` the unit is not built, the link outputs
 are held at zero and the capping controller's exchange inputs are tied to
 all ones.
 

@@ -2098,7 +2098,7 @@ EXCH_TOTAL_*       9:0    TOTAL         000   Package total T (master)
 EXCH_TOTAL_*       25:16  LSTEP         008   Level step (master)
 EXCH_TIME_*        7:0    PERIOD        08    Intervals between token
                                                 releases, 0 acts as 1 (master)
-EXCH_TIME_*        27:16  TIMEOUT       200   Intervals, 0 disables, raised to
+EXCH_TIME_*        29:16  TIMEOUT       0200  Intervals, 0 disables, raised to
                                                 a minimum (master, see *Timing*)
 EXCH_STATUS        1:0    STATE         0     0 disabled, 1 joining, 2 member,
                                                 3 draining
@@ -2537,8 +2537,8 @@ with TIMEOUT and the master's own PERIOD_M1 as they are when the count
 starts. The hardware raises TIMEOUT to this minimum, the bound for 16 tiles
 that share the master's control period, and EXCH_TIME_ACTIVE shows TIMEOUT
 as written. The reset value, 512 intervals, is above the minimum for
-PERIOD_M1 up to 27. The minimum is 13 bits wide, so it can pass the 12-bit
-TIMEOUT field for PERIOD_M1 above 251.
+PERIOD_M1 up to 27. The largest minimum, 4,145 intervals at PERIOD_M1 of
+255, fits the 14-bit TIMEOUT field.
 
 Budget moves from an idle tile A to a busy tile B as follows, for a
 rotation of P_r intervals, a control period of P_c intervals and a

@@ -392,8 +392,9 @@ Module                Contents
 ``mvp_dvfs_pkg``      The boot state encoding and the widths of the counts
 ===================== ===========================================================
 
-``mvp_dvfs_lemmas`` is read by the proofs and checked in simulation.
-Synthesis removes it, because nothing reads it. It stays outside the
+``mvp_dvfs_lemmas`` is read by the proofs and checked in simulation. Its
+logic drives nothing, so synthesis leaves an empty module where the hierarchy
+is kept and nothing of it in a flat netlist. It stays outside the
 ``SYNTHESIS`` guard because Yosys reads the RTL with ``SYNTHESIS`` defined.
 
 The target stages in ``mvp_dvfs_targets`` are the clamped target, the goal

@@ -351,8 +351,10 @@ module mvp_dvfs_lemmas
     `MVP_ASSERT(a_headroom_safe, &headroom_safe, clk_i, rst_ni)
     `MVP_ASSERT(a_switch_legal, &switch_legal, clk_i, rst_ni)
     `MVP_ASSERT(a_rail_bounded, rail_bounded, clk_i, rst_ni)
-  end else begin : g_rail_proof
-    // The core regulators are idle without per-core rails
+  end else begin : g_shared_proof
+    // The core regulators are idle without per-core rails. The block is
+    // named apart from g_rail_proof, because Verilator resolves no
+    // hierarchical name through a generate block that has a twin.
     /* verilator lint_off UNUSEDSIGNAL */
     logic unused_vreg;
     /* verilator lint_on UNUSEDSIGNAL */

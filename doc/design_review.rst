@@ -389,10 +389,10 @@ P5   ``CURRENT_LIMIT_EN = 0`` removes the     Medium   With per-core rails the o
      package current, from which per-core              only the peak-current compare, the       ``test-top-odd`` (PKG_CURRENT and
      rails form package power, so nothing              current throttle and their registers     PKG_POWER bit-exact without the current
      caps power                                                                                 limit)
-P6   Minimum feasible budget 94.50 W truncated Medium  MF rounded up, floor and minimum tests   ``test-alloc`` (case_round_up,
-     below what the cores at RATIO_MIN draw;           in watts, negative remainder clamped at  case_low_budget)
-     the floor test fails and the split gets           zero
-     a negative remainder
+P6   Minimum feasible budget 94.50 W          Medium   MF rounded up, floor and minimum tests   ``test-alloc`` (case_round_up,
+     truncated below what the cores at                 in watts, negative remainder clamped at  case_low_budget)
+     RATIO_MIN draw; the floor test fails              zero
+     and the split gets a negative remainder
 P7   An adoption that raises HEADROOM from 4  Minor    None. The error lasts one control        None
      to 12 is costed under the old group for           period and the capping loop acts on
      one period                                        measured power

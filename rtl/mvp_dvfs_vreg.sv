@@ -206,7 +206,6 @@ module mvp_dvfs_vreg
       idle[core] = !pending[core] && !core_vack_i[core];
       acked[core] = pending[core] && core_vack_i[core];
       lower_pending[core] = pending[core] && (req_code[core] < ack_code[core]);
-      code_high[core] = pending[core] ? vcode_max(ack_code[core], req_code[core]) : ack_code[core];
       code_low[core] = pending[core] ? vcode_min(ack_code[core], req_code[core]) : ack_code[core];
 
       // Core code increase, under the acknowledged rail with no lower rail
@@ -240,6 +239,8 @@ module mvp_dvfs_vreg
   for (genvar core = 0; core < NUM_CORES; core++) begin : g_core
     vcode_t      ack_q;
     vcode_t      request_q;
+    vcode_t      next_request;
+    vcode_t      high_q;
     logic        pending_q;
     logic        expired_q;
     tick_count_t ticks_q;
@@ -248,11 +249,13 @@ module mvp_dvfs_vreg
     logic        core_en;
     logic        core_clk;
 
-    assign issue           = boot_issue[core] || raise[core] || lower[core];
-    assign counting[core]  = pending_q && !core_vack_i[core] && !expired_q;
-    assign expired[core]   = counting[core] && tick && (ticks_q >= tick_limit);
+    assign issue = boot_issue[core] || raise[core] || lower[core];
+    assign next_request    = !boot_issue[core] ? target_code[core] :
+        (boot_safe_i ? ResyncCoreVcode : BootVcode);
+    assign counting[core] = pending_q && !core_vack_i[core] && !expired_q;
+    assign expired[core] = counting[core] && tick && (ticks_q >= tick_limit);
     assign boot_done[core] = (boot_q == BootCountDone);
-    assign core_en         = issue || acked[core] || (counting[core] && tick) || boot_restart_i;
+    assign core_en = issue || acked[core] || (counting[core] && tick) || boot_restart_i;
 
     mvp_clock_gate u_gate (
         .clk_i    (clk_i),
@@ -265,6 +268,7 @@ module mvp_dvfs_vreg
       if (!rst_ni) begin
         ack_q     <= BootVcode;
         request_q <= BootVcode;
+        high_q    <= BootVcode;
         pending_q <= 1'b0;
         expired_q <= 1'b0;
         ticks_q   <= '0;
@@ -274,17 +278,15 @@ module mvp_dvfs_vreg
         if (issue) begin
           pending_q <= 1'b1;
           ticks_q   <= '0;
-          if (boot_issue[core]) begin
-            request_q <= boot_safe_i ? ResyncCoreVcode : BootVcode;
-          end else begin
-            request_q <= target_code[core];
-          end
+          request_q <= next_request;
+          high_q    <= vcode_max(ack_q, next_request);
         end
 
         // Acknowledge, or a tick while waiting
         if (acked[core]) begin
           pending_q <= 1'b0;
           ack_q     <= request_q;
+          high_q    <= request_q;
           expired_q <= 1'b0;
           if (boot_safe_i || boot_final_i) begin
             boot_q <= boot_q + boot_count_t'(1);
@@ -302,6 +304,9 @@ module mvp_dvfs_vreg
       end
     end
 
+    // The higher of the acknowledged and requested code, kept in a register
+    // of its own so that the rail target's maximum starts at a flop
+    assign code_high[core] = high_q;
     assign ack_code[core]  = ack_q;
     assign req_code[core]  = request_q;
     assign pending[core]   = pending_q;
@@ -341,20 +346,33 @@ module mvp_dvfs_vreg
   logic                   rail_target_clk;
   need_t                  held_room;
 
+  // Both maxima are balanced trees of two-input maxima, with the leaves past
+  // the last core at zero. A chain over sixteen cores misses the clock.
+  localparam int unsigned TreeLeaves = 1 << $clog2(NUM_CORES);
+  localparam int unsigned TreeNodes = 2 * TreeLeaves - 1;
+
+  vcode_t [TreeNodes-1:0] need_tree;
+  vcode_t [TreeNodes-1:0] held_tree;
+
   always_comb begin
-    top_code_d = '0;
-    held_top_d = '0;
+    need_tree = '0;
+    held_tree = '0;
     for (int core = 0; core < NUM_CORES; core++) begin
       rail_need[core] = held[core] ? vcode_max(target_code[core], code_high[core]) :
           target_code[core];
-      top_code_d = vcode_max(top_code_d, rail_need[core]);
-      if (held[core]) begin
-        held_top_d = vcode_max(held_top_d, code_high[core]);
-      end
+      need_tree[TreeLeaves-1+core] = rail_need[core];
+      held_tree[TreeLeaves-1+core] = held[core] ? code_high[core] : '0;
+    end
+    for (int node = TreeLeaves - 2; node >= 0; node--) begin
+      need_tree[node] = vcode_max(need_tree[2*node+1], need_tree[2*node+2]);
+      held_tree[node] = vcode_max(held_tree[2*node+1], held_tree[2*node+2]);
     end
   end
 
-  assign top_load = (top_code_d != top_code_q) || (held_top_d != held_top_q);
+  assign top_code_d = need_tree[0];
+  assign held_top_d = held_tree[0];
+
+  assign top_load   = (top_code_d != top_code_q) || (held_top_d != held_top_q);
 
   mvp_clock_gate u_top_gate (
       .clk_i    (clk_i),
@@ -459,6 +477,10 @@ module mvp_dvfs_vreg
                 rst_ni)
     `MVP_ASSERT(a_vreg_wait, !core_vreq_o[core] && core_vack_i[core] |=> !core_vreq_o[core], clk_i,
                 rst_ni)
+
+    // The kept higher code follows the handshake
+    `MVP_ASSERT(a_vreg_high, code_high[core] == (pending[core] ? vcode_max(
+                ack_code[core], req_code[core]) : ack_code[core]), clk_i, rst_ni)
 
     // No request from a frozen core, and no core code rise under a rail fault
     `MVP_ASSERT(a_vreg_frozen, frozen[core] && !core_vreq_o[core] |=> !core_vreq_o[core], clk_i,

@@ -24,9 +24,14 @@ flow_libs = $(shell MAKEFLAGS= make -s -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(
 # ----------------------------------------------------------------------------
 # Full-size synthesis, timed at the slow corner
 # ----------------------------------------------------------------------------
+# The unit hierarchy is kept, so that ABC maps each module on its own. One
+# flat ABC run over the whole 16-core design maps most adders and compares as
+# ripple chains, which miss the clock by over 2 ns in paths that meet it by a
+# wide margin when their module is mapped alone.
 synth:
 	mkdir -p $(SYNTH_WORK)
-	cd $(SYNTH_WORK) && $(ORFS) WORK_HOME=$(SYNTH_WORK) MVP_NUM_CORES=16 synth
+	cd $(SYNTH_WORK) && $(ORFS) WORK_HOME=$(SYNTH_WORK) MVP_NUM_CORES=16 \
+	  SYNTH_HIERARCHICAL=1 SYNTH_MINIMUM_KEEP_SIZE=0 synth
 	cd $(SYNTH_WORK) && \
 	  MVP_LIBS="$(call flow_libs,$(SYNTH_WORK),WC)" \
 	  MVP_NETLIST=$(SYNTH_WORK)/results/$(FLOW_PATH)/1_2_yosys.v \

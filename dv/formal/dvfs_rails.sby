@@ -35,5 +35,5 @@ opt_clean
 select -assert-none t:$dlatch t:$adlatch t:$sr %u %u
 
 # Assertions left for the solver
-select -assert-count 36 t:$check r:FLAVOR=assert %i
+select -assert-count 38 t:$check r:FLAVOR=assert %i
 prep -top mvp_fv_dvfs_rails

@@ -33,9 +33,14 @@ module mvp_fv_vreg_lemmas
     need_t        lookup_shadow;
     need_t        expected;
 
+    vcode_t       request;
+    vcode_t       high;
+
     assign boot         = g_core[core].boot_q;
     assign ack          = g_core[core].ack_q;
     assign pending      = g_core[core].pending_q;
+    assign request      = g_core[core].request_q;
+    assign high         = g_core[core].high_q;
     assign lookup_code  = u_codes.code_q[core];
     assign lookup_ratio = u_codes.ratio_q[core];
     assign lookup_fresh = u_codes.fresh_q[core];
@@ -49,6 +54,12 @@ module mvp_fv_vreg_lemmas
         && (!boot_safe_i || ((boot == '0) == (ack == BootVcode)))
         && (!boot_final_i || ((boot == '0) == (ack == ResyncCoreVcode)))
         && (!(boot_safe_i || boot_final_i) || boot != 2'd2 || !pending));
+
+    // The kept higher code is the higher of the acknowledged and the
+    // requested code while a request is out, and the acknowledged code else
+    a_high_exact :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        high == ((pending && (request > ack)) ? request : ack));
 
     // A fresh code target is the need of the ratio it was looked up for,
     // under both groups while adopting, saturated at the top code

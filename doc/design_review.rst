@@ -411,3 +411,42 @@ P8   Reset group active; a group with CODE[r] Serious  Ratio 0 is checked with t
      once and needs 104 + 20 above 120, so it
      never completes
 ==== ======================================== ======== ======================================== ============================================
+
+Review of Per-Core Rails as Built
+=================================
+
+The per-core-rail RTL and testbench were read again after they were built,
+and the closure runs found two more cases. The findings are these.
+
+==== ======================================== ======== ======================================== ============================================
+No.  Failing case                             Severity Fix                                      Test or run
+==== ======================================== ======== ======================================== ============================================
+B1   mvp_dvfs_seq.sv holds about 840 lines of Minor    Split into mvp_dvfs_ratio, mvp_dvfs_rail ``make formal`` (formal-dvfs_seq.prove,
+     logic with 140 lines of proof invariants          and mvp_dvfs_boot with the rules kept in formal-dvfs_rails.prove); ``make
+     between them, and the clock and core              mvp_dvfs_seq, one mvp_timeout_tick for   formal-extra`` (dvfs_top.prove);
+     regulator prescalers are the same logic           both prescalers, the invariants in the   ``test-dvfs-seq``; mutant rows M11, M19,
+     twice                                             proof-only mvp_dvfs_lemmas               M35, M39 to M42 moved with their lines
+B2   With per-core rails MF, and so the       Medium   MF is handed to the capping controller   top: control_cap_throttle_cycle (runs with
+     capping run, came at a cycle that                 at start + 7N + 166 in every run, with   and without a table build), the throttle
+     depends on an H table build, and the              an assertion that it is ready by then;   checker in every top-level test; ``test-
+     throttle checker accepted either cap              the checker compares the cap level in    alloc`` (the MF cycle of every run)
+     level over a window, so a cap throttle a          its one cycle
+     period early or late passed
+B3   The allocator grew from about 23,400 to  Minor    The watts test shares the current        ``test-alloc`` (worst run 1,450 cycles at 16
+     41,459 cells at 16 cores with per-core            budget's multiplier and the H entries    cores); hierarchical synthesis of the
+     rails, against added arithmetic that was          load behind their own gates (45,920 to   allocator alone (design datasheet, *Control
+     to reuse the existing multipliers                 42,549 cells with the hierarchy kept).   Path*)
+                                                       Reading H over two cycles would take the
+                                                       worst run to about 1,900 cycles, past
+                                                       1,725, and is not done
+B4   The capping controller took the whole    Medium   The controller takes the two averages    ``make pnr`` (mvp_cap_ctrl); top: the
+     held set, 2,330 ports at four cores with          and the maximum temperature              control_* tests
+     per-core rails, and its layout stopped
+     at pin placement (PPL-0024)
+B5   At 16 cores the rail target's maximum    Serious  Both maxima are balanced trees, each     ``make synth``; ``make formal``
+     over the cores was a chain of sixteen             core's higher code is a register of its  (formal-dvfs_rails.prove, lemma on the kept
+     compares behind each core's higher code,          own, and ``make synth`` keeps the unit   code); ``test-dvfs-seq``
+     -2,457 ps in a synthesis with the                 hierarchy
+     hierarchy kept; a flat synthesis mapped
+     adders as ripple chains, -2,562 ps
+==== ======================================== ======== ======================================== ============================================

@@ -25,7 +25,13 @@ set near_report [file rootname $::env(MVP_REPORT)]_near.rpt
 report_checks -path_delay max -slack_max [expr {0.1 * $period}] \
   -group_path_count 100000 -format summary > $near_report
 
-set cells [llength [get_cells *]]
+# Standard cells only, below every kept module
+set cells 0
+foreach cell [get_cells -hierarchical *] {
+  if {![get_property $cell is_hierarchical]} {
+    incr cells
+  }
+}
 set slack [sta::worst_slack -max]
 puts [format "synth-result: %d cells, worst setup slack %.1f ps at %.0f ps" \
   $cells $slack $period]

@@ -67,7 +67,14 @@ Budget allocator     ``mvp_budget_alloc``   control period ``mvp_alloc_seq``,
                                                            ``mvp_alloc_volt``,
                                                            ``mvp_alloc_htable``
 DVFS sequencer       ``mvp_dvfs_seq``       event          ``mvp_dvfs_table``,
-                                                           ``mvp_dvfs_targets``
+                                                           ``mvp_dvfs_targets``,
+                                                           ``mvp_dvfs_ratio``,
+                                                           ``mvp_dvfs_rail``,
+                                                           ``mvp_dvfs_boot``,
+                                                           ``mvp_dvfs_vreg``,
+                                                           ``mvp_dvfs_codes``,
+                                                           ``mvp_timeout_tick``,
+                                                           ``mvp_dvfs_lemmas``
 ==================== ====================== ============== =====================
 
 The shared modules are the package ``mvp_pkg`` with every type and constant
@@ -670,7 +677,9 @@ and also CURRENT_LEVEL, which is built only with the current limit.
 Budget Exchange
 ===============
 
-``mvp_budget_exch`` is present with ``EXCHANGE_EN``. It holds the tile's
+This section is the design of the exchange unit ahead of its RTL, which
+release 1.1 does not contain. ``mvp_budget_exch`` is to be present with
+``EXCHANGE_EN``. It holds the tile's
 share of the package total, passes the token and takes part in
 resynchronizations, as the interface datasheet specifies. Toward the control
 path it presents one value, the exchange cap, and it reads what the capping

@@ -26,8 +26,15 @@ Parameter            Default Meaning
 ``RESIDENCY_EN``     1       Limit-residency counters present
 ``CORE_RAIL_EN``     1       Per-core rails: one integrated regulator per core
                              behind the shared rail
-``EXCHANGE_EN``      1       Budget exchange between compute tiles
+``EXCHANGE_EN``      1       Budget exchange between compute tiles, not in
+                             release 1.1
 ==================== ======= ===================================================
+
+Budget exchange (section *Budget Exchange*) is specified here ahead of its
+RTL. Release 1.1 has no ``EXCHANGE_EN`` parameter and none of the ``exch_*``
+ports, ID.EXCHANGE_EN reads zero, and the exchange offsets 0x400 to 0x45C and
+the exchange bits of COMMIT, STATUS, IRQ_EN and COUNTER_CLEAR are not
+implemented, so an access to those offsets is an access to an unmapped address.
 
 Ports
 =====
@@ -1940,6 +1947,10 @@ about 150 periods.
 
 Budget Exchange
 ===============
+
+This section specifies budget exchange ahead of its RTL, which release 1.1
+does not contain. The message protocol below was model-checked as given in
+*Protocol model*.
 
 A package holds several compute tiles, each with its own Murnavo-PCU, and the
 tiles share one package power total. With ``EXCHANGE_EN`` the tiles sit on a

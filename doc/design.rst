@@ -1173,7 +1173,7 @@ In steady state with no trips, the droop path's stage and output registers,
 its software side path, the snapshot engine's per-core state and ready flags
 and the timebase cycle counter load every cycle, and the estimator's snapshot
 datapath loads on about two cycles in three. Enable activity is counted on the
-Yosys netlist before technology mapping at 16 cores with both options. A flop
+Yosys netlist before technology mapping at 16 cores in the default build, with per-core rails. A flop
 counts as enabled in a cycle when its clock edge passes its clock gate and its
 own enable, if it has one, is asserted, so a flop without an enable pin counts
 in every cycle that reaches it. Clock-gate latches are not counted. The run is
@@ -1185,9 +1185,9 @@ flop bits, the bits loaded in every cycle and the enabled bits per cycle.
 ======================================= =====================
 Quantity                                Value
 ======================================= =====================
-Flop bits                               18,188
-Enabled flop bits per cycle, average    1,302.9
-Share                                   7.16% (target 15%)
+Flop bits                               22,874
+Enabled flop bits per cycle, average    1,406.4
+Share                                   6.15% (target 15%)
 ======================================= =====================
 
 The same run gives each unit's flop bits, the bits it loads in every cycle
@@ -1199,19 +1199,19 @@ Unit                      Flop bits  Every cycle  Enabled/cycle
 ========================= ========= ============ ==============
 ``mvp_sensor_fe``             1,328          720          720.3
 ``mvp_throttle_arb``          3,520          144          144.0
-``mvp_power_est``             1,443            7          129.4
-``mvp_budget_alloc``          2,858           42           97.7
-``mvp_telemetry_in``            732           68           85.7
-``mvp_leak_current``          1,246           12           33.4
+``mvp_budget_alloc``          4,709           46          141.4
+``mvp_power_est``             1,518            6          135.3
+``mvp_telemetry_in``            733           69           86.7
+``mvp_leak_current``          2,354           11           78.2
 ``mvp_droop_det``               528           32           32.0
-``mvp_regfile``               3,460           24           24.0
-``mvp_dvfs_seq``                816           15           15.1
+``mvp_regfile``               3,511           25           25.0
+``mvp_dvfs_seq``              1,776           15           15.1
+``mvp_func_eval``               131            3           14.0
 ``mvp_timebase``                 34           10           10.0
-``mvp_func_eval``               131            3            7.1
 ``mvp_cap_ctrl``                429            2            2.2
 ``mvp_pcu`` (top level)           1            1            1.0
 ``mvp_window_mon``              322            0            0.7
-``mvp_held_set``              1,340            0            0.3
+``mvp_held_set``              1,980            0            0.4
 ========================= ========= ============ ==============
 
 Size and Timing

@@ -120,25 +120,23 @@ port-budgets:
 	grep -q '^port-budgets-pass' $(BUDGET_WORK)/port_budgets.log
 
 # ----------------------------------------------------------------------------
-# Full-size synthesis with the unit hierarchy kept, for cells per unit
+# Cells per unit of the full-size synthesis
 # ----------------------------------------------------------------------------
-# Every module is kept, so no optimization crosses a unit boundary and the
-# total comes out above the flat netlist of make synth. Timing figures are
-# taken from make synth only.
-HIER_WORK := $(BUILD)/synth-hier
-
+# make synth keeps every module, so its netlist gives each unit's cells
+# directly. The flow's synthesis step is skipped when its netlist is already
+# there.
 .PHONY: synth-hier
 
 synth-hier:
-	mkdir -p $(HIER_WORK)
-	cd $(HIER_WORK) && $(ORFS) WORK_HOME=$(HIER_WORK) MVP_NUM_CORES=16 \
+	mkdir -p $(SYNTH_WORK)
+	cd $(SYNTH_WORK) && $(ORFS) WORK_HOME=$(SYNTH_WORK) MVP_NUM_CORES=16 \
 	  SYNTH_HIERARCHICAL=1 SYNTH_MINIMUM_KEEP_SIZE=0 synth
-	cd $(HIER_WORK) && \
-	  MVP_LIBS="$(call flow_libs,$(HIER_WORK),WC)" \
-	  MVP_NETLIST=$(HIER_WORK)/results/$(FLOW_PATH)/1_2_yosys.v \
+	cd $(SYNTH_WORK) && \
+	  MVP_LIBS="$(call flow_libs,$(SYNTH_WORK),WC)" \
+	  MVP_NETLIST=$(SYNTH_WORK)/results/$(FLOW_PATH)/1_2_yosys.v \
 	  yosys -q -l cells.log -c $(MVP_ROOT)/syn/cells.tcl
-	python3 $(MVP_ROOT)/syn/cells.py $(HIER_WORK)/cells.json | tee $(HIER_WORK)/cells.txt
-	grep -q '^cells-pass' $(HIER_WORK)/cells.txt
+	python3 $(MVP_ROOT)/syn/cells.py $(SYNTH_WORK)/cells.json | tee $(SYNTH_WORK)/cells.txt
+	grep -q '^cells-pass' $(SYNTH_WORK)/cells.txt
 
 # ----------------------------------------------------------------------------
 # Synthesized 4-core netlist

@@ -3,13 +3,14 @@
 Murnavo-PCU is the droop-response and power-capping controller of a compute
 tile of up to 16 cores on one shared voltage rail, with an integrated
 regulator per core as a build option. It is written in SystemVerilog for one
-clock at 575 MHz, with a C++ Verilator testbench. This is release 1.0, whose
-ID register reads VERSION 1, with per-core rails from integrated regulators
-added behind `CORE_RAIL_EN` (on by default). Every feature of the
+clock at 575 MHz, with a C++ Verilator testbench. This is release 1.1, whose
+ID register reads VERSION 2: release 1.0 with per-core rails from integrated
+regulators behind `CORE_RAIL_EN` (on by default). Every feature of the
 requirements and the per-core rails are in the RTL, and the top-level tests
-run in four builds, two with each rail structure. The closure runs of the
-per-core rails (synthesis, layout, gate-level simulation and enable
-activity) have not been made, so release 1.1 is not yet called. What is not
+run in four builds, two with each rail structure. Budget exchange between
+compute tiles is specified in the interface and design datasheets and its
+protocol is model-checked (`make model`), but its RTL is not part of this
+release. What is not
 met or not measured is listed under Known Issues. The droop path
 takes each core from a sensor trip to a clock stretch in three cycles, the
 interval path estimates every core's power each microsecond from 24
@@ -142,9 +143,13 @@ on its own copy; under `make -j` each row is a make target of its own, and
 without it the rows run in a pool of `JOBS` workers.
 
 These targets run outside CI. `make formal-extra` adds the unbounded
-top-level invariant proof (about fifteen minutes) and two covers. `make synth` synthesizes and times
-the full design at 16 cores, and `make synth-hier` does the same with every
-unit kept for a cell count per unit. `make gates` prints the generic gate
+top-level invariant proofs, with the shared rail and with per-core rails
+(about fifteen minutes each), and two covers. `make model` runs the two
+Murphi models of the budget exchange protocol, installing the Debian
+package rumur when it is missing. `make synth` synthesizes and times
+the full design at 16 cores with every module kept, so that ABC maps each
+module on its own, and `make synth-hier` counts the cells of each unit in
+that netlist. `make gates` prints the generic gate
 count of each unit. `make pnr` takes the stock OpenROAD flow through layout
 unit by unit: every unit that `mvp_pcu` instantiates is the flow's top in
 turn, at `NUM_CORES = 4` in the default build, from the one config
@@ -163,11 +168,9 @@ cycle in steady state.
 
 Every target of the requirements stands below beside its measured figure and
 the make target that printed it, on seed 1. The top-level tests run in four
-builds: 16 cores with all three options (default, 115 tests), 4 cores with
+builds: 16 cores with all three options (default, 116 tests), 4 cores with
 none (minimal, 101 tests), 2 cores with `CURRENT_LIMIT_EN` only (101 tests)
-and 7 cores with `RESIDENCY_EN` and `CORE_RAIL_EN` (115 tests). Rows marked
-*release 1.0* were measured on the release 1.0 RTL, before per-core rails,
-and have not been measured again.
+and 7 cores with `RESIDENCY_EN` and `CORE_RAIL_EN` (116 tests).
 
 | Target | Requirement | Measured | Make target |
 |---|---|---|---|

@@ -16,7 +16,7 @@ module tb_gls
   // control-period units run from their unknown datapath state at least once
   localparam int unsigned PeriodIntervals = 8;
   localparam int unsigned RunCycles = 2 * PeriodIntervals * IntervalCycles + 64;
-  localparam int unsigned ControlW = 2 + NUM_CORES * (4 + ThrottleW + RatioW) + VcodeW + 3;
+  localparam int unsigned ControlW = 2 + NUM_CORES * (5 + ThrottleW + RatioW + VcodeW) + VcodeW + 3;
 
   logic                         clk;
   logic                         rst_n;
@@ -32,6 +32,8 @@ module tb_gls
   logic         [NUM_CORES-1:0] ratio_req;
   vcode_t                       rail_vcode;
   logic                         rail_req;
+  vcode_t       [NUM_CORES-1:0] core_vcode;
+  logic         [NUM_CORES-1:0] core_vreq;
   logic                         irq;
   logic                         shutdown_req;
 
@@ -67,6 +69,9 @@ module tb_gls
       .rail_vcode_o  (rail_vcode),
       .rail_req_o    (rail_req),
       .rail_ack_i    (1'b0),
+      .core_vcode_o  (core_vcode),
+      .core_vreq_o   (core_vreq),
+      .core_vack_i   ('0),
       .irq_o         (irq),
       .shutdown_req_o(shutdown_req)
   );
@@ -83,6 +88,8 @@ module tb_gls
     ratio_req,
     rail_vcode,
     rail_req,
+    core_vcode,
+    core_vreq,
     irq,
     shutdown_req
   };
@@ -105,6 +112,7 @@ module tb_gls
     if ((^ratio) === 1'bx) names = {names, " ratio_o"};
     if ((^ratio_req) === 1'bx) names = {names, " ratio_req_o"};
     if ((^{rail_vcode, rail_req}) === 1'bx) names = {names, " rail"};
+    if ((^{core_vcode, core_vreq}) === 1'bx) names = {names, " core_vreg"};
     if (irq === 1'bx) names = {names, " irq_o"};
     if (shutdown_req === 1'bx) names = {names, " shutdown_req_o"};
     return names;

@@ -1218,29 +1218,37 @@ Size and Timing
 ===============
 
 The reference flow is ASAP7 at 575 MHz (1,739 ps). The full design at 16
-cores is synthesized and timed at the slow corner before placement by
-``make synth``, with the port delays of ``syn/constraint.sdc``. It has 122,876
-cells and a worst setup slack of +83.1 ps, with no timing exception. Every
-endpoint within 10% of the period (174 ps) is listed, one per line with its
-start point, in ``synth_timing_near.rpt`` beside the timing report. There are
-57 of them, between +83.1 ps and +173.7 ps, in these groups:
+cores is synthesized by ``make synth`` with every module kept, so that ABC
+maps each module on its own, and timed at the slow corner before placement
+with the port delays of ``syn/constraint.sdc``. The default build has
+190,485 cells and misses the clock by 373.2 ps, with no timing exception.
+Every endpoint within 10% of the period is listed, one per line with its
+start point, in ``synth_timing_near.rpt`` beside the timing report. 674 of
+them are negative, all in the sequencer. Each starts at a core's
+acknowledged ratio in ``mvp_dvfs_ratio`` and ends, through the per-core rules
+of ``mvp_dvfs_vreg``, at an issue register of a clock or core regulator
+handshake (the request, its tick count, the pending flag, the kept higher
+code, their clock gates) or at the gate of the rail target's maximum. No
+other unit has a negative endpoint. The sequencer alone, synthesized flat at
+16 cores by the flow's synthesis step (``MVP_TOP=mvp_dvfs_seq``, outside the
+make targets), meets the clock with +52.9 ps, so most of the miss comes from
+keeping its submodules apart. The design is therefore not closed at 16 cores.
 
-* the capping controller's step register to its trim registers (26),
-* ``temp_code_i`` through the filter add to the thermal filter registers
-  ``u_telemetry_in.u_thermal.g_core[*].temp_q`` (14),
-* the allocator (12): its phase register to the floor maximum and the
-  granted sum (7), its step core to the granted sum (2), and its share
-  multiplicand and leakage sum into single multiply stages (3),
-* the timebase cycle counter into the estimator (3) and the leakage unit's
-  operands into its partial product (2).
+Two changes were made for per-core rails. The rail target's maximum over
+the cores was a chain of sixteen compares behind each core's higher code
+(-2,457 ps). It is now two balanced trees of two-input maxima, and each
+core's higher code is a register of its own, loaded with the handshake it
+follows. A flat synthesis of the whole design, as ``make synth`` ran for
+release 1.0, maps most adders and compares as ripple chains at this size
+(157,370 cells, -2,562 ps, with 952 negative endpoints in the allocator, the
+capping controller and the estimator as well as the sequencer), so
+``make synth`` now keeps the hierarchy.
 
-The allocator had 432 endpoints in this band while its phase register was
-decoded in front of every per-core write select. Its phase is now also kept
-one-hot and the slot compares that the phases act on are registered beside
-the slot counter, so the selects read flops. Figures from ``make synth`` move
-between RTL revisions that do not touch the paths concerned, because
-synthesis and buffering change around them, by as much as 181 ps on the
-allocator's freed-budget update (see *Control Path*).
+Release 1.0 came to 122,876 cells in the flat synthesis with a worst setup
+slack of +83.1 ps. Figures from ``make synth`` move between RTL revisions
+that do not touch the paths concerned, because synthesis and buffering
+change around them, by as much as 181 ps on the allocator's freed-budget
+update (see *Control Path*).
 
 The first full synthesis failed by 247 ps on three groups of paths, each
 fixed in the RTL. The thermal trips were evaluated in the same cycle as the
@@ -1252,15 +1260,12 @@ core's activity sum, which is now loaded from a copy of the sum one cycle
 later. The allocator's phase register selected the share pool in front of
 the pool multiply, and the pool is now registered with the reciprocal.
 
-The table below gives the size of each unit on the RTL before per-core rails,
-which has not been counted again since. The generic gates are counted
-by ``make gates`` after ``synth -noabc`` with the hierarchy kept. The mapped
-cells come from ``make synth-hier``, which keeps every module, so no logic is
-optimized across a unit boundary and its total is above the flat netlist of
-``make synth``. The generic count of a unit whose RTL has not changed can move by a few tens
-of gates when the file list changes, as ``mvp_cap_ctrl`` did here, and its
-mapped count by a few percent (``mvp_window_mon`` went from 3,075 to 3,153
-cells between two runs on the same RTL of that unit).
+The table below gives the size of each unit at 16 cores. The generic gates
+are counted by ``make gates`` after ``synth -noabc`` with the hierarchy kept.
+The mapped cells come from ``make synth-hier``, which counts them in the
+netlist of ``make synth``, where every module is kept. The generic count of
+a unit whose RTL has not changed can move by a few tens of gates when the
+file list changes, and its mapped count by a few percent.
 
 ===================== ========= ============= ============
 Unit                  Instances Generic gates Mapped cells

@@ -396,7 +396,7 @@ package tb_regfile_model_pkg;
           if (active_word[w]) begin
             data = mval[w];
           end else if (addr == AId) begin
-            data = {16'h4D56, 4'h1, 1'b0, RailEn, ResidencyEn, CurrentEn, 3'b0, 5'(NumCores)};
+            data = {16'h4D56, 4'h2, 1'b0, RailEn, ResidencyEn, CurrentEn, 3'b0, 5'(NumCores)};
           end else if (addr == ATime || addr == AEnergyLo) begin
             data = source;
           end else if (addr == AEnergyHi) begin

@@ -1270,22 +1270,22 @@ file list changes, and its mapped count by a few percent.
 ===================== ========= ============= ============
 Unit                  Instances Generic gates Mapped cells
 ===================== ========= ============= ============
-``mvp_regfile``       1         28,851        24,311
-``mvp_sensor_fe``     16        23,424        22,448
-``mvp_budget_alloc``  1         19,278        23,372
-``mvp_throttle_arb``  16        19,296        19,229
-``mvp_telemetry_in``  1         14,978        12,334
-``mvp_dvfs_seq``      1         11,159        10,659
-``mvp_cap_ctrl``      1         7,311         5,968
-``mvp_leak_current``  1         6,433         6,893
-``mvp_power_est``     1         4,965         6,886
+``mvp_regfile``       1         31,030        25,763
+``mvp_budget_alloc``  1         32,931        42,420
+``mvp_dvfs_seq``      1         27,880        26,632
+``mvp_sensor_fe``     16        23,424        23,008
+``mvp_throttle_arb``  16        19,296        18,865
+``mvp_telemetry_in``  1         14,978        12,033
+``mvp_leak_current``  1         9,494         12,169
+``mvp_power_est``     1         5,719         7,895
+``mvp_cap_ctrl``      1         7,311         6,113
+``mvp_held_set``      1         2,031         5,979
 ``mvp_droop_det``     16        4,016         4,016
-``mvp_window_mon``    1         2,641         3,153
-``mvp_func_eval``     1         2,189         2,314
-``mvp_held_set``      1         1,383         4,043
+``mvp_window_mon``    1         2,641         3,021
+``mvp_func_eval``     1         2,189         2,363
 ``mvp_timebase``      1         215           184
-``mvp_pcu`` own logic 1         47            18
-Total                           146,186       145,828
+``mvp_pcu`` own logic 1         63            24
+Total                           183,218       190,485
 ===================== ========= ============= ============
 
 Units that decide once per control period or once per handshake share their
@@ -1482,6 +1482,19 @@ Pins over M4 to M7, a 10 um band kept free  1,641 at 30% of the first pass
 Since these attempts the register file's gated registers were moved into a
 wrapper module, which eqy showed equivalent to the earlier RTL at 4 and 16
 cores in a run outside the make targets.
+
+The port budgets in ``syn/unit_budgets.tcl`` were measured again by
+``make port-budgets`` with per-core rails, after the sequencer was split and
+the capping controller's input narrowed, and before the allocator's last
+sharing change and the sequencer's timing changes, which leave the ports of
+both units as they were. On these budgets and the present RTL the layout
+runs went as follows. The capping controller's first run stopped at pin
+placement, because it took the whole held set as one port and had 2,330 pins
+against 1,804 places on its die edge (PPL-0024). It now takes the two
+averages and the maximum temperature. The register file reached the end of
+its first detailed-routing pass with 6,307 violations and no global-route
+overflow at 18% utilization, and was stopped in its second pass for lack of
+time, so it has no routed figures on the present RTL. @@SEQALLOC@@
 
 The layout flow was first run on the whole first-release design, before the
 interval and control paths were added. Every net was routed with no router

@@ -3,9 +3,11 @@
 Murnavo-PCU is the droop-response and power-capping controller of a compute
 tile of up to 16 cores on one shared voltage rail, with an integrated
 regulator per core as a build option. It is written in SystemVerilog for one
-clock at 575 MHz, with a C++ Verilator testbench. This is release 1.1, whose
-ID register reads VERSION 2: release 1.0 with per-core rails from integrated
-regulators behind `CORE_RAIL_EN` (on by default). Every feature of the
+clock at 575 MHz, with a C++ Verilator testbench. This is release 1.0 with
+per-core rails from integrated regulators behind `CORE_RAIL_EN` (on by
+default), prepared as release 1.1. Its ID register reads VERSION 2, but
+release 1.1 is not called until its synthesis and layout are met (see Known
+Issues). Every feature of the
 requirements and the per-core rails are in the RTL, and the top-level tests
 run in four builds, two with each rail structure. Budget exchange between
 compute tiles is specified in the interface and design datasheets and its
@@ -182,22 +184,22 @@ and 7 cores with `RESIDENCY_EN` and `CORE_RAIL_EN` (116 tests).
 | Estimator bit-exact against the model, with leakage, package power and current, averages and energy | bit-exact | 5,325 register values over 93 intervals (power_estimator_exact), and 4,912 over 59 intervals with 16 different core codes in one interval, each core's CURRENT included (power_core_codes_exact), default build with per-core rails | `make test-top-default` |
 | Energy counter equals the sum of interval estimates | every interval | 412 intervals checked, with two carries into the high half reached from deposited values (power_energy_carry), and 59 intervals with per-core rails (power_core_codes_exact) | `make test-top-default` |
 | Granted sum never above the package budget | every control period | every control period of every control test and every allocator run; 49 control periods bit-exact against the model with per-core rails (control_alloc_exact) | `make test-top-default`, `make test-alloc` |
-| Allocator run with per-core rails, 16 cores, table build included | within a control period of three intervals (1,725 cycles) | worst run 1,366 cycles | `make test-alloc` |
+| Allocator run with per-core rails, 16 cores, table build included | within a control period of three intervals (1,725 cycles) | worst run 1,450 cycles, with MF handed over in cycle start + 7N + 166 of every run | `make test-alloc` |
 | Capping loop, 30% to 100% step, short window 256 us, control period 8 us, 16 cores, per-core rails, limit 198.8 W | peak at most +5%, within 2% in 12 periods, steady mean within 1% below | peak -0.04%, within 2% after 2.2 periods, steady mean -0.81% | `make test-top-default` (control_cap_target) |
 | Capping loop, 7 cores, per-core rails, limit 87.9 W | as above | peak +0.30%, within 2% after 2.1 periods, steady mean -0.59% | `make test-top-odd` (control_cap_target) |
 | Capping loop, shared rail, 4 cores (limit 39.8 W) and 2 cores (limit 20.0 W) | as above | 4 cores: peak +0.08%, 3.4 periods, mean -0.36%; 2 cores: peak +0.14%, 3.4 periods, mean -0.36% | `make test-top-minimal`, `make test-top-two` (control_cap_target) |
-| Enable activity, 16 cores, steady state with no trips | at most 15% of flop bits per cycle | *release 1.0*: 7.16% of 18,188 flop bits (1,302.9 bits per cycle); not measured with per-core rails | `make activity` |
+| Enable activity, 16 cores, default build with per-core rails, steady state with no trips | at most 15% of flop bits per cycle | 6.15% of 22,874 flop bits (1,406.4 bits per cycle) | `make activity` |
 | Droop latency by SymbiYosys, 2 cores | proved | `stretch_o` and `throttle_o` proved unbounded (PDR) at the top level with both options and the shared rail, and on the droop path in both the default and the minimal build | `make formal` |
 | Frequency and voltage invariant by SymbiYosys, 2 cores, shared rail | proved | proved unbounded (k-induction) on the sequencer with `CORE_RAIL_EN = 0`, any V/F group the commit check accepts, shadow writes, commits and adoption at any boundary | `make formal` |
 | Both invariant parts by SymbiYosys, 2 cores, per-core rails | proved | proved unbounded (k-induction) on the sequencer with `CORE_RAIL_EN = 1`, any group the commit check accepts, free shadow writes, commits, boundaries, timeouts and VREG_FAULT bits, plants bound only by the handshake rules | `make formal` (dvfs_rails.prove) |
-| Frequency and voltage invariant at the top level, 2 cores | proved | *release 1.0*: proved unbounded (k-induction) on `mvp_pcu` with the shared rail and an APB master bound only by the APB4 rules; not run with per-core rails | `make formal-extra` |
+| Frequency and voltage invariant at the top level, 2 cores | proved | proved unbounded (k-induction) on `mvp_pcu` with an APB master bound only by the APB4 rules: with the shared rail (dvfs_top.prove, 1,457 s) and, for both parts of the invariant, with per-core rails (dvfs_top_rails.prove, 934 s) | `make formal-extra` |
 | Coverage, top-level tests, default and minimal builds | 90% of lines and branches, and the test plan's cover points | lines 1,640 of 1,652 (99.3%), branches 1,329 of 1,341 (99.1%), 125 of 125 cover points hit, none excluded; the default build has per-core rails and the minimal build the shared rail | `make coverage` |
 | Mutants | 30 one-line faults, each killed or proved, at most two waived | 40 active rows (eight new over the sequencer's and register file's per-core-rail lines): 35 killed, 4 proved equivalent by eqy (M15, M25, M29, M42), 1 waived as equivalent without proof (M28); 6 rows dropped (3 lines gone, 3 do not build) | `make mutants` |
-| Full design at 16 cores, ASAP7, slow corner, before placement | clean at 1,739 ps | *release 1.0*: 122,876 cells, worst setup slack +83.1 ps, no timing exception; not run with per-core rails | `make synth` |
-| Layout, unit by unit at 4 cores, WC and BC corners | every net routed, no router DRC violation, no negative setup or hold slack | *release 1.0*: 13 of 14 units routed clean at both corners, worst setup +59.1 ps (allocator, WC), worst hold +23.6 ps (leakage unit, BC); the capping controller routed again on the present RTL (+142.3 ps, +33.4 ps); the register file routed clean on its RTL before per-core rails, in seven detailed-routing passes from 5,804 violations (WC +301.7 / +25.8 ps, BC +503.2 / +9.4 ps), so 14 of 14 units have routed, but the seven units that per-core rails change (the register file among them) have not been laid out again on the present RTL | `make pnr` |
-| 4-core netlist from unknown state in Icarus | every control output known after reset | *release 1.0*: every control output known in all 9,265 samples over two control periods; not run with per-core rails | `make gls` |
-| 4-core netlist under the top-level harness | one top-level test passes | *release 1.0*: `dvfs_targets` and `droop_rail` pass, droop latency 3 cycles over 315 trips; not run with per-core rails | `make gls-top` |
-| CI: lint, test, elab, formal, coverage and mutants on 8 cores | 30 minutes | passed in 1,611 s (26 min 51 s) on a clean clone with an empty HOME, beside one layout flow; the commits after that run change only documents and a comment in `syn/config.mk` | `.ci/run` |
+| Full design at 16 cores, ASAP7, slow corner, before placement | clean at 1,739 ps | **not met**: 190,485 cells with every module kept, worst setup slack -373.2 ps, 674 endpoints negative, all in the sequencer (Known Issues) | `make synth` |
+| Layout, unit by unit at 4 cores, WC and BC corners | every net routed, no router DRC violation, no negative setup or hold slack | @@PNRROW@@ | `make pnr` |
+| 4-core netlist from unknown state in Icarus | every control output known after reset | every control output known, the core regulator outputs included, in all 9,265 samples over two control periods | `make gls` |
+| 4-core netlist under the top-level harness | one top-level test passes | @@GLSTOP@@ | `make gls-top` |
+| CI: lint, test, elab, formal, coverage and mutants on 8 cores | 30 minutes | @@CI@@ | `.ci/run` |
 
 Sizes per unit (`make gates`, `make synth-hier`) and the layout of each unit
 are in the design datasheet.
@@ -206,36 +208,26 @@ are in the design datasheet.
 
 These are open. Each line gives the reason.
 
-- Per-core rails are in the RTL and tested at the top level in two builds,
-  but their closure has not been run: `make synth` at 16 cores, `make pnr`
-  of the units they change (sequencer, register file, estimator, leakage
-  unit, window monitor, held set, allocator), `make gls` and `make gls-top`
-  on a new 4-core netlist, `make activity` with per-core rails and the
-  top-level invariant proof of both parts (`make formal-extra`). The rows
-  marked *release 1.0* above are therefore not figures of the present RTL,
-  and release 1.1 is not called. The option grew the units more than the
-  plan expected: the sequencer's generic gates went from 7,091 to 12,200 at 4
-  cores and from 11,545 to 24,865 at 16 (about 50 bits of handshake and
-  status state per core, against about 20 in the plan), and the allocator
-  alone came to 41,459 cells at 16 cores (+79.1 ps in a synthesis of the unit
-  alone), against about 23,400 before. No timing run of the whole design
-  has been made with them.
-- Layout: the seven units that per-core rails change (sequencer, register
-  file, estimator, leakage unit, window monitor, held set, allocator) have
-  not been laid out on the present RTL. The register file, which had not
-  routed in four earlier attempts, routed clean on its RTL before per-core
-  rails once its detailed routing ran to the end: the earlier attempts were
-  all stopped within a few passes, where this router leaves thousands of
-  violations (5,804 after the first pass, 762 after the second, mostly M2
-  end-of-line and spacing at the AND-OR inputs of the read multiplexer; see
-  the design datasheet, *Layout*). Its hold slack at BC is +9.4 ps, below the
-  25 ps repair margin, and it keeps its own utilization and placement
-  density in `syn/config.mk`, which were not tried at the common values.
-  Layout is unit by unit, so the top's own logic and the wiring between
-  units are not laid out, and the port budgets come from the synthesis timing
-  of the 4-core netlist before per-core rails, so the ports that per-core
-  rails added have no input or output delay until `make port-budgets` is run
-  again.
+- Release 1.1 is not called yet, because two of its closure runs are not
+  met. The ID register already reads VERSION 2, the value release 1.1 will
+  carry. `make synth` of the default build at 16 cores misses the clock by
+  373.2 ps, on 674 endpoints, all in the sequencer: from a core's
+  acknowledged ratio in `mvp_dvfs_ratio`, through the per-core rules of
+  `mvp_dvfs_vreg`, to the issue registers of the clock and core regulator
+  handshakes. Two RTL changes were made for it (the rail target's maximum as
+  balanced trees over a register of each core's higher code, from -2,457
+  ps), and the sequencer alone synthesized flat at 16 cores meets the clock
+  (+52.9 ps, outside the make targets), but the whole design with its
+  modules kept does not. A flat synthesis of the whole design maps adders as
+  ripple chains at this size (-2,562 ps), so `make synth` keeps the
+  hierarchy. See the design datasheet, *Size and Timing*.
+- Layout (`make pnr`) has not been completed on the present RTL. @@LAYOUT@@
+  The rows of the design datasheet's layout table are from earlier RTL or
+  port budgets, as its notes say. The register file and the held set keep
+  their own utilization (and the register file its placement density) in
+  `syn/config.mk`, sized for their pins, which were not tried at the common
+  values. Layout is unit by unit, so the top's own logic and the wiring
+  between units are not laid out.
 - With per-core rails the allocator's leakage-current table H(r) is made
   non-decreasing by a running maximum. With LEAK_COEF.COEF_V below about
   1/(V(0) ln 2) per code (0x038D for the reset table), and at its reset value
@@ -250,25 +242,16 @@ These are open. Each line gives the reason.
   as in release 1.0, so the granted sum is never above the budget and the
   release 1.0 exception does not arise. The cores still run at RATIO_MIN and
   draw their leakage, which the minimum feasible budget covers.
-- The interface datasheet gives only the latest cycle of the minimum feasible
-  budget with per-core rails, not the exact start of the capping run, so the
-  throttle checker accepts either cap level from the run's first possible
-  cycle to eight cycles after that latest one. It predicts the cap level in
-  1,941 of 1,993 capping runs at 16 cores and 1,916 of 1,928 at 7.
 - The held temperature factors and the rail floor have no register, so the
   top-level control tests rebuild them from the leakage registers, the
   temperatures and the active group, and no top-level control test compares
   an allocation with a faulted core regulator or clock (a raised rail floor)
   with the model. `make test-alloc` covers the rail floor at the unit.
-- Two per-core-rail timing points are not seen at the ports and are not told
+- One per-core-rail timing point is not seen at the ports and is not told
   apart at the top level: a core-regulator timeout pulse in the same cycle as
-  a software clear of its VREG_FAULT bit, and the cycle of the capping run
-  start noted above. rail_review_p2b judges "adopted" and "stays pending"
+  a software clear of its VREG_FAULT bit. rail_review_p2b judges "adopted" and "stays pending"
   from the datasheet's adoption rules for a group that the faulted core fits
   and one it does not, and both outcomes are seen in every run so far.
-- `mvp_dvfs_seq.sv` is 1,167 lines with its assertions, proof invariants and
-  cover points, past the size at which the style splits a module, because
-  the shared-rail sequencer and the per-core-rail wiring share its rules.
 - `make gls-top` runs the netlist with the platform's combinational cell
   models but its own models of the three sequential cells
   (`syn/seq_cells_verilator.v`), because Verilator updates the platform's
@@ -284,9 +267,16 @@ These are open. Each line gives the reason.
   because counting up to 2^32 takes 7.5 s of block time. The lines left uncovered are the
   allocator's unreachable waits (below) and a boot-state ranking function of
   the sequencer that only its proof invariants call.
-- Formal: every proof runs at two cores. The top-level invariant proof runs
-  only in `make formal-extra` (about fifteen minutes), with the shared rail,
-  so in CI the sequencer-level proofs stand for it. The invariant proofs
+- Formal: every proof runs at two cores. The two top-level invariant proofs
+  (shared rail and per-core rails) run only in `make formal-extra`, about
+  fifteen minutes each, so in CI the sequencer-level proofs stand for them.
+  Under a load of about 30 on eight cores the two sequencer proofs took 1,255
+  s and 1,180 s, past the 1,200 s limit of a run, which fails them. The
+  covers of `make formal-extra` (dvfs_seq.cover_fixed, cover_free) were not
+  run on the present RTL. The sequencer proof's model of the commit check adds
+  code, guard and HEADROOM in nine bits, which can wrap at values the
+  register file refuses, so that proof's environment is looser than the
+  design's, not tighter. The invariant proofs
   assume the rising-table lemma at the ratios the sequencer holds, which
   `vf_rising.lemma` proves on its own. The proofs read a model of the
   clock-gate cell that must be kept in step with the RTL. The per-core-rail
@@ -301,8 +291,11 @@ These are open. Each line gives the reason.
   branches that `make coverage` leaves uncovered in it, and they stay in the
   RTL because the 16-core synthesis without them came out at -98.2 ps on the
   allocator's freed-budget update, against +83.1 ps with them (release 1.0).
-  The per-core-rail allocator's latest-cycle bounds in the design datasheet
-  are measured with a margin, not proved.
+  The per-core-rail allocator's latest cycle of publication in the design
+  datasheet is measured, not proved. MF is handed over in one fixed cycle,
+  start + 7N + 166, with an assertion that it is ready by then; in the
+  bench's case with the leakage unit's requests packed back to back it is
+  ready one cycle before.
 - A collision of the evaluator's two clients in one cycle cannot be seen at
   the ports, so only `make test-func-eval` checks its arbitration.
 - Mutants: one survivor is waived as equivalent without an eqy proof (M28),
@@ -327,3 +320,20 @@ These are open. Each line gives the reason.
   the shared tick is not seen at the ports. The tests of a regulator or clock
   generator reset on its own judge PENDING and TIMED_OUT only up to the
   acknowledge.
+- Budget exchange between compute tiles is specified in the interface and
+  design datasheets, and its protocol passes both Murphi models
+  (`make model`), but it has no RTL, no `EXCHANGE_EN` parameter and no
+  ports in this release. The three-bit epoch holds only under two rules the
+  datasheet gives under *Exposures* (EXCH_TIMEOUT at least the RESYNC
+  rotation bound, which the hardware is to enforce, and software waiting
+  EXCH_TIMEOUT intervals before it enables exchange again).
+- The allocator was reduced from 45,920 to 42,549 cells at 16 cores with its
+  hierarchy kept (design datasheet, *Control Path*). Reading the H table
+  over two cycles would take the worst run to about 1,900 cycles, past the
+  1,725 of a control period of three intervals, counted from the sequence and
+  not simulated. The table build's and the current budget's multipliers
+  (about 1,700 and 1,400 cells) could move onto other multipliers, which was
+  not done.
+- rail_activity_spread fails at four cores with per-core rails (a build that
+  does not ship) on seed 1: no two core codes differ in the 34 settled
+  samples it takes. It passes in the default and odd builds.

@@ -1494,7 +1494,11 @@ against 1,804 places on its die edge (PPL-0024). It now takes the two
 averages and the maximum temperature. The register file reached the end of
 its first detailed-routing pass with 6,307 violations and no global-route
 overflow at 18% utilization, and was stopped in its second pass for lack of
-time, so it has no routed figures on the present RTL. @@SEQALLOC@@
+time, so it has no routed figures on the present RTL.The allocator, the sequencer (1,740
+violations at 70% of its first pass) and the capping controller (227 at 30%
+of its first pass) were stopped in their first detailed-routing pass for the
+same reason, and the other units were not run again, so every row of the
+layout table above is from earlier RTL or earlier port budgets.
 
 The layout flow was first run on the whole first-release design, before the
 interval and control paths were added. Every net was routed with no router

@@ -196,10 +196,10 @@ and 7 cores with `RESIDENCY_EN` and `CORE_RAIL_EN` (116 tests).
 | Coverage, top-level tests, default and minimal builds | 90% of lines and branches, and the test plan's cover points | lines 1,640 of 1,652 (99.3%), branches 1,329 of 1,341 (99.1%), 125 of 125 cover points hit, none excluded; the default build has per-core rails and the minimal build the shared rail | `make coverage` |
 | Mutants | 30 one-line faults, each killed or proved, at most two waived | 40 active rows (eight new over the sequencer's and register file's per-core-rail lines): 35 killed, 4 proved equivalent by eqy (M15, M25, M29, M42), 1 waived as equivalent without proof (M28); 6 rows dropped (3 lines gone, 3 do not build) | `make mutants` |
 | Full design at 16 cores, ASAP7, slow corner, before placement | clean at 1,739 ps | **not met**: 190,485 cells with every module kept, worst setup slack -373.2 ps, 674 endpoints negative, all in the sequencer (Known Issues) | `make synth` |
-| Layout, unit by unit at 4 cores, WC and BC corners | every net routed, no router DRC violation, no negative setup or hold slack | @@PNRROW@@ | `make pnr` |
+| Layout, unit by unit at 4 cores, WC and BC corners | every net routed, no router DRC violation, no negative setup or hold slack | **not met on the present RTL**: no unit routed to the end on the present RTL and port budgets (Known Issues); the release 1.0 figures of 13 of 14 units and the register file on its RTL before per-core rails are in the design datasheet, *Layout* | `make pnr` |
 | 4-core netlist from unknown state in Icarus | every control output known after reset | every control output known, the core regulator outputs included, in all 9,265 samples over two control periods | `make gls` |
-| 4-core netlist under the top-level harness | one top-level test passes | @@GLSTOP@@ | `make gls-top` |
-| CI: lint, test, elab, formal, coverage and mutants on 8 cores | 30 minutes | @@CI@@ | `.ci/run` |
+| 4-core netlist under the top-level harness | one top-level test passes | `dvfs_targets`, `droop_rail`, `rail_targets_order` and `control_cap_throttle_cycle` pass on the default build at 4 cores with per-core rails, droop latency 3 cycles over 323 trips, both invariant parts held, 14 cap level changes in their exact cycle | `make gls-top` |
+| CI: lint, test, elab, formal, coverage and mutants on 8 cores | 30 minutes | the last full run on this machine failed on one proof, formal-alloc-prove_rail, cut off at 1,200 s beside two layout runs, which passes on its own in 44 to 53 s (also in a clean clone with an empty environment); a final run is given in the closing commit | `.ci/run` |
 
 Sizes per unit (`make gates`, `make synth-hier`) and the layout of each unit
 are in the design datasheet.
@@ -221,7 +221,15 @@ These are open. Each line gives the reason.
   modules kept does not. A flat synthesis of the whole design maps adders as
   ripple chains at this size (-2,562 ps), so `make synth` keeps the
   hierarchy. See the design datasheet, *Size and Timing*.
-- Layout (`make pnr`) has not been completed on the present RTL. @@LAYOUT@@
+- Layout (`make pnr`) has not been completed on the present RTL. With the port budgets
+  measured again by `make port-budgets`, the runs on the present RTL were
+  all stopped for lack of time before the end of detailed routing: the
+  register file after its first pass (6,307 violations, no global-route
+  overflow), the allocator, the sequencer (1,740 violations at 70% of the
+  first pass) and the capping controller (227 at 30% of the first pass)
+  within their first pass. The capping controller's first run stopped at pin
+  placement with 2,330 pins, which its narrower input has fixed. The other
+  units were not run again.
   The rows of the design datasheet's layout table are from earlier RTL or
   port budgets, as its notes say. The register file and the held set keep
   their own utilization (and the register file its placement density) in

@@ -176,9 +176,9 @@ and 7 cores with `RESIDENCY_EN` and `CORE_RAIL_EN` (116 tests).
 
 | Target | Requirement | Measured | Make target |
 |---|---|---|---|
-| Droop latency, sample to `stretch_o` and `throttle_o` | within 3 cycles, every time | min 3, max 3 cycles in every build, over 25,380 trips (16 cores), 6,532 (4 cores), 3,743 (2 cores) and 11,405 (7 cores), checked in every test, and in each of the six phases of a three-level transition (rail_trip_each_phase) | `make test-top-default`, `-minimal`, `-two`, `-odd` |
-| Frequency and voltage invariant in simulation | every cycle | held over 57,201,120 core-cycles at 16 cores, 11,182,660 at 4, 5,573,470 at 2 and 24,266,340 at 7, with the guard band from BOOT_DONE; with per-core rails the frequency part is checked at each core's own code | `make test-top-default`, `-minimal`, `-two`, `-odd` |
-| Headroom part of the invariant, per-core rails | every cycle | each core's code plus HEADROOM under the rail in all 57,201,120 core-cycles at 16 cores and 24,266,340 at 7, on the plants' real operating point and on the acknowledged codes at the ports | `make test-top-default`, `-odd` |
+| Droop latency, sample to `stretch_o` and `throttle_o` | within 3 cycles, every time | min 3, max 3 cycles in every build, over 25,697 trips (16 cores), 6,546 (4 cores), 3,747 (2 cores) and 11,523 (7 cores), checked in every test, and in each of the six phases of a three-level transition (rail_trip_each_phase) | `make test-top-default`, `-minimal`, `-two`, `-odd` |
+| Frequency and voltage invariant in simulation | every cycle | held over 57,769,760 core-cycles at 16 cores, 11,182,492 at 4, 5,573,388 at 2 and 24,514,434 at 7, with the guard band from BOOT_DONE; with per-core rails the frequency part is checked at each core's own code | `make test-top-default`, `-minimal`, `-two`, `-odd` |
+| Headroom part of the invariant, per-core rails | every cycle | each core's code plus HEADROOM under the rail in all 57,769,760 core-cycles at 16 cores and 24,514,434 at 7, on the plants' real operating point and on the acknowledged codes at the ports | `make test-top-default`, `-odd` |
 | Function evaluator, 2^x, all 65,536 inputs | faithful | 0 not faithful, 16.73% rounded to next-nearest, max error 0.960 ulp | `make test-func-eval` |
 | Function evaluator, 1/x, all 65,536 inputs | faithful | 0 not faithful, 15.80% rounded to next-nearest, max error 0.978 ulp | `make test-func-eval` |
 | Estimator bit-exact against the model, with leakage, package power and current, averages and energy | bit-exact | 5,325 register values over 93 intervals (power_estimator_exact), and 4,912 over 59 intervals with 16 different core codes in one interval, each core's CURRENT included (power_core_codes_exact), default build with per-core rails | `make test-top-default` |
@@ -193,13 +193,13 @@ and 7 cores with `RESIDENCY_EN` and `CORE_RAIL_EN` (116 tests).
 | Frequency and voltage invariant by SymbiYosys, 2 cores, shared rail | proved | proved unbounded (k-induction) on the sequencer with `CORE_RAIL_EN = 0`, any V/F group the commit check accepts, shadow writes, commits and adoption at any boundary | `make formal` |
 | Both invariant parts by SymbiYosys, 2 cores, per-core rails | proved | proved unbounded (k-induction) on the sequencer with `CORE_RAIL_EN = 1`, any group the commit check accepts, free shadow writes, commits, boundaries, timeouts and VREG_FAULT bits, plants bound only by the handshake rules | `make formal` (dvfs_rails.prove) |
 | Frequency and voltage invariant at the top level, 2 cores | proved | proved unbounded (k-induction) on `mvp_pcu` with an APB master bound only by the APB4 rules: with the shared rail (dvfs_top.prove, 1,457 s) and, for both parts of the invariant, with per-core rails (dvfs_top_rails.prove, 934 s) | `make formal-extra` |
-| Coverage, top-level tests, default and minimal builds | 90% of lines and branches, and the test plan's cover points | lines 1,640 of 1,652 (99.3%), branches 1,329 of 1,341 (99.1%), 125 of 125 cover points hit, none excluded; the default build has per-core rails and the minimal build the shared rail | `make coverage` |
+| Coverage, top-level tests, default and minimal builds | 90% of lines and branches, and the test plan's cover points | lines 1,640 of 1,652 (99.3%), branches 1,327 of 1,339 (99.1%), 144 of 144 cover points hit (every sequencer rule, fault, adoption and resynchronization step, and the allocator's rail floor among them), none excluded; the default build has per-core rails and the minimal build the shared rail | `make coverage` |
 | Mutants | 30 one-line faults, each killed or proved, at most two waived | 40 active rows (eight new over the sequencer's and register file's per-core-rail lines): 35 killed, 4 proved equivalent by eqy (M15, M25, M29, M42), 1 waived as equivalent without proof (M28); 6 rows dropped (3 lines gone, 3 do not build) | `make mutants` |
 | Full design at 16 cores, ASAP7, slow corner, before placement | clean at 1,739 ps | **not met**: 190,485 cells with every module kept, worst setup slack -373.2 ps, 674 endpoints negative, all in the sequencer (Known Issues) | `make synth` |
 | Layout, unit by unit at 4 cores, WC and BC corners | every net routed, no router DRC violation, no negative setup or hold slack | **not met on the present RTL**: no unit routed to the end on the present RTL and port budgets (Known Issues); the release 1.0 figures of 13 of 14 units and the register file on its RTL before per-core rails are in the design datasheet, *Layout* | `make pnr` |
 | 4-core netlist from unknown state in Icarus | every control output known after reset | every control output known, the core regulator outputs included, in all 9,265 samples over two control periods | `make gls` |
 | 4-core netlist under the top-level harness | one top-level test passes | `dvfs_targets`, `droop_rail`, `rail_targets_order` and `control_cap_throttle_cycle` pass on the default build at 4 cores with per-core rails, droop latency 3 cycles over 323 trips, both invariant parts held, 14 cap level changes in their exact cycle | `make gls-top` |
-| CI: lint, test, elab, formal, coverage and mutants on 8 cores | 30 minutes | the last full run on this machine failed on one proof, formal-alloc-prove_rail, cut off at 1,200 s beside two layout runs, which passes on its own in 44 to 53 s (also in a clean clone with an empty environment); a final run is given in the closing commit | `.ci/run` |
+| CI: lint, test, elab, formal, coverage and mutants on 8 cores | 30 minutes | passed in 1,440 s (24 min) on a clean clone with an empty environment, beside other builds of this machine; an earlier full run failed once on formal-alloc-prove_rail, cut off at 1,200 s beside two layout runs, which passes in 44 to 53 s on its own, cause not found | `.ci/run` |
 
 Sizes per unit (`make gates`, `make synth-hier`) and the layout of each unit
 are in the design datasheet.
@@ -317,7 +317,9 @@ These are open. Each line gives the reason.
   With a margin of 1/256 of the limit the 4-core build's steady mean came out
   0.03% above the limit in a release 1.0 run.
 - The throttle checker that runs in every top-level test compares
-  `throttle_o` exactly in 56,783,296 of 57,187,824 core-cycles at 16 cores.
+  `throttle_o` exactly in 57,451,184 of 57,756,384 core-cycles at 16 cores,
+  and the cap level change in its exact cycle in every build (177 changes at
+  16 cores, 174 at 7, 156 at 4 and 121 at 2).
   The rest lie in regs_random_traffic after a random V/F commit whose
   adoption cycle the test does not know, where `throttle_o` is only held at
   or above the droop level. No test writes DWELL in a cycle where the old and

@@ -64,19 +64,25 @@ export BC_LIB_FILES       = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # ----------------------------------------------------------------------------
 # Floorplan
 # ----------------------------------------------------------------------------
-export CORE_UTILIZATION   = $(or $(UTILIZATION_$(MVP_TOP)),45)
+# One rule sizes every unit's die and sets its placement density
+# (syn/die_rule.tcl). The die holds the cells at 45% utilization unless the
+# unit's ports need a longer edge: each port bit gets 1.3 places for a pin,
+# which the register file (4,151 port bits) and the capping controller's
+# first run (2,330 port bits, PPL-0024 at 45%) need. A die sized for its pins
+# places its cells at their share of the core plus 0.17, so that they spread
+# toward the pins, and never above 0.60. This is the setting with which the
+# register file routed clean at 12% and 0.30 in seven detailed-routing passes.
+export MVP_UTILIZATION    = 45
+export MVP_PIN_SLOTS      = 1.3
+export MVP_PLACE_DENSITY  = 0.60
+export MVP_DENSITY_ADD    = 0.17
+export CORE_UTILIZATION   = $(MVP_UTILIZATION)
 export CORE_ASPECT_RATIO  = 1
 export CORE_MARGIN        = 2
-export PLACE_DENSITY      = $(or $(PLACE_DENSITY_$(MVP_TOP)),0.60)
-
-# The held set and the register file have more ports than cells to spare, so
-# their die is sized for the pins along its edge rather than for the cells.
-# The register file's cells are placed at a lower density, the setting of its
-# clean route, which takes seven detailed-routing passes from about 5,800
-# violations after the first.
-UTILIZATION_mvp_held_set   = 10
-UTILIZATION_mvp_regfile    = 12
-PLACE_DENSITY_mvp_regfile  = 0.30
+export PLACE_DENSITY      = $(MVP_PLACE_DENSITY)
+export PRE_FLOORPLAN_TCL  = $(MVP_ROOT)/syn/die_rule.tcl
+export PRE_GLOBAL_PLACE_SKIP_IO_TCL = $(MVP_ROOT)/syn/die_rule.tcl
+export PRE_GLOBAL_PLACE_TCL = $(MVP_ROOT)/syn/die_rule.tcl
 
 # ----------------------------------------------------------------------------
 # Timing repair

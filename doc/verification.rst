@@ -30,7 +30,9 @@ Target             Unit                   What it checks
                                           against clear, clock-gated sampling, reset in mid-access and
                                           an access in the first cycle after reset. A Yosys check that
                                           no input port reaches ``apb_pready_o`` or ``apb_pslverr_o``.
-                                          Four builds: 16 and 3 cores, both option settings.
+                                          Six builds, named by ``NUM_CORES`` and the three options in
+                                          order: 16_1_1_1, 16_0_0_0, 3_1_0_0, 3_0_1_1, 7_0_1_1 and
+                                          2_1_0_1, each with its own port check.
 ``test-droop``     sensor front end,      Every single and double bubble around the transition, all-ones
                    droop detector,        and all-zeros codes, levels and offsets at both ends, release
                    throttle arbiter       timing, level writes in mid-droop, dwell, cause, counters and
@@ -80,6 +82,19 @@ Target             Unit                   What it checks
                                           with the granted sum at or below the budget in every run. The
                                           leakage client never requests in two cycles running, as the
                                           leakage unit does. 2, 4 and 16 cores, two seeds.
+``test-alloc``     ``mvp_budget_alloc``   Every output against the bench's own model of the interface
+(rails bench)      with per-core rails    datasheet's allocation in current, with the real evaluator:
+                                          the H table at COEF_V zero, negative and steep, HEADROOM zero
+                                          and large, budgets below MF and floors above the budget, MF
+                                          rounded up, a faulted core's rail floor at 232, the worst run
+                                          with a table build and the heaviest leakage load, the leakage
+                                          requests of two intervals back to back before MF, runs cut
+                                          off by the next start, and random runs. In every run MF is
+                                          handed over in cycle start + 7N + 166, the target set is
+                                          published within the datasheet's latest cycle and within
+                                          1,725 cycles, the granted sum is at or below the budget and
+                                          every ratio is legal at the chosen rail. 2, 4 and 16 cores,
+                                          two seeds.
 ================== ====================== ==============================================================
 
 Top-Level Harness
@@ -246,12 +261,13 @@ the final check three cycles before the publication.
 The evaluator model rebuilds both tables from the steps of the evaluator
 datasheet (Table Contents) in double precision and evaluates the datasheet's
 integer sum, so every leakage and current result is checked against one
-value. At start-up it checks every stored field against its width and every
-result for faithfulness, and it prints the offsets (65,535 and 32,768), the
-next-nearest counts (10,966 and 10,357) and the maximum errors (0.9598 and
-0.9777 ulp), which equal the figures the evaluator datasheet publishes. No
-table entry changes when the same steps run in long double. A cycle
-watchdog fails any run that does not finish.
+value. When the interval checker starts in a ``test-top-*`` run, it checks
+every stored field against its width and every result for faithfulness, and
+it prints the offsets (65,535 and 32,768), the next-nearest counts (10,966
+and 10,357) and the maximum errors (0.9598 and 0.9777 ulp), which equal the
+figures the evaluator datasheet publishes. No table entry changes when the
+same steps run in long double. A cycle watchdog fails any run that does not
+finish.
 
 Builds
 ------
@@ -586,8 +602,9 @@ plants_reset_alone             Regulator and clock generator reset on their own,
 regs_*                         Reset values, access types, PSLVERR cases, lock, commit timing,
                                pending refusal, V/F refusal, setup and access on an adopting
                                boundary, status and interrupt, counter clear, droop status timing,
-                               automatic mode, TIME, random traffic against the model, reset in mid-
-                               access and mid-traffic, access in the first cycle after reset
+                               automatic mode, settled status after targets and a V/F commit, TIME,
+                               random traffic against the model, reset in mid-access and
+                               mid-traffic, access in the first cycle after reset
 ============================== ======================================================================
 
 Counter deposits

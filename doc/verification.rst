@@ -710,9 +710,17 @@ dvfs_rails.prove     Both per-core rail invariant parts on        Proved, unboun
 dvfs_rails.cover     A core code rise after resynchronization in  Cover, reached at   smtbmc
                      the per-core rail run                        cycle 32            bitwuzla
 alloc_seq.prove      The allocator sequencer's post and pipeline  Proved, unbounded   abc pdr
-                     timing (``a_weights_post_free``,
+                     timing without per-core rails
+                     (``a_weights_post_free``,
                      ``a_freed_post_free``, ``a_weights_back``,
                      ``a_step_fit_drained``), in ``formal-alloc``
+alloc_seq.prove_rail The allocator with ``CORE_RAIL_EN = 1``: no  Proved, unbounded   abc pdr
+                     cost during a table build, no request
+                     overwritten before the evaluator takes it,
+                     at most four entries in the table's queue
+                     and ``a_step_fit_drained``, with the MF
+                     timer cut to a free value, in
+                     ``formal-alloc``
 alloc_seq.cover      Weight reciprocal posted and a base pass in  Cover, reached at   smtbmc
                      the floor context (``formal-alloc``)         cycles 9 and 25     bitwuzla
 dvfs_seq.cover_fixed Shortest full rise and fall of the rail      Cover, reached at   smtbmc

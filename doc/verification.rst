@@ -951,9 +951,10 @@ info file), and branches are the arms of every if and conditional operator
 (its BRDA records). An arm is one branch even when it was reached in both
 builds, and a point that only the default build has is counted there alone.
 Continuous assignments and the terms of a condition are not measured.
-Simulation-only code in ``ifndef SYNTHESIS`` blocks, three arms that no input
-can reach, and the held state of the leakage unit's evaluator request, which
-the evaluator's tied ready never allows, are excluded. Every exclusion is
+Simulation-only code in ``ifndef SYNTHESIS`` blocks, two default arms that no
+input can reach, a function evaluated only at elaboration, and the held state
+of the leakage unit's evaluator request, which the evaluator's tied ready
+never allows, are excluded. Every exclusion is
 given with its reason in ``dv/coverage/exclusions.tsv``.
 
 Results
@@ -964,50 +965,60 @@ The results of ``make coverage`` on seed 1 are below.
 ======================= ======================= =====================
 Measure                 Covered                 Share
 ======================= ======================= =====================
-Lines                   1,291 of 1,293          99.8%
-Branches                996 of 1,006            99.0%
-Total                   2,287 of 2,299          99.5% (target 90%)
-Cover points            113 of 113              100%, none excluded
+Lines                   1,640 of 1,652          99.3%
+Branches                1,327 of 1,339          99.1%
+Total                   2,967 of 2,991          99.2% (target 90%)
+Cover points            144 of 144              100%, none excluded
 ======================= ======================= =====================
 
-Of the ten branches not covered, nine are if arms that end in ``return``
-inside a function (``mvp_cap_ctrl.sv`` lines 106, 109 and 116, ``mvp_leak_current.sv``
-101 and 104, ``mvp_sensor_fe.sv`` 75 and 78, ``mvp_throttle_arb.sv`` 62 and
-65), which Verilator 5.052 never counts although the tests reach them (the
-counts of the enclosing function show it). Verilator counts the points of a
-parameterized module once for each parameter set, so every width and reset
-value of ``mvp_gated_reg`` adds its own two branches.
+Of the twelve branches not covered, nine are if arms that end in ``return``
+inside a function (``mvp_cap_ctrl.sv`` lines 107, 110 and 117,
+``mvp_leak_current.sv`` 131 and 134, ``mvp_sensor_fe.sv`` 75 and 78,
+``mvp_throttle_arb.sv`` 62 and 65), which Verilator 5.052 never counts
+although the tests reach them. Two are saturation arms of the per-core-rail
+allocator, an H table entry (``mvp_alloc_htable.sv`` line 231) and the
+current budget (``mvp_alloc_volt.sv`` line 177), which no top-level test
+reaches. Verilator counts the points of a parameterized module once for each
+parameter set, so every width and reset value of ``mvp_gated_reg`` adds its
+own two branches.
 
-The tenth branch and the two lines not covered are waits of the allocator's
-sequencer that no input can reach. They are listed below with a third, the
-else arm at line 366, which this run counted once, in dvfs_clk_reset_alone,
-in a test that resets the block while a run may be in its final check. The
-count is taken to come from an evaluation of the sequencer's next-state
-logic as the reset arrives, because ``a_step_fit_drained``, which holds
-outside reset, did not fail. This has not been traced further. None of the
-three is excluded. Each has an assertion that it is never taken, whose condition
-the allocator testbench counts and fails on when it never occurs, and which
-``make formal-alloc`` proves at two cores as part of ``make formal``. The
-waits stay in the RTL because the 16-core synthesis without them missed
-timing (design datasheet, *Control Path*). A SymbiYosys miter of the
+The twelfth branch and two of the twelve lines not covered are waits of the
+allocator's sequencer, listed below with the third wait of its final check.
+Two more lines are the default arm of the sequencer's phase case
+(``mvp_alloc_seq.sv`` lines 506 and 507), and eight are the ranking function
+``rank_of`` of ``mvp_dvfs_lemmas.sv`` (lines 77 to 84), which only the proof
+invariants read. None of them is excluded.
+
+Without per-core rails each of the three waits has an assertion that it is
+never taken, whose condition the allocator testbench counts and fails on when
+it never occurs, and which ``make formal-alloc`` proves at two cores as part
+of ``make formal``. The assertions of the first two waits are built only
+without per-core rails, where the leakage unit's requests are spaced, so with
+per-core rails nothing states or proves that those two waits are never taken,
+and no top-level test of the default build reached them. The assertion of the
+third wait is built in both rail structures, and ``formal-alloc-prove_rail``
+proves it with per-core rails. The waits stay
+in the RTL because the 16-core synthesis without them missed timing in
+release 1.0 (design datasheet, *Control Path*). A SymbiYosys miter of the
 sequencer with and without them, inside the allocator with the evaluator at
 two cores and with the datapath results that steer the sequencer left free,
 proved every output of the two equal. The miter is not part of the flow.
 
 =============================== ======================== ===================================
-Point                           Logic                    Reason it cannot be reached
+Point                           Logic                    Reason it cannot be reached without
+                                                         per-core rails
 =============================== ======================== ===================================
 ``mvp_alloc_seq.sv``, lines     The end of the setup     The weight reciprocal returns
-238 and 239                     contexts holding for the within the minimum context
+334 and 335                     contexts holding for the within the minimum context
                                 weight reciprocal's      (``a_weights_back``)
                                 result
 ``mvp_alloc_seq.sv``, if arm at The pool reciprocal      A request waits at most two cycles,
-line 296                        holding for a busy       and the cap pass before the post
+line 399                        holding for a busy       and the cap pass before the post
                                 evaluator                posts nothing for at least
                                                          NUM_CORES + 1 cycles
                                                          (``a_freed_post_free``)
-``mvp_alloc_seq.sv``, else arm  The final check's last   A turn lasts five cycles and a cost
-at line 366                     fit turn ending while    takes four
+``mvp_alloc_seq.sv``, the wait  The final check's last   A turn lasts five cycles and a cost
+at line 473                     fit turn ending while    takes four
                                 the cost pipeline is     (``a_step_fit_drained``)
                                 busy
 =============================== ======================== ===================================
@@ -1050,29 +1061,29 @@ written out one by one.
 
 The number of points per unit is below.
 
-========================== ====== ========
-Unit                       Points Excluded
-========================== ====== ========
-``mvp_sensor_fe``               5        0
-``mvp_droop_det``               6        0
-``mvp_throttle_arb``           10        0
-``mvp_dvfs_seq``               22        0
-``mvp_regfile``                11        0
-``mvp_snap_engine``            11        0
-``mvp_thermal``                 7        0
-``mvp_power_est``               2        0
-``mvp_leak_current``            3        0
-``mvp_window_mon``              3        0
-``mvp_func_eval``               2        0
-``mvp_cap_ctrl``               13        0
-``mvp_budget_alloc``            7        0
-``mvp_pcu_cover`` (bound)      11        0
-Total                         113        0
-========================== ====== ========
+=================================== ====== ========
+Unit                                Points Excluded
+=================================== ====== ========
+``mvp_sensor_fe``                        5        0
+``mvp_droop_det``                        6        0
+``mvp_throttle_arb``                    10        0
+``mvp_dvfs_seq`` and its submodules     45        0
+``mvp_regfile`` and its submodules      12        0
+``mvp_snap_engine``                     11        0
+``mvp_thermal``                          7        0
+``mvp_power_est``                        2        0
+``mvp_leak_current``                     4        0
+``mvp_window_mon``                       3        0
+``mvp_func_eval``                        2        0
+``mvp_cap_ctrl``                        13        0
+``mvp_budget_alloc`` and submodules      8        0
+``mvp_pcu_cover`` (bound)               16        0
+Total                                  144        0
+=================================== ====== ========
 
-Eight points exist only in the default build, because they watch the current
-limit or the residency counters, and they are counted in that build alone.
-The four residency saturation points are reached by deposit (see *Counter
+The points that watch the current limit, the residency counters or per-core
+rails exist only in the default build, and they are counted in that build
+alone. The four residency saturation points are reached by deposit (see *Counter
 deposits*). No cover point watches DROOP_COUNT1 or DROOP_COUNT2 at 2^32 - 1 or
 the wrap of ENERGY, and those ends are checked by the reads of
 counters_droop_saturate and counters_energy_wrap.

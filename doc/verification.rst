@@ -1210,12 +1210,15 @@ sections are added to that row's configuration. M25 re-encodes a state of the
 estimator's sequence, so ``M25.eqy`` maps the original state codes to the
 mutated ones and proves the partition that holds both state registers and
 their decodes by k-induction with sby (depth 4). The other partitions, and the
-proofs of M15 and M29, use eqy's sat strategy (depth 2). Its base case finds
-no initial state once a partition holds a flop, so those proofs rest on the
-induction step alone, which holds because every flop is matched between the
-two designs. M24 and M28 are waived without a proof (see ``waivers.tsv``),
-because each is equivalent only given the behaviour of another unit or the
-reset rule.
+proofs of M15, M29 and M42, use eqy's sat strategy (depth 2). M42 is proved
+with ``CORE_RAIL_EN = 0``, where its line is elaborated. The sat strategy's
+base case finds no initial state once a partition holds a flop, so those
+proofs rest on the induction step alone, which holds because every flop is
+matched between the two designs. M28 is waived without a proof (see
+``waivers.tsv``), because it is equivalent only given the behaviour of another
+unit. M24 keeps its waiver without a proof for the shared-rail estimator,
+where it is equivalent only under the reset rule, but its row runs in the
+default build, where per-core rails kill it.
 
 Row M04 was drawn before the rule on synthesized lines. Its line is in the
 sensor front end's assertion reference function, which is not built into the

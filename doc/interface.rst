@@ -15,7 +15,9 @@ registers is specified here, fully enough to build a reference model from.
 Parameters
 ==========
 
-The top level ``mvp_pcu`` has five parameters.
+The top level ``mvp_pcu`` has the four parameters below in release 1.1. The
+fifth, ``EXCHANGE_EN``, belongs to budget exchange and is listed ahead of its
+RTL.
 
 ==================== ======= ===================================================
 Parameter            Default Meaning
@@ -87,9 +89,6 @@ Port                 Dir   Width     Description
 ``exch_out_valid_o`` out   1         Exchange message valid
 ``exch_out_ready_i`` in    1         Exchange message taken downstream
 ==================== ===== ========= ===========================================
-
-Without ``CORE_RAIL_EN`` the core regulator outputs are held at zero and
-``core_vack_i`` is ignored.
 
 The core regulator ports exist in every build. Each core's ``core_vreq_o``,
 ``core_vcode_o`` and ``core_vack_i`` form a four-phase handshake with the
@@ -310,7 +309,6 @@ Offset Name              Type Description
 0x0A4  CAP_STATUS        RO   Cap throttle and limiting loop
 0x0A8  MAX_TEMP          RO   Maximum filtered temperature
 0x0AC  INTERVAL_STATUS   RO   Interval-path completion cycle
-0x400  EXCH_*            --   Budget exchange (see *Budget Exchange*)
 0x100  LIMIT_SHADOW[12]  RW   Limit group, shadow
 0x140  LIMIT_ACTIVE[12]  RO   Limit group, active
 0x200  VF_SHADOW[16]     RW   V/F table, shadow, four codes per word
@@ -321,6 +319,7 @@ Offset Name              Type Description
                               headroom, active
 0x300  WEIGHT_SHADOW[24] RW   Event weights, shadow
 0x380  WEIGHT_ACTIVE[24] RO   Event weights, active
+0x400  EXCH_*            --   Budget exchange (see *Budget Exchange*)
 0x800  CORE[c]           --   Per-core block at 0x800 + 0x80 x c
 ====== ================= ==== ===========================================
 

@@ -1890,6 +1890,10 @@ D, some weight above zero   21 21 24 25 28 29 31 34 35 38 39 42 43 46 47
 D, every weight zero        20 21 23 25 27 29 31 33 35 37 39 41 43 45 47
 =========================== == == == == == == == == == == == == == == ==
 
+The table holds without ``CORE_RAIL_EN``. With it the allocator hands MF over
+in cycle start + 7N + 166 of every run, whether or not the run builds the H
+table, so D is 7N + 167 for every N and whatever the weights.
+
 D is the same with and without ``CURRENT_LIMIT_EN``, in the first period
 after reset, and in a period that abandons the previous allocation run. The
 allocator's evaluator requests before MF wait only for the leakage unit,

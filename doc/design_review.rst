@@ -65,9 +65,9 @@ No.  Failing case                             Severity Fix                      
      release position                                                                           zero); top: droop_codes
 14   A cut waits behind a rise                Minor    Rules act on the latest targets          ``test-dvfs-seq``: test_targets_during_rise;
                                                                                                 top: dvfs_random
-15   Narrow groups count as always enabled on Minor    Activity counted before mapping, where   ``make activity``: 7.16% of flop bits
-     the mapped netlist                                enables are flop pins, and groups of     enabled per cycle, target 15%
-                                                       eight bits or more are clock-gated
+15   Narrow groups count as always enabled on Minor    Activity counted before mapping, where   ``make activity``: 6.15% of flop bits
+     the mapped netlist                                enables are flop pins, and groups of     enabled per cycle at 16 cores with per-core
+                                                       eight bits or more are clock-gated       rails (7.16% in release 1.0), target 15%
 16   Energy wraps in 104 days, long average   Minor    Power and current with 8 fraction bits,  top: power_estimator_exact (averages with
      has a dead band                                   averages with 20 extra fraction bits     shifts up to 31)
 ==== ======================================== ======== ======================================== ============================================
@@ -145,9 +145,9 @@ The RTL of the first release was read, and synthesized hierarchically with
 ==== ======================================== ======== ======================================== ============================================
 No.  Failing case                             Severity Fix                                      Test or run
 ==== ======================================== ======== ======================================== ============================================
-L1   The sequencer is 32,787 of 118,107       Serious  One shared search port per table, per-   ``make gates``: 11,159 generic gates; every
-     generic gates at 16 cores, mostly per-            core six-bit compares, valid chain in    ``test-dvfs-seq`` and top dvfs test
-     core table lookups, legality compares             place of the fixed hold, one clock-
+L1   The sequencer is 32,787 of 118,107       Serious  One shared search port per table, per-   ``make gates``: 11,159 generic gates in
+     generic gates at 16 cores, mostly per-            core six-bit compares, valid chain in    release 1.0 (27,880 with per-core rails);
+     core table lookups, legality compares             place of the fixed hold, one clock-      every ``test-dvfs-seq`` and top dvfs test
      and timers                                        timeout prescaler
 L2   ``apb_pready_o`` and ``apb_pslverr_o``   Serious  Address decoded in the setup cycle, both ``test-regfile``: port-cone check and the
      are decoded from APB inputs in the same           outputs from flops, outcome from the     setup-access collision tests; top:
@@ -156,8 +156,8 @@ L2   ``apb_pready_o`` and ``apb_pslverr_o``   Serious  Address decoded in the se
 L3   With no ratio fitting both tables under  Serious  Such a V/F group is refused at commit    ``test-regfile``: test_vf_pair; top:
      the lower VMAX, adoption raises the rail          with VF_TABLE_ERR                        dvfs_vf_pair_refused; assertion that the
      to ratio 0's need above that VMAX                                                          rail never passes VMAX
-L4   No clock gate is instantiated            Medium   Clock gates on register groups of eight  ``make activity``: 7.16%, target 15%
-                                                       bits or more that hold outside their
+L4   No clock gate is instantiated            Medium   Clock gates on register groups of eight  ``make activity``: 6.15% with per-core rails
+                                                       bits or more that hold outside their     (7.16% in release 1.0), target 15%
                                                        work, test enable tied low
 L5   Mutant M04 sits in the sensor front      Minor    Draws take only synthesized lines, M17   ``make mutants`` (M15 proved by eqy in the
      end's assertion reference function, and           added from the sensor front end, M15     run)
@@ -176,10 +176,10 @@ findings are these.
 ==== ======================================== ======== ======================================== ============================================
 No.  Failing case                             Severity Fix                                      Test or run
 ==== ======================================== ======== ======================================== ============================================
-F1   The allocator is 31,502 of 168,692       Serious  Two-level table search, one read port    ``make gates``: 19,278 generic gates;
-     generic gates at 16 cores although it             per per-core field, multipliers shared   ``test-alloc`` and top control tests exact
-     works once per control period, mostly 64          between phases                           against the model
-     parallel table compares, per-core
+F1   The allocator is 31,502 of 168,692       Serious  Two-level table search, one read port    ``make gates``: 19,278 generic gates in
+     generic gates at 16 cores although it             per per-core field, multipliers shared   release 1.0 (32,931 with per-core rails);
+     works once per control period, mostly 64          between phases                           ``test-alloc`` and top control tests exact
+     parallel table compares, per-core                                                          against the model
      16-to-1 reads and a multiplier per
      product
 F2   Each core's four residency counters      Medium   One saturating incrementer per core for  ``make gates``: 1,206 per core against
@@ -224,20 +224,22 @@ C4   Verible's default formatting flattens    Minor    ``make format`` runs Veri
 C5   The top keeps its own cycle-0 copy of    Minor    The held set takes the code sampled by   top: power_estimator_exact (held set
      the rail code beside the estimator's and          the leakage unit                         bit-exact)
      the leakage unit's
-C6   About twenty registers load only when    Medium   Compare enables removed. Groups that     ``make activity``: 7.16% of flop bits
-     their next value differs from the                 hold load on the condition that loads    enabled per cycle, target 15%; top:
-     present one, which adds a comparator and          them, behind a clock gate from eight     droop_apb; ``test-regfile``
-     a multiplexer per flop and lets ``make            bits. The droop path's positions and     (configuration strobe every cycle)
-     activity`` count a register clocked               enables load on a configuration write
+C6   About twenty registers load only when    Medium   Compare enables removed. Groups that     ``make activity``: 6.15% of flop bits
+     their next value differs from the                 hold load on the condition that loads    enabled per cycle with per-core rails (7.16%
+     present one, which adds a comparator and          them, behind a clock gate from eight     in release 1.0), target 15%; top:
+     a multiplexer per flop and lets ``make            bits. The droop path's positions and     droop_apb; ``test-regfile``
+     activity`` count a register clocked               enables load on a configuration write    (configuration strobe every cycle)
      every cycle as idle                               strobe from the register file
 C7   The package-current path of the leakage  Serious  Pipeline stage in the current multiply   ``make pnr`` (``mvp_leak_current``): WC
-     unit misses setup by 241.8 ps after               and in the shared multiplier's add,      setup +521.8 ps after routing
-     global routing                                    package results still final before
+     unit misses setup by 241.8 ps after               and in the shared multiplier's add,      setup +521.8 ps after routing, on its RTL
+     global routing                                    package results still final before       before per-core rails
                                                        cycle 558
-C8   The allocator's phase decode reaches 432 Medium   Phase kept one-hot and slot compares     ``make synth``: 57 endpoints within 10%
-     of 528 endpoints within 10% of the                registered beside the slot counter, so   of the period, 12 in the allocator;
-     period before placement                           every select reads flops                 ``make pnr`` (``mvp_budget_alloc``): WC
-                                                                                                setup +59.1 ps after routing
+C8   The allocator's phase decode reaches 432 Medium   Phase kept one-hot and slot compares     ``make synth`` in release 1.0: 57 endpoints
+     of 528 endpoints within 10% of the                registered beside the slot counter, so   within 10% of the period, 12 in the
+     period before placement                           every select reads flops                 allocator; ``make pnr``
+                                                                                                (``mvp_budget_alloc``): WC setup +59.1 ps
+                                                                                                after routing, on its RTL before per-core
+                                                                                                rails
 ==== ======================================== ======== ======================================== ============================================
 
 Second Review of the Release Candidate
@@ -275,10 +277,10 @@ D6   The allocator, register file, leakage    Minor    Split into mvp_alloc_seq,
      lines of logic                                    mvp_regfile_status, mvp_leak_eval,       equivalent with eqy
                                                        mvp_leak_package and mvp_dvfs_targets,
                                                        mutant rows following their lines
-D7   The sequencer's targets, goals, highest  Medium   Configuration strobe from the register   ``make activity``: 7.16% of flop bits
-     ratio and rail target (206 bits at 16             file, stages loaded on their events      enabled per cycle; ``test-dvfs-seq``; proof
-     cores) load in every cycle, and the               through clock gates, gates on the other  invariant stages_current in ``make formal``
-     evaluator stages, the timebase's                  groups
+D7   The sequencer's targets, goals, highest  Medium   Configuration strobe from the register   ``make activity``: 6.15% of flop bits
+     ratio and rail target (206 bits at 16             file, stages loaded on their events      enabled per cycle with per-core rails (7.16%
+     cores) load in every cycle, and the               through clock gates, gates on the other  in release 1.0); ``test-dvfs-seq``; proof
+     evaluator stages, the timebase's                  groups                                   invariant stages_current in ``make formal``
      interval counters and the snapshot
      engine's first-beat flags hold without a
      clock gate
@@ -320,9 +322,9 @@ logs of the last runs. The findings are these.
 No.  Failing case                             Severity Fix                                      Test or run
 ==== ======================================== ======== ======================================== ============================================
 E1   The top-level tests run only at 16 cores Medium   Two more top-level builds, at 2 cores    ``make test-top-two``, ``make test-top-odd``
-     with both options and at 4 cores with             with CURRENT_LIMIT_EN and at 7 cores     (100 tests each); tests take their core
-     neither, although NUM_CORES runs from 2           with RESIDENCY_EN, and tests that        roles from the build
-     to 16 and the options are independent             assumed a core count fixed
+     with both options and at 4 cores with             with CURRENT_LIMIT_EN and at 7 cores     (100 tests each in release 1.0, 101 and 116
+     neither, although NUM_CORES runs from 2           with RESIDENCY_EN, and tests that        with per-core rails); tests take their core
+     to 16 and the options are independent             assumed a core count fixed               roles from the build
 E2   No top-level test resets the regulator   Medium   Plant reset modes that lose a request,   top: dvfs_reg_reset_alone,
      or a clock generator on its own                   and the acknowledge held low in a        dvfs_clk_reset_alone, plants_reset_alone
                                                        plant's reset stated
@@ -337,12 +339,13 @@ E4   The throttle checker accepts a cap level Medium   Exact cycles of the cappi
      cycles 560 and 561
 E5   Two lines and two arms of the allocator  Minor    Shown unreachable, with an assertion     ``make formal`` (formal-alloc),
      sequencer are never covered                       for each; kept, because synthesis        ``make test-alloc``, ``make synth``
-                                                       without them missed timing               (-98.2 ps without, +83.1 ps with)
+                                                       without them missed timing               (release 1.0: -98.2 ps without, +83.1 ps
+                                                                                                with)
 E6   The register file keeps its own decode   Minor    Types in mvp_regfile_pkg, gated          ``make test-regfile``, top: the regs_*
      types and repeats its gated-register              registers through mvp_gated_reg          tests, ``make lint``, ``make elab``; eqy run
      pattern                                                                                    outside the make targets
-E7   ``.ci/run`` takes 2,816 s against its    Serious  Set-up code at -O0, shards, ccache, one  ``.ci/run``: 642 s
-     30-minute aim, and one test is 65% of             make call; power_energy_carry reaches
+E7   ``.ci/run`` takes 2,816 s against its    Serious  Set-up code at -O0, shards, ccache, one  ``.ci/run``: 642 s in release 1.0, 1,440 s
+     30-minute aim, and one test is 65% of             make call; power_energy_carry reaches    with per-core rails
      the 16-core run                                   its carries from deposited values
 E8   PENDING and TIMED_OUT clearing are not   Minor    Stated in the interface datasheet        top: dvfs_reg_reset_alone,
      stated                                                                                     dvfs_clk_reset_alone (judged up to the
@@ -377,7 +380,7 @@ P2   (a) A cut to ratio 25 during an          Serious  Both groups for every leg
      late acknowledge, a HEADROOM rise from 6
      to 12 switches with 226 + 12 above 232
 P3   7 trials over 115 codes, two products    Serious  H rebuilt only on a change, search over  ``test-alloc`` (every run checked against
-     per core and a 128-request table build            distinct codes, one per-core cost per    1,725 cycles; worst run 1,366 cycles at 16
+     per core and a 128-request table build            distinct codes, one per-core cost per    1,725 cycles; worst run 1,450 cycles at 16
      take about 1,840 cycles, past three               cycle                                    cores, design datasheet)
      intervals
 P4   A missed clock acknowledge holds core    Medium   The search starts at the sequencer's     ``test-alloc`` (case_rail_floor, floor
@@ -434,8 +437,8 @@ B2   With per-core rails MF, and so the       Medium   MF is handed to the cappi
      period early or late passed
 B3   The allocator grew from about 23,400 to  Minor    The watts test shares the current        ``test-alloc`` (worst run 1,450 cycles at 16
      41,459 cells at 16 cores with per-core            budget's multiplier and the H entries    cores); hierarchical synthesis of the
-     rails, against added arithmetic that was          load behind their own gates (45,920 to   allocator alone (design datasheet, *Control
-     to reuse the existing multipliers                 42,549 cells with the hierarchy kept).   Path*)
+     rails, against added arithmetic that was          load behind their own gates (45,920 to   allocator alone, outside the make targets
+     to reuse the existing multipliers                 42,549 cells with the hierarchy kept).   (design datasheet, *Control Path*)
                                                        Reading H over two cycles would take the
                                                        worst run to about 1,900 cycles, past
                                                        1,725, and is not done

@@ -2731,9 +2731,10 @@ than three messages and cannot show an epoch that comes round again behind
 a tile in reset. It leaves out runs with more than two disturbances, the
 cycle timing of a pass, ceiling commits, UNIT_SHIFT, EXCH_PERIOD (the
 master releases at any time), the counters and the fault bits other than
-the master's stop. It found the faults MC1 to MC4, which are test cases
-under *Budget Exchange Tests* in the design datasheet, and the rules above
-are those that fixed them.
+the master's stop. It found the faults MC1 to MC4, which the design datasheet
+lists under *Budget Exchange Tests* as directed tests for the exchange RTL,
+and the rules above are those that fixed them. Release 1.1 has no such RTL,
+so none of these tests exists yet.
 
 The rules below are decisions of this datasheet where the message protocol
 left a choice, and the model follows each of them.

@@ -126,7 +126,8 @@ runs these plant models, which keep running through reset:
   temperatures and injected invalid codes.
 
 Register offsets, masks and reset values come from the C header
-``sw/mvp_pcu_regs.h``. Three checkers run in every test.
+``sw/mvp_pcu_regs.h``. The checkers below run in every test, the port view
+in the builds with per-core rails.
 
 * The droop checker feeds every sample of every core to the reference model
   and compares ``stretch_o`` three cycles later in every cycle. It merges the

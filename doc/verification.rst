@@ -692,9 +692,11 @@ wrapper has no such run. The runs are listed below.
 Run                  Property                                     Result              Engine
 ==================== ============================================ =================== ===========
 droop_top.stretch    stretch_o three cycles after a sample that   Proved, unbounded   abc pdr
-                     trips an enabled level, on mvp_pcu
+                     trips an enabled level, on mvp_pcu with
+                     ``CORE_RAIL_EN = 0``
 droop_top.throttle   throttle_o at least THROTTLE three cycles    Proved, unbounded   abc pdr
-                     after a level-two trip, on mvp_pcu
+                     after a level-two trip, on mvp_pcu with
+                     ``CORE_RAIL_EN = 0``
 droop_path.default   Both outputs on the front end, detector and  Proved, unbounded   abc pdr
                      arbiter, configuration free with its write
                      strobe

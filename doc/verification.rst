@@ -949,16 +949,16 @@ annotated source cannot be parsed, lines or branches are below 90%, or a
 cover point that is not excluded was never hit. The unit testbenches are not
 part of the figures.
 
-Lines are the source lines that hold a line point (the DA records of the
-info file), and branches are the arms of every if and conditional operator
-(its BRDA records). An arm is one branch even when it was reached in both
-builds, and a point that only the default build has is counted there alone.
-Continuous assignments and the terms of a condition are not measured.
-Simulation-only code in ``ifndef SYNTHESIS`` blocks, two default arms that no
-input can reach, a function evaluated only at elaboration, and the held state
-of the leakage unit's evaluator request, which the evaluator's tied ready
-never allows, are excluded. Every exclusion is
-given with its reason in ``dv/coverage/exclusions.tsv``.
+Lines are the source lines that hold a line point (the DA records of the info
+file), and branches are the arms of every if and conditional operator (its
+BRDA records). An arm is one branch even when it was reached in both builds,
+and a point that only the default build has is counted there alone. Continuous
+assignments and the terms of a condition are not measured. Simulation-only
+code in ``ifndef SYNTHESIS`` blocks, two default arms that no input can reach,
+a function evaluated only at elaboration, and the held state of the leakage
+unit's evaluator request, which the evaluator's tied ready never allows, are
+excluded. Every exclusion is given with its reason in
+``dv/coverage/exclusions.tsv``.
 
 Results
 -------
@@ -1000,12 +1000,12 @@ without per-core rails, where the leakage unit's requests are spaced, so with
 per-core rails nothing states or proves that those two waits are never taken,
 and no top-level test of the default build reached them. The assertion of the
 third wait is built in both rail structures, and ``formal-alloc-prove_rail``
-proves it with per-core rails. The waits stay
-in the RTL because the 16-core synthesis without them missed timing in
-release 1.0 (design datasheet, *Control Path*). A SymbiYosys miter of the
-sequencer with and without them, inside the allocator with the evaluator at
-two cores and with the datapath results that steer the sequencer left free,
-proved every output of the two equal. The miter is not part of the flow.
+proves it with per-core rails. The waits stay in the RTL because the 16-core
+synthesis without them missed timing in release 1.0 (design datasheet,
+*Control Path*). A SymbiYosys miter of the sequencer with and without them,
+inside the allocator with the evaluator at two cores and with the datapath
+results that steer the sequencer left free, proved every output of the two
+equal. The miter is not part of the flow.
 
 =============================== ======================== ===================================
 Point                           Logic                    Reason it cannot be reached without

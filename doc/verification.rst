@@ -727,9 +727,11 @@ alloc_seq.prove_rail The allocator with ``CORE_RAIL_EN = 1``: no  Proved, unboun
 alloc_seq.cover      Weight reciprocal posted and a base pass in  Cover, reached at   smtbmc
                      the floor context (``formal-alloc``)         cycles 9 and 25     bitwuzla
 dvfs_seq.cover_fixed Shortest full rise and fall of the rail      Cover, reached at   smtbmc
-                     with the reset group (formal-extra)          cycle 39            bitwuzla
+                     with the reset group (formal-extra)          cycle 39 on earlier bitwuzla
+                                                                  RTL
 dvfs_seq.cover_free  Shortest adoption of a group other than the  Cover, reached at   smtbmc
-                     active one (formal-extra)                    cycle 35            bitwuzla
+                     active one (formal-extra)                    cycle 35 on earlier bitwuzla
+                                                                  RTL
 dvfs_top.prove       Frequency and voltage invariant on mvp_pcu,  Proved, unbounded,  smtbmc
                      any APB traffic (formal-extra)               k-induction depth 4 bitwuzla
 dvfs_top_rails.prove Both per-core rail invariant parts on        Proved, unbounded,  smtbmc
@@ -915,9 +917,9 @@ In the last ``make formal`` with two jobs on the shared eight-core machine the
 sequencer proof took 8 min 54 s (7 min 57 s of process time) and every other
 run at most 3 min 38 s, so with one job per run the target takes as long as
 the sequencer proof. In ``make formal-extra`` the top-level proof took
-18 min 22 s (14 min 53 s of process time), and the two covers, run on the
-present scripts on a machine loaded with two layout flows, 11 min 16 s and
-11 min 53 s.
+18 min 22 s (14 min 53 s of process time), and the two covers, on a machine
+loaded with two layout flows, 11 min 16 s and 11 min 53 s. The two covers
+have not been run on the present RTL.
 
 The per-core rail proof, last run alone beside simulation builds on the
 shared machine, took 7 min 4 s (5 min 22 s of process time). The shared-rail

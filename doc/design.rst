@@ -1356,10 +1356,16 @@ tree is much shorter than the block's and its insertion delay differs
 widely between the corners, so a virtual clock with one fixed latency would
 move every port budget by that difference at one corner or the other. Every run is timed at the full clock of 1,739 ps. Hold is repaired to a margin of 25 ps and
 setup to 10 ps, because the routed parasitics differ from the global-route
-estimate that the last repair uses. The register file and the held set have
-far more ports than their cells need edge for, so their die is sized for the
-pins, at 12% and 10% utilization against 45% for the other units, and the
-register file's cells are placed at a density of 0.30 against 0.60.
+estimate that the last repair uses. One rule sizes the die of every unit
+(``syn/die_rule.tcl``, run by the flow before floorplan and before global
+placement). The core holds the unit's cells at 45% utilization, unless the
+unit's ports need a longer edge. The pin placer puts a pin in every second
+track of M4 and M5, and the rule gives each port bit 1.3 such places, so
+the core side is at least 0.65 pitch per port bit. The cells of a die sized
+for its pins are placed at their share of the core plus 0.17, never above
+0.60, so that they spread toward the pins. The register file (4,151 port
+bits, 11.8% utilization, density 0.30) and the held set get dies sized for
+their pins, and every other unit gets 45% and 0.60.
 
 After layout, ``make pnr`` reads each routed unit in OpenROAD with its
 parasitics at both corners (``syn/pnr_signoff.tcl``). A unit passes with

@@ -1769,10 +1769,16 @@ three per core at 16 cores.
 ======================================== ========================== ============
 Event                                    Latest cycle               At 16 cores
 ======================================== ========================== ============
-MF, no table build                       start + 2N + 40 + L        start + 120
-MF, with a table build                   start + 2N + 150 + 2L      start + 278
+MF ready, no table build                 start + 2N + 40 + L        start + 120
+MF ready, with a table build             start + 2N + 150 + 2L      start + 278
+MF handed to the capping controller      start + 7N + 166           start + 278
 Target set published                     budget + 42N + 380 + 3L    budget + 1,196
 ======================================== ========================== ============
+
+MF is handed over in the fixed cycle of the third row in every run, so the
+capping controller's run starts in the same cycle whether or not the table
+is built. With L = 3N the fixed cycle is at or after the latest ready cycle
+for every N up to 16 (equal at 16 cores).
 
 With the capping controller's answer 8 cycles after MF, a run with a table
 build publishes within 1,482 cycles at 16 cores and L = 48, inside a control

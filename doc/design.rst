@@ -488,7 +488,7 @@ with the tick limit of the present CLK_TIMEOUT, so a write to DVFS_TIMEOUT
 also applies to a request that is already waiting. The count stops at its
 limit, which is at most 128 ticks, so eight bits hold it without saturation.
 The core regulator timeouts count on a second instance of the same module
-with CORE_TIMEOUT. The rail timeout counts cycles and compares them with the
+with VREG_TIMEOUT. The rail timeout counts cycles and compares them with the
 present REG_TIMEOUT in the same way.
 
 The sequencer is split into the modules listed below. ``mvp_dvfs_seq`` holds
@@ -1067,9 +1067,10 @@ MC1 to MC4 are cases of the protocol model and run on the ring
 harness, which checks the sum of the held budgets and the pools against the
 total in force in every cycle. PC1 to PC5 are cases of the pipeline model
 and run on the unit with the capping controller and the allocator, with a
-capping sample or a publication placed in the cycle given. Every case is a
-directed test, listed in the table below with its sequence of events and
-what it checks.
+capping sample or a publication placed in the cycle given. Every case is to
+become a directed test of the exchange RTL, which release 1.1 does not
+contain. The table below gives each case's sequence of events and what it
+checks.
 
 ==== ======================================== ====================================
 Case Sequence                                 Check
@@ -1305,20 +1306,20 @@ Unit                         Before  After   Change
 ============================ ======= ======= ==============================================
 
 With per-core rails the allocator synthesized on its own with the hierarchy
-kept has 45,920 mapped cells, and 42,549 after the watts compare moved onto
+kept (outside the make targets) had 45,920 mapped cells, and 42,549 after the watts compare moved onto
 the current budget's multiplier and the H table entries were gated (see
-*Control Path*). The other units have not been counted with per-core rails.
+*Control Path*).
 
 Most of the size is state that is read or counted on every cycle or on any
 APB access, which sharing over time does not reduce. The per-core units of
 the droop path (sensor front end, droop detector, throttle arbiter with its
 six 32-bit event and residency counters) are 46,736 generic gates together,
-and the register file with its per-core blocks and shadow groups is 28,851.
+and the register file with its per-core blocks and shadow groups is 31,030.
 The registers loaded in every cycle in steady state are the droop path's
 stage registers and its software side path, the throttle arbiter's cause
 and output registers, the snapshot engine's per-core state and ready flags,
 the timebase cycle counter, and one-bit strobes and flags of the register
-file and the sequencer (24 and 15 bits at 16 cores), as the activity table
+file and the sequencer (25 and 15 bits at 16 cores), as the activity table
 under *Low Power* gives per unit.
 
 Layout

@@ -520,9 +520,12 @@ control_review_ratio30         Equal cores stay at ratio 30 over periods
 control_review_top_code        Ratios 20 to 30 at the top code, budget for ratio 25 everywhere
 control_review_steep_leakage   Leakage doubling per 100 mV, no rail swing
 rail_activity_spread           Builds with CORE_RAIL_EN only. Cores from 5% to 100% activity in
-                               automatic mode under a BUDGET_MAX near half the full power. Once every
-                               handshake is idle the core codes differ and the rail sits at the
-                               highest core code plus HEADROOM
+                               automatic mode under a BUDGET_MAX of half the full power, which the
+                               allocation model gives from the held set, and at which the model must
+                               give two or more distinct core codes. Once every handshake is idle the
+                               core codes are the model's and differ, and the rail sits at the
+                               highest core code plus HEADROOM. BUDGET, ALLOC_STATUS and GRANTED_SUM
+                               of the last run match the model
 control_mode_changes           Mode switches in mid-transition, table adoption and a regulator fault
                                under the allocator
 control_table_shapes           V/F tables with flat runs, one step at the top, one code for every

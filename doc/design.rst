@@ -678,14 +678,15 @@ Budget Exchange
 ===============
 
 This section is the design of the exchange unit ahead of its RTL, which
-release 1.1 does not contain. ``mvp_budget_exch`` is to be present with
-``EXCHANGE_EN``. It holds the tile's
-share of the package total, passes the token and takes part in
-resynchronizations, as the interface datasheet specifies. Toward the control
-path it presents one value, the exchange cap, and it reads what the capping
-controller and the allocator report about the budget in force. The unit
-works only when a message arrives, when it drains, and, on the master, at
-interval starts.
+release 1.1 does not contain. ``mvp_budget_exch`` is present with
+``EXCHANGE_EN``. It holds the tile's share of the package total, passes the
+token and takes part in resynchronizations, as the interface datasheet
+specifies. Toward the control path it presents two values, the exchange cap
+and the held budget, and it reads what the capping controller and the
+allocator report about the budget in force. The unit works only when a
+message arrives, when it drains, when a capping run samples, and, on the
+master, at interval starts. The capping controller, the allocator and the
+register file each gain a small part, given after the unit.
 
 Structure
 ---------
@@ -695,7 +696,11 @@ to the cycle it is taken downstream or dropped. The input and output buffers
 are therefore one message register, ``msg_q``, which moves through the
 stages below with a state register. On a member ``exch_in_ready_o`` is high
 in the Idle state only, and ``exch_out_valid_o`` is high in the Out state
-only, so both come from a flop.
+only. Both come from their own flops, ``in_ready_q`` and ``out_valid_q``,
+which load the decode of the next state in every cycle. The member's one
+message register is the one-message rule of the link and not a limit of
+the design, because the interface datasheet allows a member no second
+message.
 
 The master and a tile with EN clear keep ``exch_in_ready_o`` high in every
 cycle out of reset. A disabled tile drops each message in the cycle it is
@@ -703,72 +708,205 @@ taken. The master decides on a message in the cycle it is taken, and only
 a returning token of its epoch or the return of its own RESYNC is loaded,
 which can arrive only while ``msg_q`` is free, because the master's own pass
 and drain take place while it holds the token or before its RESYNC is out.
+The master therefore takes one message in every cycle.
+
+The states are listed in the table below. The encoding has three bits, and
+Hold is used on the master only.
 
 ========= =================================================================
 State     Work
 ========= =================================================================
 Idle      Nothing held. A message taken here is registered with what the
-          pass reads (see *Read registers*).
-Decode    RAISE, step 1 and the ask
-Target    Step 2, the target d and the take
+          pass reads (see *Read registers*), and its action is decoded.
+Decode    RAISE, step 1 and the ask. A dropped message returns to Idle.
+          On the master, the level update of a returned token and the
+          floor sum of a returned RESYNC.
+Target    Step 2, the target d and CAPPED, or the shifted floor of a floor
+          TOKEN. On the master, the check of the floor sum against T.
 Write     Step 4 with the in-force count, the new h, cap and pool, and the
           outgoing message
-Drain     A new RESYNC held until the tile may act
+Drain     A new RESYNC, or the master's own start, held until the tile may
+          act
 Out       The message on ``exch_out_o`` until it is taken
+Hold      The master's token, held until its release
 ========= =================================================================
+
+The action of a message is decoded from ``exch_in_i`` in the cycle it is
+taken and registered in ``action_q``. The decode reads KIND, the DUPLICATE
+bit and the MASTER and EPOCH fields against ``pair_q`` (against TILE_ID and
+``epoch_q`` on the master), and the tile's role, and it follows the message
+handling table of the interface datasheet. The actions are Pass, Floor,
+Forward, Mark and Drop, and on the master also Return and Form. A new
+RESYNC goes to Drain instead of Decode, so that a tile can act in cycle
+a + 1. Every other message goes to Decode, a dropped one included, so a
+member raises its ready in cycle a + 2 after a drop, as the interface
+datasheet gives.
 
 A message that is only forwarded (another pair, a marked or duplicate
 RESYNC, a token at a joining tile) goes through the same states with no
 write, including the wait of the Write state on a capping sample, so every
-hop follows the one latency rule of the interface datasheet. A dropped
-message returns to Idle from Decode.
+hop follows the one latency rule of the interface datasheet. Its Write
+cycle sets RESYNC_REQ or DUPLICATE where the table asks for it.
 
-The registers are listed in the table below with the events that load
-them. Groups of eight bits or more are clocked through ``mvp_clock_gate``,
-and no register of the unit loads in a cycle without one of these events.
+The registers are listed in the table below with their reset values, the
+events that load them and the ``mvp_gated_reg`` instance that holds each of
+eight bits or more. Registers below eight bits are plain flops with an
+enable. No gated register loads in a cycle without one of its events, and
+the registers marked every cycle are the only ones that do. The clear is
+the first cycle in which EN reads zero after a cycle in which it read one,
+and the enable is the first cycle in which it reads one after a cycle in
+which it read zero.
 
-====================================== ===== ===================================
-Register                               Bits  Loads on
-====================================== ===== ===================================
-``msg_q``                              32    Take, write, RESYNC mark
-``state_q``                            3     Take, stage move, act, hand-off
-``force_q``                            10    Take, and every Decode, Target,
-                                             waiting Write and Drain cycle
-``minimum_q``                          10    Take, and every Drain cycle
-``granted_q``, ``bind_q``              11    Take
-``fill_q``, ``rest_q``, ``target_q``   30    Decode, Target
-``held_q``, ``cap_q``                  20    Write, act, enable
-``count_q``, ``raise_q``               11    Act, write
-``member_q``, ``pair_q``               8     Act, enable
-``epoch_q``, ``level_q``,              34    Master only: RESYNC start, token
-``resync_out_q``, ``timer_q``                return, interval start
-``fault_q``, event pulses              7     Fault or count event
-====================================== ===== ===================================
+====================== ==== ===== ============================================= ===============
+Register               Bits Reset Loads on                                      Gate
+====================== ==== ===== ============================================= ===============
+``state_q``            3    Idle  Every cycle                                   none
+``action_q``           3    0     Take, release                                 none
+``in_ready_q``,        2    0     Every cycle                                   none
+``out_valid_q``
+``enabled_q``          1    0     Every cycle, EN as last seen                  none
+``msg_q``              32   0     Take, write, act, release, clear outside Out  ``u_msg``
+``force_q``            10   0     Take, release, Decode and Target of a pass,   ``u_force``
+                                  floor TOKEN or formation, waiting Write,
+                                  Drain
+``minimum_q``          10   0     Take, release, Drain                          ``u_minimum``
+``granted_q``,         11   0     Take, release                                 ``u_granted``
+``bind_q``
+``run_cap_q``          10   3FF   Capping sample, clear                         ``u_run_cap``
+``fill_q``,            30   0     Decode of a pass                              ``u_pass``
+``rest_q``, ``ask_q``
+``target_q``           10   0     Target of a pass or floor TOKEN, Target of a  ``u_target``
+                                  formation whose S is above T
+``flag_q``             2    0     Decode and Target of a pass, Target of a      none
+                                  formation
+``held_q``, ``cap_q``  20   0     Write, act, formation, enable, clear          ``u_hold``
+``count_q``            10   0     Act, Decode of a formation, clear             ``u_count``
+``raise_q``            1    0     Act, write of a pass or floor TOKEN, clear    none
+``shift_q``            4    0     Write of a floor TOKEN, act, Target of a      none
+                                  formation, clear
+``member_q``,          8    0     Act, clear                                    ``u_pair``
+``pair_q``
+``force_shown_q``,     20   0     Write, act, formation, clear                  ``u_shown``
+``minimum_shown_q``
+``level_q``            10   0     Write of a pass, return, formation, clear     ``u_level``
+``pool_q``             10   0     Write of a pass, return, clear                ``u_pool``
+``floor_sum_q``        14   0     Act, Decode of a formation, clear             ``u_floor_sum``
+``epoch_q``            3    0     Act on the master, clear                      none
+``token_out_q``,       2    0     Hand-off, act, return, timeout, clear         none
+``resync_out_q``
+``period_q``           8    0     Release, formation, interval start while      ``u_period``
+                                  counting, clear
+``timer_q``            14   0     Hand-off, interval start while armed,         ``u_timer``
+                                  return, timeout, clear
+``stopped_q``,         2    0     Second master, fault bit seen, restart,       none
+``stop_seen_q``                   clear
+``fault_q``            5    0     Every cycle                                   none
+``rotation_q``,        2    0     Every cycle                                   none
+``resync_q``
+====================== ==== ===== ============================================= ===============
+
+The unit has 257 flop bits, 227 of them behind 16 clock gates. In steady
+state with the token circulating, only ``state_q``, ``in_ready_q``,
+``out_valid_q``, ``enabled_q`` and the seven pulse bits load in every cycle.
 
 ``force_q`` is the in-force count I of the interface datasheet, formed from
 the capping controller's outputs (see *In-force count*). ``minimum_q`` is m,
-the minimum feasible budget rounded up to units. Both are copied to the
-EXCH_FORCE fields of ``status_o`` at every write and act. ``fill_q`` is h after
-step 1, ``rest_q`` the pool after step 1, and ``target_q`` the target d.
-``count_q`` is R, the count the tile added to the last floor sum, and
-``pair_q`` the master id and epoch of the last RESYNC it acted on. The
-counters EXCH_ROTATIONS and EXCH_RESYNCS sit in the register file, which
-the unit pulses once per event.
+the minimum feasible budget rounded up to units. ``force_shown_q`` and
+``minimum_shown_q`` are the copies that EXCH_FORCE shows, loaded at every
+write, act and formation. ``fill_q`` is h after step 1, ``rest_q`` the pool
+after step 1, ``ask_q`` the ask of step 2 and ``target_q`` the target d, or
+``F >> s`` for a floor TOKEN. ``flag_q`` holds SHORT of step 1 and CAPPED
+until the write, and on the master whether the floor sum fits T. ``count_q``
+is R, the count the tile added to the last floor sum, and ``pair_q`` the
+master id and epoch of the last RESYNC it acted on. ``run_cap_q`` is the cap
+in units that the capping run in progress sampled. ``level_q`` and
+``pool_q`` are EXCH_TOKEN, and on the master ``level_q`` is the level L
+itself. ``floor_sum_q`` is EXCH_FLOOR_SUM. The counters EXCH_ROTATIONS and
+EXCH_RESYNCS sit in the register file, which the unit pulses once per event
+through ``rotation_q`` and ``resync_q``. ``fault_q`` holds the set pulses of
+the five EXCH_FAULT bits: UNKNOWN when an enabled tile drops a message of
+KIND 0, MASTER when the master drops one that names another master, MF_FLOOR
+in a sample cycle whose MF, rounded up, is above the active floor, and on
+the master TIMEOUT and FLOOR_SUM.
 
-The master's own pass uses the same states, entered at the release instead
-of at a take. Its epoch counter, level, RESYNC flag and period and timeout
-count load only at a RESYNC start, a token return and an interval start.
+At the enable, ``held_q`` loads the active floor F. ``cap_q`` loads F on a
+joining tile and 3FF on the master, which has no cap until it acts. At the
+clear, every register loads its reset value except ``run_cap_q``, which
+loads 3FF, and ``msg_q``, ``state_q`` and ``out_valid_q`` while a message is
+on ``exch_out_o``, which stay until it is taken. The master's epoch counter
+therefore restarts at zero, as the interface datasheet gives.
 
 Read registers
 ~~~~~~~~~~~~~~
 
 In cycle a, in which a message is taken, the unit registers the in-force
 count, m, the granted sum rounded up to units plus MARGIN, and the binding
-flag, all as they are in cycle a. The capping controller shows a run that
-samples in cycle a as in progress in that cycle, so the pass counts it. The
-rounding up, ``ceil(x / U)`` saturated at 1023, is a shift by UNIT_SHIFT
-with the OR of the bits shifted out added, and it is done in cycle a on the
-capping controller's registered outputs.
+flag, all as they are in cycle a. The master registers the same values in
+the cycle of a release. The capping controller shows a run that samples in
+cycle a as in progress in that cycle, so the pass counts it. The rounding
+up is done in cycle a on the capping controller's registered outputs, as
+given under *Arithmetic*.
+
+Arithmetic
+----------
+
+Units, floors, ceilings, h, p, L, I, m and caps are 10 bits. Every step is
+an add, a compare and select, or a shift by UNIT_SHIFT or by the floor
+shift, on at most 20 bits. The unit has no multiplier and no divider, and
+no step searches. The table below gives each operation with its widths.
+
+========================================= =====================================================
+Operation                                 Circuit and widths
+========================================= =====================================================
+``ceil(x / U)``, saturated at 1023, of    20-bit right shift by UNIT_SHIFT, OR of the bits
+the published budget, the run's MF and    shifted out, 10-bit increment by that OR. The
+the granted sum                           result is 1023 when a bit above bit 9 of the
+                                          shifted value is set or the increment carries.
+``c x U`` and ``h x U``                   10-bit left shift to 20 bits. No saturation is
+                                          built, because 1023 x 1024 is 1,047,552, below
+                                          2^20 - 1.
+``F + L``, granted plus MARGIN,           11-bit add, 1023 when bit 10 is set
+``max(h, m) + STEP``
+``h + p + STEP``                          Carry-save of three 10-bit values and a 12-bit
+                                          add, 1023 when a bit above bit 9 is set
+Step 1, fill and rest                     ``fill = min(h + p, max(h, m))`` with ``h + p`` on
+                                          11 bits, ``rest = h + p - fill``, SHORT when
+                                          ``h + p`` is below m
+Step 2, target                            ``d = max(F, min(ask, F + L, C))``, three 10-bit
+                                          compare and selects
+Step 4, held budget and pool              ``h' = min(fill + rest, d)`` when fill is below d,
+                                          otherwise ``min(fill, max(d, I))``. The pool is
+                                          ``fill + rest - h'`` on 12 bits by carry-save,
+                                          saturated at 1023.
+Cap after a pass                          ``h'`` when fill is below d, otherwise d, so no
+                                          compare follows ``h'``
+Level update                              ``L - LSTEP`` on 11 bits, zero on a borrow.
+                                          ``L + LSTEP`` on 11 bits, limited to T.
+Floor sum                                 14-bit add of a 10-bit count, saturated at 16,383
+Pool of a new token                       ``T - S`` on 10 bits. S fits when its bits 13 to
+                                          10 are zero and bits 9 to 0 are at most T.
+Floor shift s                             Leading-one positions of S (14 bits) and T (10
+                                          bits), see below
+``F >> s``                                10-bit right shift by the 4-bit s, zero for s of
+                                          10 or more
+Timeout TO                                ``PERIOD_M1 + 4`` on 9 bits, shifted left by 4 with
+                                          bit 0 set (13 bits), 14-bit compare with TIMEOUT,
+                                          zero when TIMEOUT is zero
+Release count                             ``max(PERIOD, 1) - 1``, 8-bit decrement
+========================================= =====================================================
+
+The pool that a well-formed token carries satisfies ``h + p <= T <= 1023``,
+so the pool saturates only for a malformed token. The floor sum saturates
+only on a ring of more than 16 tiles, which the interface datasheet does
+not allow, and a saturated sum still gives a shift whose shifted floors fit.
+
+The floor shift is the smallest s for which ``S >> s`` is at most T, and it
+is found without a search over s. Let k be the bit length of S and j that
+of T, and let ``s0 = max(0, k - j)``. ``S >> s0`` then has at most j bits,
+so s is s0 when ``S >> s0`` is at most T and ``s0 + 1`` otherwise, because
+``S >> (s0 + 1)`` has fewer bits than T. With T at zero, j is zero and s is
+k. S has at most 14 bits, so s is at most 14 and fits the four bits of the
+floor TOKEN.
 
 Token pass schedule
 -------------------
@@ -779,20 +917,22 @@ a the cycle in which the token is taken.
 ======= =============== =====================================================
 Cycle   State           Work
 ======= =============== =====================================================
-a       Idle            Message, I, m, ask inputs registered
-a+1     Decode          h raised to R if RAISE is set, step 1 (fill and
-                        rest), ask ``h + STEP`` or granted plus MARGIN
-a+2     Target          ``d = max(F, min(ask, F + L, C))``, the take
-                        ``min(rest, d - fill)``, CAPPED
-a+3     Write           ``h' = min(fill, max(d, I))`` if fill is at least d,
-                        else fill plus the take, pool ``rest + fill - h'``,
-                        cap ``min(h', d)``, SHORT, RESYNC_REQ
+a       Idle            Message, action, I, m, ask inputs registered
+a+1     Decode          h raised to R if RAISE is set, step 1 (fill, rest
+                        and SHORT), the ask ``h + STEP`` or granted plus
+                        MARGIN
+a+2     Target          ``d = max(F, min(ask, F + L, C))``, CAPPED
+a+3     Write           ``h'``, the pool, the cap, SHORT, RESYNC_REQ, the
+                        EXCH_FORCE and EXCH_TOKEN copies, the rotation pulse
 a+4     Out             Token presented downstream
 ======= =============== =====================================================
 
 Each stage is at most a few 10-bit adds, compares and selects. Step 1 uses
 ``min(h + p, max(h, m))`` and the ask uses the same form plus STEP, so that
-no add waits on another in Decode.
+no add waits on another in Decode. Target forms ``min(ask, C)`` beside
+``F + L``, so its path is an add, two compare and selects and the maximum
+with F. The Write stage keeps ``fill + rest`` beside the two forms of
+``h'``, so the pool is one carry-save add after the select.
 
 The Write stage keeps I at the largest in-force count seen from cycle a to
 the cycle before the write: ``force_q`` loads ``max(force_q, I)`` in Decode
@@ -806,14 +946,18 @@ Samples are one per control period, so at most one pass in a period waits.
 
 From cycle a+1 until the write the cap output is ``min(cap, force_q)``, so a
 run that samples during the pass samples no more than the pass will keep.
-From the cycle after the write it is the new cap.
+From the cycle after the write it is the new cap. The pass form of the cap
+is used for the actions Pass and Floor only, because a forwarded message
+leaves the cap as it is.
 
-A floor TOKEN of the tile's pair takes the same states. The Write stage sets
-``h' = min(h, max(F >> s, I))`` and the cap to ``min(h', F >> s)``, so units
-within the in-force count stay held until a capping run at the shifted cap
-has brought the count down. Here h is ``held_q`` and never ``count_q``, so
-a floor TOKEN that finds RAISE set drops R and clears RAISE without raising
-h.
+A floor TOKEN of the tile's pair takes the same states. Target loads
+``F >> s`` into ``target_q``, with s from bits 6 to 3 of LEVEL. The Write
+stage sets ``h' = min(h, max(F >> s, I))`` and the cap to
+``min(h, F >> s)``, which equals ``min(h', F >> s)``, and loads s into
+``shift_q``. Units within the in-force count stay held until a capping run
+at the shifted cap has brought the count down. Here h is ``held_q`` and
+never ``count_q``, so a floor TOKEN that finds RAISE set drops R and clears
+RAISE without raising h.
 
 RESYNC schedule
 ---------------
@@ -824,49 +968,186 @@ datasheet, so draining never raises a cap. ``force_q`` and ``minimum_q``
 reload in every Drain cycle. The tile acts in the first Drain cycle c in
 which ``force_q`` is at or below ``max(F', minimum_q)`` and no capping run
 samples. The act reads I and m of cycle c - 1, which show every run in
-progress, and writes in cycle c: the group adoption, ``h' = min(h, max(F',
-I))``, ``R = max(F, I)`` into ``count_q`` and the floor sum, RAISE, the pair
-and ``cap = h'``. The RESYNC is presented in cycle c + 1.
+progress, and writes in cycle c: the tile group's adoption pulse,
+``h' = min(h, max(F', I))`` (zero on a joining tile), ``R = max(F, I)`` into
+``count_q`` and the floor sum, RAISE, ``member_q``, the pair, ``cap = h'``,
+a zero ``shift_q`` and the RESYNC pulse. F in R is the floor that the act
+makes active, which is the shadow floor of ``cfg_i`` while COMMIT.EXCH_TILE
+is pending, because the register file copies the group only at the end of
+cycle c. The RESYNC is presented in cycle c + 1.
 
 On the master, the RESYNC start drains the master in the same way before
 the RESYNC is sent, and the return of an unmarked RESYNC is a write with
-``R = max(F, I)`` read in the cycle the return is taken.
+``R = max(F, I)`` read in the cycle the return is taken (see *Master*).
+
+Master
+------
+
+The master uses the same states and registers as a member, and adds its
+epoch counter, the level, the two flags of what it has out, the release
+count and the timeout count. Its work is given below in the order of a
+rotation.
+
+A token formed or returned waits in Hold. The master releases it at an
+interval start at which ``period_q`` is zero, no commit is pending and it
+is not stopped. The release registers I, m, the granted sum and the binding
+flag as a take does, clears the three flags of ``msg_q`` and, for a TOKEN,
+writes ``level_q`` into LEVEL. The master's own pass or floor TOKEN then
+runs in Decode, Target and Write like a member's, so the token is presented
+in cycle s + 4, or s + 5 with a sample in cycle s + 3. ``period_q`` loads
+``max(PERIOD, 1) - 1`` at the release and counts down at each interval
+start to zero, where it stays.
+
+When the token has been taken downstream, ``token_out_q`` is set and
+``timer_q`` loads TO. The timer counts down at each interval start, and the
+timeout is the interval start at which it reaches zero. A TO of zero leaves
+it at zero, which disarms it. A TOKEN or floor TOKEN of the master's epoch
+that is taken while ``token_out_q`` is set is loaded with the action Return,
+and the rotation pulse follows in Decode. There ``pool_q`` loads the
+returned pool and, for a TOKEN, ``level_q`` takes the level update of the
+interface datasheet, SHORT ahead of CAPPED. The master then goes to Drain
+when the token carries RESYNC_REQ or a commit is pending, and to Hold
+otherwise.
+
+The master starts a resynchronization by going to Drain from Idle or Hold.
+It does so at the enable, at the timeout of its token or RESYNC, when a
+commit of either group is pending and ``resync_out_q`` is clear, at the
+restart after a stop, and in the cycle after a marked return of its own
+RESYNC. The start clears ``token_out_q`` and the timer, and a token that the
+master holds is dropped, as is one that returns while it drains. It acts
+under the drain rule above, and the act pulses both adoptions, sets ``h``
+and the cap to ``min(h, max(F', I))``, sets ``member_q``, increments
+``epoch_q``, sets ``resync_out_q``, pulses the RESYNC count and loads
+``msg_q`` with a RESYNC of the new epoch, its TILE_ID and a floor sum of
+zero. The timer starts at the hand-off, as for a token.
+
+An unmarked return of its RESYNC is loaded with the action Form. In Decode
+``count_q`` loads ``R = max(F, force_q)`` and ``floor_sum_q`` loads
+``S = FLOOR_SUM + R``. In Target S is compared with T and the outcome is
+kept in ``flag_q``. When S does not fit, s is found as given under
+*Arithmetic*, and ``shift_q`` loads s and ``target_q`` loads ``F >> s``.
+Write then sets h and the cap to R and loads a TOKEN with ``p = L = T - S``
+into ``msg_q`` and ``level_q``, with ``T - S`` formed in that cycle from
+``floor_sum_q``. When S does not fit, Write pulses FLOOR_SUM, takes the
+floor TOKEN write above on itself and loads a floor TOKEN with s. In both
+cases ``resync_out_q`` clears, ``period_q`` loads zero so that the
+release comes at the next interval start, and the state is Hold. The
+formation's Write waits on a sample like every write.
+
+A message that names another master pulses MASTER and sets ``stopped_q``.
+While it is set the master drops every message, starts nothing and keeps
+its timer disarmed. The fault bit of the register file comes back through
+``cfg_i`` two cycles after the pulse, so ``stop_seen_q`` is set once the
+unit has seen the bit, and the restart is the first cycle after that in
+which the bit reads clear.
+The restart clears both flags and starts a resynchronization.
 
 In-force count
 --------------
 
-The in-force count is formed in cycle a from the capping controller's
-outputs:
+The in-force count is formed in every cycle in which it is read, from the
+capping controller's outputs and the unit's own cap:
 
-   I = max(ceil(B_pub / U), run ? max(ceil(cap_run / U), ceil(MF_run / U)) : 0)
+   I = max(ceil(B_pub / U), run ? max(c_run, ceil(MF_run / U)) : 0)
 
 B_pub is the package budget of the last published allocation, run is high
 from the cycle in which a capping run samples to the cycle of its
-allocation's publication or abandonment, cap_run is the cap that run
-sampled, and MF_run its minimum feasible budget. A publication never raises
-I, because the published budget is at most ``max(MF_run, cap_run)``, so a
-count read before a publication is at or above the true one. Only a sample
-can raise I, and the two waits above cover it.
+allocation's publication or abandonment, and MF_run is that run's minimum
+feasible budget. c_run is the cap in units that the run sampled. In the
+sample cycle it is the cap that the unit presents in that cycle, and
+afterwards it is ``run_cap_q``, which loads that cap at every sample.
+Because ``c x U`` is never saturated, ``ceil(c x U / U)`` equals c, and the
+copy in units is exactly what the controller's 20-bit sample rounds to. A
+sample taken while EN is zero loads 3FF, and so does the clear, so a run
+sampled before a disable counts at its largest if the tile is enabled
+again before the run ends.
+
+A publication never raises I, because the published budget is at most
+``max(MF_run, c_run x U)``, so a count read before a publication is at or
+above the true one. Only a sample can raise I, and the two waits above
+cover it. The maximum is formed as ``max(force_q, ceil(B_pub / U))`` beside
+``max(c_run, ceil(MF_run / U))``, so the run's terms pass one compare and
+select before the register.
 
 Cap to the capping controller
 -----------------------------
 
-``exch_cap_o`` is ``min(2^20 - 1, c x U)`` for the cap c in units that the
-interface datasheet gives for the tile's state, with the pass and drain
-forms above. It is formed from registers through the shift by UNIT_SHIFT.
-The capping controller samples it in cycle t, the cycle in which MF is
-handed over, together with ``exch_held_o``, and uses the samples for the
-whole run. A pass that writes in cycle t + 1 or later changes the cap of the
-next run only. With EN at zero both outputs are all ones, so the minimum is
-of the three loops and the cap throttle rule of the exchange never acts.
+``exch_cap_o`` is ``c x U`` for the cap c in units that the interface
+datasheet gives for the tile's state, with the pass and drain forms above.
+The cap in units is ``cap_q``, or ``min(cap_q, force_q)`` in Decode, Target
+and Write of the actions Pass and Floor, or ``min(cap_q, F')`` in Drain.
+One compare and select forms both minima, after a select of the second
+operand. The shift by UNIT_SHIFT follows, and the saturation of the
+interface datasheet is not built because it never acts. ``exch_held_o`` is
+``count_q x U`` while RAISE is set and ``held_q x U`` otherwise, and on a
+joining tile ``held_q`` holds F, so the controller's throttle rule samples
+the joining cap. With EN at zero both outputs are all ones.
+
+The capping controller samples both in cycle t, the cycle in which MF is
+handed over, and uses the samples for the whole run. A pass that writes in
+cycle t + 1 or later changes the cap of the next run only. The controller
+never applies a cap of all ones, which the unit presents only with EN at
+zero, so the minimum is then of the three loops and the cap throttle rule
+of the exchange never acts.
+
+Path lengths
+------------
+
+The paths below are the longest expected in the exchange logic at 575 MHz
+(1,739 ps). The figures are estimates, not synthesis results. They add
+about 220 ps for a 10-bit compare and select, 170 ps for a 10-bit add,
+35 ps for each level of a shifter or multiplexer and 100 ps for the
+clock-to-output and setup of the flops, and the exchange inputs arrive
+522 ps into the cycle under the block's input delay of 30%.
+``make synth`` will measure them once the RTL exists.
+
+=============================================== ================================================ ========
+Path                                            Stages                                           Estimate
+=============================================== ================================================ ========
+Cap in units to ``force_q`` in a sample cycle   F' (compare and select, pending select),         1,160 ps
+                                                operand select, ``min`` with ``cap_q``, state
+                                                select, ``max`` with the run's MF, run gate,
+                                                ``max`` with the published count, load select
+MF through the controller to ``force_q``        Run select, rounding (shift, increment,          990 ps
+                                                saturation), the same last four steps
+Floor shift and ``F >> s`` in Target            Leading-one detect, subtract, 14-bit shift,      920 ps
+                                                compare, increment, 10-bit shift, load select
+Pass write to the pool of ``msg_q``             ``max(d, I)``, ``min`` with fill, select,         890 ps
+                                                carry-save, 12-bit add, saturation, load select
+Drain act decision to the clock-gate enables    F', ``max`` with m, compare with ``force_q``,     870 ps
+                                                sample gate, enable decode
+Cap to the controller's sample                  Cap in units, shift by UNIT_SHIFT, EN select,    860 ps
+                                                the controller's load select
+Take cycle from ``exch_in_i``                   Port arrival, 7-bit pair compare, kind and role  790 ps
+                                                decode, state select, setup
+Target                                          ``F + L`` with saturation, ``min``, ``max``       780 ps
+                                                with F, load select
+=============================================== ================================================ ========
+
+The longest is the cap in a sample cycle, about 1.16 ns, which leaves about
+580 ps for wiring and buffering. If it has to be shortened, F' can be held
+in a register of its own, loaded when the floor, the shadow floor or the
+pending bit changes, which removes a compare and select and a select from
+it.
+
+In the capping controller the cap is compared with each loop output in the
+cycle in which that output is formed, beside the running minimum, and the
+budget's compare with the held sample is assembled from compares of each
+candidate made ahead (see *Capping controller*). The only additions to the
+controller's existing paths are then one select in front of the clamp to MF
+and one in the throttle decision. In the register file the compare of
+``apb_pwdata_i`` with EXCH_CFG is formed in the setup cycle and registered
+with the request, and the exchange words join the read multiplexer as one
+input, which adds one select level to the read path. The allocator's flag
+is about 300 ps from its registers.
 
 Ports of the exchange unit
 --------------------------
 
 The ports of ``mvp_budget_exch`` are listed below. Every port is synchronous
-to ``clk_i``. The configuration and status structs are added to ``mvp_pkg``
-with the unit, and their fields are the registers of the interface
-datasheet.
+to ``clk_i``. The configuration, status, adoption and fault structs are
+added to ``mvp_pkg`` with the unit, and their fields are the registers of the
+interface datasheet.
 
 ======================== === ================== ===== ==============================================
 Port                     Dir Type               Width Meaning and timing
@@ -875,61 +1156,81 @@ Port                     Dir Type               Width Meaning and timing
 ``rst_ni``               in  logic              1     Asynchronous reset, active low
 ``exch_in_i``            in  ``exch_msg_t``     32    Message from upstream
 ``exch_in_valid_i``      in  logic              1     Message valid
-``exch_in_ready_o``      out logic              1     From a register, high in Idle
+``exch_in_ready_o``      out logic              1     From ``in_ready_q``
 ``exch_out_o``           out ``exch_msg_t``     32    Message to downstream, from ``msg_q``
-``exch_out_valid_o``     out logic              1     From a register, high in Out
+``exch_out_valid_o``     out logic              1     From ``out_valid_q``, high in Out
 ``exch_out_ready_i``     in  logic              1     Downstream takes the message
-``cfg_i``                in  ``exch_cfg_t``     122   EXCH_CFG, the active tile and master groups,
-                                                      the shadow floor and COMMIT.EXCH_TILE pending
+``cfg_i``                in  ``exch_cfg_t``     113   EXCH_CFG, the active tile and master groups,
+                                                      the shadow floor, both pending bits,
+                                                      PERIOD_M1 and EXCH_FAULT.MASTER
 ``adopt_o``              out ``exch_adopt_t``   2     One-cycle pulses that adopt the tile and the
-                                                      master group, in the act or RESYNC start cycle
-``status_o``             out ``exch_status_t``  130   EXCH_STATUS, EXCH_TOKEN, EXCH_DEMAND,
-                                                      EXCH_FORCE and EXCH_FLOOR_SUM fields, registered
-``fault_o``              out ``exch_fault_t``   5     One-cycle set pulses of the EXCH_FAULT bits
+                                                      master group, in the act cycle
+``status_o``             out ``exch_status_t``  95    EXCH_STATUS, EXCH_TOKEN, EXCH_DEMAND,
+                                                      EXCH_FORCE and EXCH_FLOOR_SUM fields
+``fault_o``              out ``exch_fault_t``   5     One-cycle set pulses of the EXCH_FAULT bits,
+                                                      from ``fault_q``
 ``rotation_o``           out logic              1     One-cycle pulse per counted rotation
 ``resync_o``             out logic              1     One-cycle pulse per counted RESYNC
 ``exch_cap_o``           out ``power_t``        20    Exchange cap, all ones with EN = 0
-``exch_held_o``          out ``power_t``        20    ``min(2^20 - 1, h x U)`` with R for h while
-                                                      RAISE is set, all ones with EN = 0
+``exch_held_o``          out ``power_t``        20    ``h x U`` with R for h while RAISE is set,
+                                                      all ones with EN = 0
 ``sample_i``             in  logic              1     Capping run samples in this cycle (cycle t)
 ``bind_i``               in  logic              1     The cap binds
 ``budget_pub_i``         in  ``power_t``        20    Package budget of the last published allocation
 ``run_i``                in  logic              1     Capping run in progress, high from cycle t
-``run_cap_i``            in  ``power_t``        20    Cap the run in progress sampled
 ``run_minimum_i``        in  ``power_t``        20    MF of the run in progress or of the last run
 ``granted_i``            in  ``power_t``        20    GRANTED_SUM of the last publication
 ``interval_start_i``     in  logic              1     Interval start from ``mvp_timebase``
 ======================== === ================== ===== ==============================================
 
 ``exch_cfg_t`` holds EN, MASTER, TILE_ID (4 bits) and UNIT_SHIFT (4 bits),
-FLOOR, CEILING, MARGIN and STEP (10 bits each), the shadow FLOOR and the
-pending bit, and TOTAL, LSTEP (10 bits each), PERIOD (8 bits) and TIMEOUT
-(14 bits). Without ``EXCHANGE_EN`` the unit is not built, the link outputs
-are held at zero and the capping controller's exchange inputs are tied to
-all ones.
+the active FLOOR, CEILING, MARGIN and STEP (10 bits each), the shadow FLOOR
+and COMMIT.EXCH_TILE pending, the active TOTAL and LSTEP (10 bits each),
+PERIOD (8 bits) and TIMEOUT (14 bits), COMMIT.EXCH_MASTER pending,
+PERIOD.PERIOD_M1 (8 bits) for the minimum of TO, and EXCH_FAULT.MASTER for
+the restart after a stop. ``exch_status_t`` holds STATE (2 bits),
+RESYNC_OUT, EPOCH (3 bits), RAISE, SHIFT (4 bits), HELD, LEVEL, POOL,
+TARGET, CAP, IN_FORCE and MF (10 bits each) and FLOOR_SUM (14 bits).
+EXCH_STATUS.FAULT is formed in the register file. ``exch_fault_t`` holds
+the five bits in the order of EXCH_FAULT, and ``exch_adopt_t`` the tile and
+master pulses.
 
-The control-period strobe is not a port, because the sample strobe marks
-the only control-path cycle that the unit needs. The allocator's flag
-reaches the unit through ``bind_i``.
+Every status field comes from a register of the unit through at most a
+select, except CAP, which is the cap in units at the capping controller's
+input. STATE is 0 with EN at zero, 3 in Drain, 1 on a joining tile and 2
+otherwise, and EPOCH is ``epoch_q`` on the master and the epoch of
+``pair_q`` on a member. TARGET is ``target_q``, which after a floor TOKEN
+holds ``F >> s``, the target of that write. With EN at zero every status
+field reads zero, because the clear has reset the registers behind them.
+HELD reads F on a joining tile, which is the value ``exch_held_o``
+presents.
 
-Capping controller ports
-------------------------
+Without ``EXCHANGE_EN`` the unit is not built, the link outputs are held at
+zero and the capping controller's exchange inputs are tied to all ones. The
+control-period strobe is not a port, because the sample strobe marks the
+only control-path cycle that the unit needs. The allocator's flag reaches
+the unit through ``bind_i``.
 
-``mvp_cap_ctrl`` gains the ports below. The existing ports keep their
-meaning.
+Capping controller
+------------------
+
+``mvp_cap_ctrl`` gains the parameter ``EXCHANGE_EN`` and the ports below.
+The existing ports keep their meaning. With the parameter at zero none of
+the logic of this subsection is built and the exchange outputs are zero.
+The parameter is needed because ``make synth`` keeps every module, so a
+tie-off at the top would leave the logic in the controller.
 
 ======================== === =========== ===== ===========================================
 Port                     Dir Type        Width Meaning and timing
 ======================== === =========== ===== ===========================================
 ``exch_cap_i``           in  ``power_t`` 20    Exchange cap, sampled in cycle t
-``exch_held_i``          in  ``power_t`` 20    h x U, sampled in cycle t
+``exch_held_i``          in  ``power_t`` 20    ``h x U``, sampled in cycle t
 ``publish_i``            in  logic       1     Allocator publishes a target set
 ``limited_i``            in  logic       1     Allocator's flag, read with ``publish_i``
 ``boundary_i``           in  logic       1     Control-period boundary, abandons a run
 ``exch_sample_o``        out logic       1     ``start_i``, the cycle t of a run
 ``exch_run_o``           out logic       1     ``start_i`` or a run sampled and not yet
                                                published or abandoned
-``exch_run_cap_o``       out ``power_t`` 20    ``exch_cap_i`` in cycle t, then its sample
 ``exch_run_minimum_o``   out ``power_t`` 20    MF in cycle t, then its sample
 ``exch_budget_o``        out ``power_t`` 20    Budget of the last published allocation,
                                                loaded in the publication cycle, zero after
@@ -937,36 +1238,364 @@ Port                     Dir Type        Width Meaning and timing
 ``exch_bind_o``          out logic       1     The cap binds, loaded in the publication cycle
 ======================== === =========== ===== ===========================================
 
-The cap is a fourth input to the minimum, compared in cycle t + 6 with the
-three loop outputs, before the clamp to MF and BUDGET_MAX. A loop output
-equal to the cap wins the tie, and LIMITING_LOOP keeps its meaning among
-the loops and BUDGET_MAX. The cap is applied when it is below the three
-outputs and not above BUDGET_MAX, and that flag is registered in cycle t + 7.
-At the publication of the run's allocation ``exch_bind_o`` becomes the
-applied flag AND ``limited_i``, and it holds until the next publication. A
-publication in a boundary cycle counts, and the run is not abandoned.
+The controller adds the registers below. ``exch_minimum_q`` is the run's
+MF, and where the controller already keeps MF for its clamp until the next
+run, that register serves instead.
 
-In a run whose cap is applied while ``exch_bind_o`` is set, the three cut
-steps are zero, so the trims hold. The cap throttle rises by one in a run
-whose budget is above the sampled ``exch_held_i``, as it does at the
-minimum budget with SHORT_AVG above SHORT_LIMIT, and falls by one only in a
-run that meets neither condition and whose budget is not at its minimum.
+==================== ==== ===== =============================================== ===================
+Register             Bits Reset Loads on                                        Gate
+==================== ==== ===== =============================================== ===================
+``exch_cap_q``       20   0     Cycle t                                         ``u_exch_cap``
+``exch_held_q``      20   0     Cycle t                                         ``u_exch_held``
+``exch_minimum_q``   20   0     Cycle t                                         ``u_exch_minimum``
+``exch_budget_q``    20   0     Publication                                     ``u_exch_budget``
+``exch_run_q``       1    0     Cycle t, publication, boundary                  none
+``cap_below_q``      1    0     Each loop output                                none
+``cap_applied_q``    1    0     Cycle t + 7                                     none
+``exch_bind_q``      1    0     Publication                                     none
+==================== ==== ===== =============================================== ===================
 
-``exch_run_o`` and the two run outputs select the inputs of cycle t with
-``start_i``, so a pass that reads in cycle t counts the run. That select is
-the only path from an input to an output of the controller.
+The cap is compared with each loop output in the cycle in which that output
+is formed, as a signed compare of the output with the zero-extended cap,
+and ``cap_below_q`` keeps whether the cap is below every output so far.
+A loop output equal to the cap wins the tie. In cycle t + 6 the cap is
+taken in place of the loops' minimum when ``cap_below_q`` is set, the cap is
+at or below BUDGET_MAX and the cap is not all ones, and that flag loads
+``cap_applied_q`` in cycle t + 7. The budget is then
+``max(MF, applied ? cap : min(BUDGET_MAX, Umin))``, and LIMITING_LOOP keeps
+its meaning among the loops and BUDGET_MAX. A cap of all ones comes only
+from a tile with EN at zero, so refusing it keeps that tile's controller
+exactly that of the three loops, also with BUDGET_MAX at 2^20 - 1.
+
+``exch_run_q`` is set in cycle t and clears at the end of a publication
+cycle, or of a boundary cycle without a publication, so a publication in a
+boundary cycle counts and the run is not abandoned. ``exch_run_o`` is
+``start_i`` or ``exch_run_q``, and ``exch_run_minimum_o`` selects
+``min_feasible_i`` with ``start_i`` and ``exch_minimum_q`` otherwise. These
+two selects are the only paths from an input to an output of the
+controller.
+At a publication ``exch_budget_q`` loads the budget register, which still
+holds the published run's budget, and ``exch_bind_q`` loads
+``cap_applied_q`` AND ``limited_i``. Both hold until the next publication.
+
+In a run whose cap is applied while ``exch_bind_o`` is set, the trim
+registers do not load, so the three trims hold exactly. The cap throttle
+rises by one, up to 7, in a run whose budget is at its minimum with the
+held SHORT_AVG above SHORT_LIMIT, or whose budget is above ``exch_held_q``.
+It falls by one, down to 0, only in a run that meets neither condition and
+whose budget is not at its minimum. Every rise sets STATUS.CAP. The compare
+of the budget with ``exch_held_q`` is assembled from compares of each
+candidate (MF, the cap, BUDGET_MAX and the loops' minimum) with the sample,
+made as each is known, and the budget's own select picks among them.
 
 Allocator flag
 --------------
 
-``mvp_budget_alloc`` gains ``limited_o``, registered and high or low in the
-cycle in which ``target_valid_o`` is high and GRANTED_SUM changes, and held
-until the next publication. It is the OR over the cores of ``r_i < q_i``,
-with r_i the published ratio after the final check and q_i the clamped
-request of *Costs and limits* (with per-core rails, of *Codes and limits*),
-which is already capped at RMAX. A core below q_i was held there by its
-share, by the rail code of the run or by the final check, each for lack of
-budget. The flag is zero after reset and without ``EXCHANGE_EN``.
+``mvp_budget_alloc`` gains the parameter ``EXCHANGE_EN`` and ``limited_o``,
+registered and high or low in the cycle in which ``target_valid_o`` is high
+and GRANTED_SUM changes, and held until the next publication. It is the OR
+over the cores of ``r_i < q_i``, with r_i the published ratio after the
+final check and q_i the clamped request of *Costs and limits* (with per-core
+rails, of *Codes and limits*), which is already capped at RMAX. A core below
+q_i was held there by its share, by the rail code of the run or by the final
+check, each for lack of budget. The flag is zero after reset and is not
+built without ``EXCHANGE_EN``.
+
+The flag is N six-bit compares and an OR tree, about 300 ps. It reads the
+final ratios from which the target set loads and the clamped requests,
+which the allocator holds per core for the run. If a final ratio settles
+only in the cycle of the publication, that core's compare is made on the
+value being loaded, which adds the 300 ps behind the final check's select,
+and the timing of ``make synth`` must then be checked on that path.
+
+Exchange registers
+------------------
+
+``mvp_regfile`` gains the parameter ``EXCHANGE_EN`` and the ports below.
+``status_t`` in ``mvp_pkg`` grows to 13 bits, with STATUS.EXCH at bit 12,
+which the register file sets itself.
+
+=================== === =================== ===== ============================================
+Port                Dir Type                Width Meaning and timing
+=================== === =================== ===== ============================================
+``exch_cfg_o``      out ``exch_cfg_t``      113   To the unit's ``cfg_i``, from registers
+``exch_adopt_i``    in  ``exch_adopt_t``    2     Adoption pulses of the two groups
+``exch_status_i``   in  ``exch_status_t``   95    Read-only exchange fields
+``exch_fault_i``    in  ``exch_fault_t``    5     Set pulses of the EXCH_FAULT bits
+``exch_rotation_i`` in  logic               1     Increment of EXCH_ROTATIONS
+``exch_resync_i``   in  logic               1     Increment of EXCH_RESYNCS
+=================== === =================== ===== ============================================
+
+The exchange registers sit in a new submodule, ``mvp_regfile_exch``, which
+holds EXCH_CFG, the four shadow and four active words, EXCH_FAULT, the two
+counters and the multiplexer of the exchange words. COMMIT.EXCH_TILE and
+COMMIT.EXCH_MASTER sit with the other commit bits in ``mvp_regfile``, and
+STATUS.EXCH and IRQ_EN.EXCH in ``mvp_regfile_status``. The registers are
+listed below. Every group of eight bits or more is an ``mvp_gated_reg``.
+
+=========================== ==== =================== ==================================================
+Register                    Bits Reset               Loads on
+=========================== ==== =================== ==================================================
+EXCH_CFG                    10   EN 0, MASTER 0,     Accepted write
+                                 TILE_ID 0,
+                                 UNIT_SHIFT 8
+EXCH_TILE_SHADOW,           40   FLOOR 000, CEILING  Accepted write of the word
+EXCH_ASK_SHADOW                  3FF, MARGIN 004,
+                                 STEP 008
+EXCH_TILE_ACTIVE,           40   As the shadow       Adoption of the tile group
+EXCH_ASK_ACTIVE
+EXCH_TOTAL_SHADOW,          42   TOTAL 000, LSTEP    Accepted write of the word
+EXCH_TIME_SHADOW                 008, PERIOD 08,
+                                 TIMEOUT 0200
+EXCH_TOTAL_ACTIVE,          42   As the shadow       Adoption of the master group
+EXCH_TIME_ACTIVE
+COMMIT.EXCH_TILE,           2    0                   Commit write, adoption
+COMMIT.EXCH_MASTER
+EXCH_FAULT                  5    0                   Set pulse, W1C write
+EXCH_ROTATIONS,             64   0                   Pulse, COUNTER_CLEAR.EXCHANGE, each counter
+EXCH_RESYNCS                                         behind its own gate
+Fault pulse copy            1    0                   Every cycle
+STATUS.EXCH, IRQ_EN.EXCH    2    0                   As the other STATUS and IRQ_EN bits
+=========================== ==== =================== ==================================================
+
+A group is adopted in a cycle in which its commit bit is pending and
+either its pulse from the unit is high or EN reads zero. The active words
+load the shadow at the end of that cycle and the bit clears, so a tile with
+EN at zero adopts in the cycle after the commit write, as the interface
+datasheet gives. A commit write in the adoption cycle sets the bit again
+for the next cycle, and a shadow write in that cycle is refused, because
+the bit still reads pending in its access cycle. The unit pulses the master
+group only on the master. A commit of the master group on a member is
+therefore adopted only when EN is cleared, and it sets no RESYNC_REQ.
+
+The register file refuses with PSLVERR, and changes nothing, a write to
+EXCH_CFG that sets EN while CTRL.AUTO_MODE is zero, a write to CTRL that
+clears AUTO_MODE while EXCH_CFG.EN is set, a write to EXCH_CFG that changes
+MASTER, TILE_ID or UNIT_SHIFT while EN reads one, a write to EXCH_CFG that
+sets UNIT_SHIFT above 10, and a write to a shadow word of a group whose
+commit is pending. Each rule reads the state of the access cycle, as the
+other errors do, and the lock, partial strobe and read-only rules apply to
+the exchange registers as to any other. The compares of ``apb_pwdata_i``
+with EXCH_CFG (a 9-bit equality and the bound on UNIT_SHIFT) are formed in
+the setup cycle and registered with the request, which is exact because
+only an APB write changes EXCH_CFG.
+
+Each EXCH_FAULT bit is set by its pulse, and a set wins over a W1C write in
+the same cycle. A flop holds the OR of the previous cycle's pulses and sets
+STATUS.EXCH, so STATUS.EXCH reads set in the cycle after the EXCH_FAULT bit,
+and ``irq_o`` follows through IRQ_EN.EXCH as for every STATUS bit.
+EXCH_STATUS.FAULT is the OR of the five bits in the read multiplexer.
+EXCH_FAULT.MASTER goes to the unit in ``exch_cfg_o``. The counters saturate
+at 2^32 - 1, and an increment in the cycle of COUNTER_CLEAR.EXCHANGE leaves
+one. ID.EXCHANGE_EN reads the parameter.
+
+Without ``EXCHANGE_EN`` none of these registers is built. An access to the
+mapped exchange offsets then completes without error and reads zero, as for
+any register of a removed feature, and the exchange bits of COMMIT, STATUS,
+IRQ_EN and COUNTER_CLEAR read zero and ignore writes.
+
+Top level
+---------
+
+``mvp_pcu`` gains the parameter ``EXCHANGE_EN`` and the six link ports of
+the interface datasheet, and passes the parameter to the unit's three
+neighbours. It connects the allocator's ``granted_sum_o`` to ``granted_i``,
+its ``target_valid_o`` and ``limited_o`` to the controller's ``publish_i``
+and ``limited_i``, the timebase's boundary to ``boundary_i`` and its
+interval start to ``interval_start_i``, and the controller's exchange
+outputs to the unit's inputs of the same meaning. Without the option the
+unit is not instantiated, the link outputs are zero, the controller's
+exchange inputs are all ones and the register file's exchange inputs are
+zero.
+
+Assertions
+----------
+
+The unit and its neighbours carry the concurrent assertions below, written
+with the macros of ``mvp_assert.svh``. The local rule (no deposit of a unit
+in force, the cap under ``h x U``) is a property of the unit's own
+registers and ports. Where the pipeline model excuses a case with ghost
+state (see *Pipeline model*), the property sits in a bound checker of the
+testbench, ``mvp_budget_exch_check``, which keeps the two ghost flags, so
+the unit's RTL holds no logic for its assertions.
+
+============================== =========================== ================================================
+Name                           Module                      Property
+============================== =========================== ================================================
+``a_out_held``                 ``mvp_budget_exch``         While valid is high and ready low, valid and
+                                                           ``exch_out_o`` hold in the next cycle
+``a_out_known``                ``mvp_budget_exch``         A message presented never has KIND 0
+``a_one_message``              ``mvp_budget_exch``         A member with EN set takes a message only in
+                                                           Idle
+``a_master_ready``             ``mvp_budget_exch``         A master is always ready
+``a_hop``                      ``mvp_budget_exch``         A message that is neither dropped nor drained is
+                                                           presented four cycles after its take, or five
+                                                           with a sample three cycles after it
+``a_drop_ready``               ``mvp_budget_exch``         A member ready again two cycles after a drop
+``a_act_then_out``             ``mvp_budget_exch``         A RESYNC is presented in the cycle after the act
+``a_no_write_on_sample``       ``mvp_budget_exch``         No write, act or formation in a sample cycle
+``a_no_deposit_in_force``      ``mvp_budget_exch``         A write or act that lowers h (R while RAISE is
+                                                           set) leaves it at or above ``force_q``
+``a_force_current``            ``mvp_budget_exch``         At a write or act, ``force_q`` is at or above
+                                                           the in-force count of that cycle
+``a_cap_within_held``          ``mvp_budget_exch``         With ``member_q`` set, the cap in units is at
+                                                           most h (R while RAISE is set)
+``a_pass_cap``                 ``mvp_budget_exch``         In a pass, the cap in units is at most
+                                                           ``force_q``
+``a_drain_cap``                ``mvp_budget_exch``         In Drain, the cap in units is at most F'
+``a_pass_conserves``           ``mvp_budget_exch``         The pool and h after a pass add up to the pool
+                                                           taken at the port and h before it
+``a_floor_lowers``             ``mvp_budget_exch``         A floor TOKEN and an act never raise h
+``a_one_token``                ``mvp_budget_exch``         The master never holds a token while one is out,
+                                                           nor has a token and a RESYNC out together
+``a_pool_within_total``        ``mvp_budget_exch``         A pool that the master sends is at most T
+``a_level_within_total``       ``mvp_budget_exch``         The master's level is at most T while it holds
+                                                           or has out a token
+``a_shift_smallest``           ``mvp_budget_exch``         At a floor formation ``S >> s`` is at most T,
+                                                           and ``S >> (s - 1)`` is above T when s is above 0
+``a_timeout_armed``            ``mvp_budget_exch``         A timeout only with a token or RESYNC out
+``a_sampled_cap``              ``mvp_budget_exch_check``   The cap a run in progress sampled is within h,
+                                                           unless a dropped count excuses the run
+``a_budget_within_held``       ``mvp_budget_exch_check``   The published budget is within ``h x U`` unless
+                                                           the run's MF set it and the throttle rose, or a
+                                                           dropped count excuses it
+``a_cap_all_ones``             ``mvp_cap_ctrl``            A cap of all ones is never applied
+``a_cap_applied``              ``mvp_cap_ctrl``            An applied cap is below every loop output and
+                                                           the budget is ``max(MF, cap)``
+``a_trims_held``               ``mvp_cap_ctrl``            A run that applies the cap while it binds leaves
+                                                           every trim unchanged
+``a_held_excess``              ``mvp_cap_ctrl``            A budget above the held sample raises the level
+                                                           or finds it at 7
+``a_bind_on_publish``          ``mvp_cap_ctrl``            ``exch_bind_o`` and ``exch_budget_o`` change only
+                                                           in the cycle after a publication
+``a_limited_on_publish``       ``mvp_budget_alloc``        ``limited_o`` changes only in the cycle after a
+                                                           publication
+``a_exch_cfg_fixed``           ``mvp_regfile_exch``        MASTER, TILE_ID and UNIT_SHIFT hold while EN
+                                                           reads one, and UNIT_SHIFT is at most 10
+``a_exch_auto``                ``mvp_regfile``             EN set implies CTRL.AUTO_MODE set
+``a_exch_adopt``               ``mvp_regfile``             An active exchange group changes only after a
+                                                           cycle in which its commit was pending and its
+                                                           pulse high or EN zero
+``a_exch_status``              ``mvp_regfile_status``      A rise of an EXCH_FAULT bit is followed by
+                                                           STATUS.EXCH set in the next cycle
+============================== =========================== ================================================
+
+``a_pass_conserves`` compares values taken at the port and in the state
+before the pass with the message presented, so it checks the Decode and
+Write arithmetic end to end rather than restating it. ``a_force_current``
+is the hazard argument of the schedule: a publication never raises I and a
+sample makes the write wait. ``a_shift_smallest`` checks the leading-one
+circuit against the definition of s by plain shifts.
+
+The local rule is to be proved on the unit with SymbiYosys, with the
+capping controller's outputs free under the assumptions of the pipeline
+model's environment: a sample at most once in twelve cycles, a run between
+a sample and its publication or boundary, and a published budget at or
+above the run's MF and at most ``max(MF_run, c_run x U)``. The proof's
+target and depth are set when the RTL exists.
+
+Cover points
+------------
+
+The cover points below show that the tests reach each case of the schedule,
+of the master and of the neighbours.
+
+============================== =========================== ================================================
+Name                           Module                      Event
+============================== =========================== ================================================
+``c_deposit``                  ``mvp_budget_exch``         A pass gives units back
+``c_deposit_in_force``         ``mvp_budget_exch``         A pass keeps h at I above d
+``c_take``                     ``mvp_budget_exch``         A pass takes units from the pool
+``c_take_minimum``             ``mvp_budget_exch``         Step 1 takes units for m above h
+``c_short_step1``              ``mvp_budget_exch``         SHORT set by step 1
+``c_short_step4``              ``mvp_budget_exch``         SHORT set by step 4
+``c_capped``                   ``mvp_budget_exch``         CAPPED set
+``c_raise_taken``              ``mvp_budget_exch``         A TOKEN raises h to R
+``c_raise_dropped``            ``mvp_budget_exch``         A floor TOKEN drops R
+``c_sample_a``,                 ``mvp_budget_exch``        A sample in cycle a, a + 1 and a + 2 of a pass
+``c_sample_a1``,
+``c_sample_a2``
+``c_write_waits``              ``mvp_budget_exch``         A write waits on a sample
+``c_act_waits``                ``mvp_budget_exch``         An act waits on a sample
+``c_publish_in_pass``          ``mvp_budget_exch``         A publication in a cycle of a pass
+``c_drain_long``               ``mvp_budget_exch``         A drain of more than one cycle
+``c_out_stall``                ``mvp_budget_exch``         A message held on the output for two cycles or
+                                                           more
+``c_forward``, ``c_mark``      ``mvp_budget_exch``         A message forwarded, a RESYNC marked
+``c_unknown``                  ``mvp_budget_exch``         An unknown message dropped
+``c_join_request``             ``mvp_budget_exch``         A joining tile sets RESYNC_REQ
+``c_clear_in_pass``            ``mvp_budget_exch``         EN cleared during a pass
+``c_clear_on_out``             ``mvp_budget_exch``         EN cleared with a message on the output
+``c_release``,                 ``mvp_budget_exch``         The master releases a TOKEN, a floor TOKEN
+``c_release_floor``
+``c_level_up``,                ``mvp_budget_exch``         The level rises, falls
+``c_level_down``
+``c_return_request``           ``mvp_budget_exch``         A returned token starts a resynchronization
+``c_commit_start``             ``mvp_budget_exch``         A commit starts a resynchronization
+``c_timeout_token``,           ``mvp_budget_exch``         A timeout of the token, of the RESYNC
+``c_timeout_resync``
+``c_marked_return``            ``mvp_budget_exch``         A marked return starts the next epoch
+``c_floor_shift``              ``mvp_budget_exch``         A floor formation with s of 1 and of 2 or more
+``c_floor_total_zero``         ``mvp_budget_exch``         A floor formation with T at zero
+``c_stop``, ``c_restart``      ``mvp_budget_exch``         A stop by a second master, the restart
+``c_cap_applied``              ``mvp_cap_ctrl``            The cap applied
+``c_cap_tie``                  ``mvp_cap_ctrl``            The cap equal to a loop output, not applied
+``c_cap_above_max``            ``mvp_cap_ctrl``            The cap below the loops and above BUDGET_MAX
+``c_bind``, ``c_trims_held``   ``mvp_cap_ctrl``            The cap binds, the trims hold
+``c_held_rise``                ``mvp_cap_ctrl``            The throttle rises on a budget above ``h x U``
+``c_publish_boundary``         ``mvp_cap_ctrl``            A publication in a boundary cycle
+``c_limited_set``,             ``mvp_budget_alloc``        The flag set, cleared
+``c_limited_clear``
+``c_exch_refused``             ``mvp_regfile``             Each PSLVERR rule of the exchange, one cover
+                                                           point per rule
+``c_exch_commit_in_act``       ``mvp_regfile``             A commit write in an adoption cycle
+``c_exch_fault_collision``     ``mvp_regfile_exch``        A set and a W1C of one EXCH_FAULT bit together
+``c_exch_count_clear``         ``mvp_regfile_exch``        An increment and a clear of a counter together
+``c_exch_adopt_disabled``      ``mvp_regfile``             An adoption with EN at zero
+============================== =========================== ================================================
+
+Hardware choices
+----------------
+
+The interface datasheet leaves the choices below to the design, and the
+unit takes them as given. Where the earlier version of this section
+differed, the choice replaces it.
+
+* The unit keeps the cap that a run sampled in units, in ``run_cap_q``, and
+  the capping controller has no output for it. This removes a rounding
+  circuit, two 20-bit ports and the round trip through the controller
+  (about 550 ps by the estimates of *Path lengths*) from the longest path,
+  and it is exact because ``c x U`` never saturates. ``run_cap_q`` loads 3FF with
+  EN at zero and at the clear, so a run sampled before a disable counts at
+  its largest.
+* No saturation is built on ``c x U`` and ``h x U``. The all-ones value
+  appears only with EN at zero, and the controller never applies it.
+* The floor shift comes from the leading-one positions of S and T, with one
+  compare between s0 and s0 + 1, and not from a search over s.
+* The pass form of the cap applies to Pass and Floor actions only, so a
+  forwarded message leaves the cap unchanged. The action is decoded in the
+  take cycle, and a dropped message still leaves through Decode, so that
+  ready rises in cycle a + 2.
+* A master that is just enabled holds ``h = F`` and no cap, so its first
+  act sets ``min(F, max(F', I))``. HELD reads F on a joining tile.
+* A member that holds a message when EN is cleared raises its ready one
+  cycle after the clear, because the unit sees EN one cycle after the
+  access cycle. No message is taken in between.
+* A commit of the master group on a member stays pending while EN is set
+  and sets no RESYNC_REQ.
+* A commit pending while the master's token is out starts a
+  resynchronization at once, and the returning token is dropped, as the
+  list of starts in the interface datasheet gives.
+* EXCH_ROTATIONS counts floor TOKENs with TOKENs on both roles, and the
+  master counts a RESYNC at its act.
+* The floor sum saturates at 16,383 and the pool at 1023.
+* The trims hold by not loading, not by a zero step, so they hold also when
+  BUDGET_MAX is lowered.
+* ``exch_cfg_t`` is 113 bits and ``exch_status_t`` 95 bits, counted from
+  their fields, and the master's registers are those of the register table.
+* The capping controller, the allocator and the register file take the
+  ``EXCHANGE_EN`` parameter, because a tie-off at the top does not remove
+  logic from a kept module.
 
 Pipeline model
 --------------

@@ -703,12 +703,14 @@ the design, because the interface datasheet allows a member no second
 message.
 
 The master and a tile with EN clear keep ``exch_in_ready_o`` high in every
-cycle out of reset. A disabled tile drops each message in the cycle it is
-taken. The master decides on a message in the cycle it is taken, and only
-a returning token of its epoch or the return of its own RESYNC is loaded,
-which can arrive only while ``msg_q`` is free, because the master's own pass
-and drain take place while it holds the token or before its RESYNC is out.
-The master therefore takes one message in every cycle.
+cycle out of reset, except that a member holding a message when EN is
+cleared raises it in the cycle after the clear. A disabled tile drops each
+message in the cycle it is taken. The master decides on a message in the
+cycle it is taken, and only a returning token of its epoch or the return of
+its own RESYNC is loaded, which can arrive only while ``msg_q`` is free,
+because the master's own pass and drain take place while it holds the token
+or before its RESYNC is out. The master therefore takes one message in every
+cycle.
 
 The states are listed in the table below. The encoding has three bits, and
 Hold is used on the master only.
@@ -736,11 +738,11 @@ taken and registered in ``action_q``. The decode reads KIND, the DUPLICATE
 bit and the MASTER and EPOCH fields against ``pair_q`` (against TILE_ID and
 ``epoch_q`` on the master), and the tile's role, and it follows the message
 handling table of the interface datasheet. The actions are Pass, Floor,
-Forward, Mark and Drop, and on the master also Return and Form. A new
-RESYNC goes to Drain instead of Decode, so that a tile can act in cycle
-a + 1. Every other message goes to Decode, a dropped one included, so a
-member raises its ready in cycle a + 2 after a drop, as the interface
-datasheet gives.
+Forward, Mark and Drop, and on the master also Return and Form. A new RESYNC
+goes to Drain instead of Decode, which lets a tile act in cycle a+1. Every
+other message goes to Decode, a dropped one included, and a member therefore
+raises its ready in cycle a+2 after a drop, as the interface datasheet
+gives.
 
 A message that is only forwarded (another pair, a marked or duplicate
 RESYNC, a token at a joining tile) goes through the same states with no
@@ -752,10 +754,13 @@ The registers are listed in the table below with their reset values, the
 events that load them and the ``mvp_gated_reg`` instance that holds each of
 eight bits or more. Registers below eight bits are plain flops with an
 enable. No gated register loads in a cycle without one of its events, and
-the registers marked every cycle are the only ones that do. The clear is
-the first cycle in which EN reads zero after a cycle in which it read one,
-and the enable is the first cycle in which it reads one after a cycle in
-which it read zero.
+the registers marked every cycle are the only ones that do. A take is the
+cycle in which an enabled member or joining tile takes a message, or the
+master loads one. A pass or floor write is the Write cycle of a Pass or
+Floor action that completes, and the formation is that of a Form action. The
+clear is the first cycle in which EN reads zero after a cycle in which it
+read one, and the enable is the first cycle in which it reads one after a
+cycle in which it read zero.
 
 ====================== ==== ===== ============================================= ===============
 Register               Bits Reset Loads on                                      Gate
@@ -765,7 +770,8 @@ Register               Bits Reset Loads on                                      
 ``in_ready_q``,        2    0     Every cycle                                   none
 ``out_valid_q``
 ``enabled_q``          1    0     Every cycle, EN as last seen                  none
-``msg_q``              32   0     Take, write, act, release, clear outside Out  ``u_msg``
+``msg_q``              32   0     Take, any Write, act, release, clear outside  ``u_msg``
+                                  Out
 ``force_q``            10   0     Take, release, Decode and Target of a pass,   ``u_force``
                                   floor TOKEN or formation, waiting Write,
                                   Drain
@@ -779,17 +785,19 @@ Register               Bits Reset Loads on                                      
                                   formation whose S is above T
 ``flag_q``             2    0     Decode and Target of a pass, Target of a      none
                                   formation
-``held_q``, ``cap_q``  20   0     Write, act, formation, enable, clear          ``u_hold``
+``held_q``, ``cap_q``  20   0     Pass or floor write, act, formation, enable,  ``u_hold``
+                                  clear
 ``count_q``            10   0     Act, Decode of a formation, clear             ``u_count``
-``raise_q``            1    0     Act, write of a pass or floor TOKEN, clear    none
-``shift_q``            4    0     Write of a floor TOKEN, act, Target of a      none
-                                  formation, clear
+``raise_q``            1    0     Act, pass or floor write, clear               none
+``shift_q``            4    0     Floor write, act, Target of a formation,      none
+                                  clear
 ``member_q``,          8    0     Act, clear                                    ``u_pair``
 ``pair_q``
-``force_shown_q``,     20   0     Write, act, formation, clear                  ``u_shown``
+``force_shown_q``,     20   0     Pass or floor write, act, formation, clear    ``u_shown``
 ``minimum_shown_q``
-``level_q``            10   0     Write of a pass, return, formation, clear     ``u_level``
-``pool_q``             10   0     Write of a pass, return, clear                ``u_pool``
+``level_q``            10   0     Pass write on a member, return, formation,    ``u_level``
+                                  clear
+``pool_q``             10   0     Pass write on a member, return, clear         ``u_pool``
 ``floor_sum_q``        14   0     Act, Decode of a formation, clear             ``u_floor_sum``
 ``epoch_q``            3    0     Act on the master, clear                      none
 ``token_out_q``,       2    0     Hand-off, act, return, timeout, clear         none
@@ -813,21 +821,22 @@ state with the token circulating, only ``state_q``, ``in_ready_q``,
 the capping controller's outputs (see *In-force count*). ``minimum_q`` is m,
 the minimum feasible budget rounded up to units. ``force_shown_q`` and
 ``minimum_shown_q`` are the copies that EXCH_FORCE shows, loaded at every
-write, act and formation. ``fill_q`` is h after step 1, ``rest_q`` the pool
-after step 1, ``ask_q`` the ask of step 2 and ``target_q`` the target d, or
-``F >> s`` for a floor TOKEN. ``flag_q`` holds SHORT of step 1 and CAPPED
-until the write, and on the master whether the floor sum fits T. ``count_q``
-is R, the count the tile added to the last floor sum, and ``pair_q`` the
-master id and epoch of the last RESYNC it acted on. ``run_cap_q`` is the cap
-in units that the capping run in progress sampled. ``level_q`` and
-``pool_q`` are EXCH_TOKEN, and on the master ``level_q`` is the level L
-itself. ``floor_sum_q`` is EXCH_FLOOR_SUM. The counters EXCH_ROTATIONS and
-EXCH_RESYNCS sit in the register file, which the unit pulses once per event
-through ``rotation_q`` and ``resync_q``. ``fault_q`` holds the set pulses of
-the five EXCH_FAULT bits: UNKNOWN when an enabled tile drops a message of
-KIND 0, MASTER when the master drops one that names another master, MF_FLOOR
-in a sample cycle whose MF, rounded up, is above the active floor, and on
-the master TIMEOUT and FLOOR_SUM.
+pass or floor write, act and formation. ``fill_q`` is h after step 1,
+``rest_q`` the pool after step 1, ``ask_q`` the ask of step 2 and
+``target_q`` the target d, or ``F >> s`` for a floor TOKEN. ``flag_q`` holds
+SHORT of step 1 and CAPPED until the write, and on the master whether the
+floor sum fits T. ``count_q`` is R, the count the tile added to the last
+floor sum, and ``pair_q`` the master id and epoch of the last RESYNC it
+acted on. ``run_cap_q`` is the cap in units that the capping run in progress
+sampled. ``level_q`` and ``pool_q`` are EXCH_TOKEN, and on the master
+``level_q`` is the level L itself. ``floor_sum_q`` is EXCH_FLOOR_SUM. The
+counters EXCH_ROTATIONS and EXCH_RESYNCS sit in the register file, which the
+unit pulses once per event through ``rotation_q`` and ``resync_q``.
+``fault_q`` holds the set pulses of the five EXCH_FAULT bits: UNKNOWN when
+an enabled tile drops a message of KIND 0, MASTER when the master drops one
+that names another master, MF_FLOOR in a sample cycle with EN set whose MF,
+rounded up, is above the active floor, and on the master TIMEOUT and
+FLOOR_SUM.
 
 At the enable, ``held_q`` loads the active floor F. ``cap_q`` loads F on a
 joining tile and 3FF on the master, which has no cap until it acts. At the
@@ -843,7 +852,7 @@ In cycle a, in which a message is taken, the unit registers the in-force
 count, m, the granted sum rounded up to units plus MARGIN, and the binding
 flag, all as they are in cycle a. The master registers the same values in
 the cycle of a release. The capping controller shows a run that samples in
-cycle a as in progress in that cycle, so the pass counts it. The rounding
+cycle a as in progress in that cycle, and the pass counts it. The rounding
 up is done in cycle a on the capping controller's registered outputs, as
 given under *Arithmetic*.
 
@@ -901,11 +910,11 @@ only on a ring of more than 16 tiles, which the interface datasheet does
 not allow, and a saturated sum still gives a shift whose shifted floors fit.
 
 The floor shift is the smallest s for which ``S >> s`` is at most T, and it
-is found without a search over s. Let k be the bit length of S and j that
-of T, and let ``s0 = max(0, k - j)``. ``S >> s0`` then has at most j bits,
-so s is s0 when ``S >> s0`` is at most T and ``s0 + 1`` otherwise, because
+is found without a search over s. Let k be the bit length of S and j that of
+T, and let ``s0 = max(0, k - j)``. ``S >> s0`` then has at most j bits, so s
+is s0 when ``S >> s0`` is at most T and ``s0 + 1`` otherwise, because
 ``S >> (s0 + 1)`` has fewer bits than T. With T at zero, j is zero and s is
-k. S has at most 14 bits, so s is at most 14 and fits the four bits of the
+k. S has at most 14 bits, which bounds s at 14, within the four bits of the
 floor TOKEN.
 
 Token pass schedule
@@ -930,9 +939,9 @@ a+4     Out             Token presented downstream
 Each stage is at most a few 10-bit adds, compares and selects. Step 1 uses
 ``min(h + p, max(h, m))`` and the ask uses the same form plus STEP, so that
 no add waits on another in Decode. Target forms ``min(ask, C)`` beside
-``F + L``, so its path is an add, two compare and selects and the maximum
-with F. The Write stage keeps ``fill + rest`` beside the two forms of
-``h'``, so the pool is one carry-save add after the select.
+``F + L``, and its path is an add, two compare and selects and the maximum
+with F. The Write stage forms ``fill + rest`` beside the two forms of
+``h'``, and the pool is then one carry-save add after the select.
 
 The Write stage keeps I at the largest in-force count seen from cycle a to
 the cycle before the write: ``force_q`` loads ``max(force_q, I)`` in Decode
@@ -941,14 +950,36 @@ counted with its sampled cap and its minimum feasible budget, so no unit
 within either is given back. The Write stage does not write in a cycle in
 which the capping controller samples (``sample_i`` high), because the
 registered I cannot yet show that run. It waits one cycle, loading
-``force_q`` once more, and the token is then presented in cycle a+5.
-Samples are one per control period, so at most one pass in a period waits.
+``force_q`` once more, and the token is then presented in cycle a+5. Samples
+come once per control period, and at most one pass in a period waits.
 
 From cycle a+1 until the write the cap output is ``min(cap, force_q)``, so a
 run that samples during the pass samples no more than the pass will keep.
 From the cycle after the write it is the new cap. The pass form of the cap
 is used for the actions Pass and Floor only, because a forwarded message
 leaves the cap as it is.
+
+The table below gives what the unit does when a capping run samples or the
+allocator publishes in each cycle of a pass, as the pipeline model steps
+them.
+
+====================== ===========================================================
+Event                  Unit
+====================== ===========================================================
+Sample in cycle a      The run samples the old cap c. ``force_q`` loads I with
+                       the run counted at c and at its MF, and ``run_cap_q``
+                       loads c.
+Sample in cycle a+1    The run samples ``min(c, force_q)``. ``force_q`` loads the
+or a+2                 maximum with the run counted at that cap and its MF.
+Sample in cycle a+3    The write waits. ``force_q`` loads the maximum once more,
+                       the write follows in cycle a+4 and the token is
+                       presented in cycle a+5.
+Sample in cycle a+4    The run samples the new cap of the write.
+Publication in any     ``force_q`` keeps the count read before it, which is at
+cycle of the pass      or above the published budget, and nothing waits.
+Boundary that abandons ``run_i`` falls and the count can only fall, so
+a run                  ``force_q`` keeps the larger value read before.
+====================== ===========================================================
 
 A floor TOKEN of the tile's pair takes the same states. Target loads
 ``F >> s`` into ``target_q``, with s from bits 6 to 3 of LEVEL. The Write
@@ -961,6 +992,19 @@ RAISE without raising h.
 
 RESYNC schedule
 ---------------
+
+A member's handling of a new RESYNC runs as the table below gives, with a
+the cycle in which the RESYNC is taken and c the cycle of the act.
+
+=========== =============== ==================================================
+Cycle       State           Work
+=========== =============== ==================================================
+a           Idle            Message, action, I and m registered
+a+1 to c-1  Drain           Cap ``min(cap, F')``, I and m reloaded in every
+                            cycle
+c           Drain           The act, at the earliest in cycle a+1
+c+1         Out             RESYNC presented downstream
+=========== =============== ==================================================
 
 A new RESYNC enters Drain in cycle a+1. While the tile drains, its cap
 output is ``min(cap, F')``, with F' the drain floor of the interface
@@ -976,6 +1020,12 @@ makes active, which is the shadow floor of ``cfg_i`` while COMMIT.EXCH_TILE
 is pending, because the register file copies the group only at the end of
 cycle c. The RESYNC is presented in cycle c + 1.
 
+A sample in a Drain cycle keeps the act from that cycle, and ``force_q`` and
+``minimum_q`` load the count with the run counted at ``min(cap, F')`` and at
+its MF. The act can follow in the next cycle only if that count allows it. A
+publication in a Drain cycle lowers the count that is reloaded, and the act
+can follow in the next cycle.
+
 On the master, the RESYNC start drains the master in the same way before
 the RESYNC is sent, and the return of an unmarked RESYNC is a write with
 ``R = max(F, I)`` read in the cycle the return is taken (see *Master*).
@@ -989,14 +1039,14 @@ count and the timeout count. Its work is given below in the order of a
 rotation.
 
 A token formed or returned waits in Hold. The master releases it at an
-interval start at which ``period_q`` is zero, no commit is pending and it
-is not stopped. The release registers I, m, the granted sum and the binding
+interval start at which ``period_q`` is zero, no commit is pending and it is
+not stopped. The release registers I, m, the granted sum and the binding
 flag as a take does, clears the three flags of ``msg_q`` and, for a TOKEN,
 writes ``level_q`` into LEVEL. The master's own pass or floor TOKEN then
-runs in Decode, Target and Write like a member's, so the token is presented
-in cycle s + 4, or s + 5 with a sample in cycle s + 3. ``period_q`` loads
-``max(PERIOD, 1) - 1`` at the release and counts down at each interval
-start to zero, where it stays.
+runs in Decode, Target and Write like a member's. With r the cycle of the
+release, the token is presented in cycle r + 4, or r + 5 with a sample in
+cycle r + 3. ``period_q`` loads ``max(PERIOD, 1) - 1`` at the release and
+counts down at each interval start to zero, where it stays.
 
 When the token has been taken downstream, ``token_out_q`` is set and
 ``timer_q`` loads TO. The timer counts down at each interval start, and the
@@ -1013,20 +1063,20 @@ The master starts a resynchronization by going to Drain from Idle or Hold.
 It does so at the enable, at the timeout of its token or RESYNC, when a
 commit of either group is pending and ``resync_out_q`` is clear, at the
 restart after a stop, and in the cycle after a marked return of its own
-RESYNC. The start clears ``token_out_q`` and the timer, and a token that the
-master holds is dropped, as is one that returns while it drains. It acts
-under the drain rule above, and the act pulses both adoptions, sets ``h``
-and the cap to ``min(h, max(F', I))``, sets ``member_q``, increments
-``epoch_q``, sets ``resync_out_q``, pulses the RESYNC count and loads
-``msg_q`` with a RESYNC of the new epoch, its TILE_ID and a floor sum of
-zero. The timer starts at the hand-off, as for a token.
+RESYNC. The start clears ``token_out_q``, ``resync_out_q`` and the timer,
+and a token that the master holds is dropped, as is one that returns while
+it drains. It acts under the drain rule above, and the act pulses both
+adoptions, sets ``h`` and the cap to ``min(h, max(F', I))``, sets
+``member_q``, increments ``epoch_q``, sets ``resync_out_q``, pulses the
+RESYNC count and loads ``msg_q`` with a RESYNC of the new epoch, its TILE_ID
+and a floor sum of zero. The timer starts at the hand-off, as for a token.
 
 An unmarked return of its RESYNC is loaded with the action Form. In Decode
 ``count_q`` loads ``R = max(F, force_q)`` and ``floor_sum_q`` loads
 ``S = FLOOR_SUM + R``. In Target S is compared with T and the outcome is
 kept in ``flag_q``. When S does not fit, s is found as given under
 *Arithmetic*, and ``shift_q`` loads s and ``target_q`` loads ``F >> s``.
-Write then sets h and the cap to R and loads a TOKEN with ``p = L = T - S``
+When S fits, Write sets h and the cap to R and loads a TOKEN with ``p = L = T - S``
 into ``msg_q`` and ``level_q``, with ``T - S`` formed in that cycle from
 ``floor_sum_q``. When S does not fit, Write pulses FLOOR_SUM, takes the
 floor TOKEN write above on itself and loads a floor TOKEN with s. In both
@@ -1035,12 +1085,12 @@ release comes at the next interval start, and the state is Hold. The
 formation's Write waits on a sample like every write.
 
 A message that names another master pulses MASTER and sets ``stopped_q``.
-While it is set the master drops every message, starts nothing and keeps
-its timer disarmed. The fault bit of the register file comes back through
+While it is set the master drops every message, starts nothing and keeps its
+timer disarmed. The fault bit of the register file comes back through
 ``cfg_i`` two cycles after the pulse, so ``stop_seen_q`` is set once the
 unit has seen the bit, and the restart is the first cycle after that in
-which the bit reads clear.
-The restart clears both flags and starts a resynchronization.
+which the bit reads clear. The restart clears both flags and starts a
+resynchronization.
 
 In-force count
 --------------
@@ -1058,16 +1108,16 @@ sample cycle it is the cap that the unit presents in that cycle, and
 afterwards it is ``run_cap_q``, which loads that cap at every sample.
 Because ``c x U`` is never saturated, ``ceil(c x U / U)`` equals c, and the
 copy in units is exactly what the controller's 20-bit sample rounds to. A
-sample taken while EN is zero loads 3FF, and so does the clear, so a run
-sampled before a disable counts at its largest if the tile is enabled
+sample taken while EN is zero loads 3FF, as does the clear. A run sampled
+before a disable therefore counts at its largest if the tile is enabled
 again before the run ends.
 
 A publication never raises I, because the published budget is at most
 ``max(MF_run, c_run x U)``, so a count read before a publication is at or
-above the true one. Only a sample can raise I, and the two waits above
-cover it. The maximum is formed as ``max(force_q, ceil(B_pub / U))`` beside
-``max(c_run, ceil(MF_run / U))``, so the run's terms pass one compare and
-select before the register.
+above the true one. Only a sample can raise I, and the two waits above cover
+it. The maximum is formed as ``max(force_q, ceil(B_pub / U))`` beside
+``max(c_run, ceil(MF_run / U))``, and the run's terms pass only one compare
+and select before the register.
 
 Cap to the capping controller
 -----------------------------
@@ -1075,13 +1125,14 @@ Cap to the capping controller
 ``exch_cap_o`` is ``c x U`` for the cap c in units that the interface
 datasheet gives for the tile's state, with the pass and drain forms above.
 The cap in units is ``cap_q``, or ``min(cap_q, force_q)`` in Decode, Target
-and Write of the actions Pass and Floor, or ``min(cap_q, F')`` in Drain.
-One compare and select forms both minima, after a select of the second
-operand. The shift by UNIT_SHIFT follows, and the saturation of the
-interface datasheet is not built because it never acts. ``exch_held_o`` is
+and Write of the actions Pass and Floor, or ``min(cap_q, F')`` in Drain. One
+compare and select forms both minima, after a select of the second operand.
+The shift by UNIT_SHIFT follows, and the saturation of the interface
+datasheet is not built because it never acts. ``exch_held_o`` is
 ``count_q x U`` while RAISE is set and ``held_q x U`` otherwise, and on a
-joining tile ``held_q`` holds F, so the controller's throttle rule samples
-the joining cap. With EN at zero both outputs are all ones.
+joining tile ``held_q`` holds F, which is the joining cap that the
+controller's throttle rule samples. With EN at zero both outputs are all
+ones.
 
 The capping controller samples both in cycle t, the cycle in which MF is
 handed over, and uses the samples for the whole run. A pass that writes in
@@ -1268,21 +1319,21 @@ from a tile with EN at zero, so refusing it keeps that tile's controller
 exactly that of the three loops, also with BUDGET_MAX at 2^20 - 1.
 
 ``exch_run_q`` is set in cycle t and clears at the end of a publication
-cycle, or of a boundary cycle without a publication, so a publication in a
-boundary cycle counts and the run is not abandoned. ``exch_run_o`` is
-``start_i`` or ``exch_run_q``, and ``exch_run_minimum_o`` selects
-``min_feasible_i`` with ``start_i`` and ``exch_minimum_q`` otherwise. These
-two selects are the only paths from an input to an output of the
-controller.
-At a publication ``exch_budget_q`` loads the budget register, which still
-holds the published run's budget, and ``exch_bind_q`` loads
-``cap_applied_q`` AND ``limited_i``. Both hold until the next publication.
+cycle, or of a boundary cycle without a publication. A publication in a
+boundary cycle therefore counts, and the run is not abandoned.
+``exch_run_o`` is ``start_i`` or ``exch_run_q``, and ``exch_run_minimum_o``
+selects ``min_feasible_i`` with ``start_i`` and ``exch_minimum_q``
+otherwise. These two selects are the only paths from an input to an output
+of the controller. At a publication ``exch_budget_q`` loads the budget
+register, which still holds the published run's budget, and ``exch_bind_q``
+loads ``cap_applied_q`` AND ``limited_i``. Both hold until the next
+publication.
 
 In a run whose cap is applied while ``exch_bind_o`` is set, the trim
-registers do not load, so the three trims hold exactly. The cap throttle
-rises by one, up to 7, in a run whose budget is at its minimum with the
-held SHORT_AVG above SHORT_LIMIT, or whose budget is above ``exch_held_q``.
-It falls by one, down to 0, only in a run that meets neither condition and
+registers do not load and the three trims hold exactly. The cap throttle
+rises by one, up to 7, in a run whose budget is at its minimum with the held
+SHORT_AVG above SHORT_LIMIT, or whose budget is above ``exch_held_q``. It
+falls by one, down to 0, only in a run that meets neither condition and
 whose budget is not at its minimum. Every rise sets STATUS.CAP. The compare
 of the budget with ``exch_held_q`` is assembled from compares of each
 candidate (MF, the cap, BUDGET_MAX and the loops' minimum) with the sample,
@@ -1358,15 +1409,15 @@ Fault pulse copy            1    0                   Every cycle
 STATUS.EXCH, IRQ_EN.EXCH    2    0                   As the other STATUS and IRQ_EN bits
 =========================== ==== =================== ==================================================
 
-A group is adopted in a cycle in which its commit bit is pending and
-either its pulse from the unit is high or EN reads zero. The active words
-load the shadow at the end of that cycle and the bit clears, so a tile with
-EN at zero adopts in the cycle after the commit write, as the interface
-datasheet gives. A commit write in the adoption cycle sets the bit again
-for the next cycle, and a shadow write in that cycle is refused, because
-the bit still reads pending in its access cycle. The unit pulses the master
-group only on the master. A commit of the master group on a member is
-therefore adopted only when EN is cleared, and it sets no RESYNC_REQ.
+A group is adopted in a cycle in which its commit bit is pending and either
+its pulse from the unit is high or EN reads zero. The active words load the
+shadow at the end of that cycle and the bit clears. A tile with EN at zero
+therefore adopts in the cycle after the commit write, as the interface
+datasheet gives. A commit write in the adoption cycle sets the bit again for
+the next cycle, and a shadow write in that cycle is refused, because the bit
+still reads pending in its access cycle. The unit pulses the master group
+only on the master. A commit of the master group on a member is therefore
+adopted only when EN is cleared, and it sets no RESYNC_REQ.
 
 The register file refuses with PSLVERR, and changes nothing, a write to
 EXCH_CFG that sets EN while CTRL.AUTO_MODE is zero, a write to CTRL that
@@ -1382,8 +1433,8 @@ only an APB write changes EXCH_CFG.
 
 Each EXCH_FAULT bit is set by its pulse, and a set wins over a W1C write in
 the same cycle. A flop holds the OR of the previous cycle's pulses and sets
-STATUS.EXCH, so STATUS.EXCH reads set in the cycle after the EXCH_FAULT bit,
-and ``irq_o`` follows through IRQ_EN.EXCH as for every STATUS bit.
+STATUS.EXCH, which then reads set in the cycle after the EXCH_FAULT bit, and
+``irq_o`` follows through IRQ_EN.EXCH as for every STATUS bit.
 EXCH_STATUS.FAULT is the OR of the five bits in the read multiplexer.
 EXCH_FAULT.MASTER goes to the unit in ``exch_cfg_o``. The counters saturate
 at 2^32 - 1, and an increment in the cycle of COUNTER_CLEAR.EXCHANGE leaves
@@ -1481,11 +1532,11 @@ Name                           Module                      Property
 ============================== =========================== ================================================
 
 ``a_pass_conserves`` compares values taken at the port and in the state
-before the pass with the message presented, so it checks the Decode and
-Write arithmetic end to end rather than restating it. ``a_force_current``
-is the hazard argument of the schedule: a publication never raises I and a
-sample makes the write wait. ``a_shift_smallest`` checks the leading-one
-circuit against the definition of s by plain shifts.
+before the pass with the message presented. It checks the Decode and Write
+arithmetic end to end rather than restating it. ``a_force_current`` is the
+hazard argument of the schedule: a publication never raises I and a sample
+makes the write wait. ``a_shift_smallest`` checks the leading-one circuit
+against the definition of s by plain shifts.
 
 The local rule is to be proved on the unit with SymbiYosys, with the
 capping controller's outputs free under the assumptions of the pipeline
@@ -1512,7 +1563,7 @@ Name                           Module                      Event
 ``c_capped``                   ``mvp_budget_exch``         CAPPED set
 ``c_raise_taken``              ``mvp_budget_exch``         A TOKEN raises h to R
 ``c_raise_dropped``            ``mvp_budget_exch``         A floor TOKEN drops R
-``c_sample_a``,                 ``mvp_budget_exch``        A sample in cycle a, a + 1 and a + 2 of a pass
+``c_sample_a``,                 ``mvp_budget_exch``        A sample in cycle a, a+1 and a+2 of a pass
 ``c_sample_a1``,
 ``c_sample_a2``
 ``c_write_waits``              ``mvp_budget_exch``         A write waits on a sample
@@ -1558,29 +1609,31 @@ Hardware choices
 ----------------
 
 The interface datasheet leaves the choices below to the design, and the
-unit takes them as given. Where the earlier version of this section
-differed, the choice replaces it.
+sections above follow them.
 
 * The unit keeps the cap that a run sampled in units, in ``run_cap_q``, and
-  the capping controller has no output for it. This removes a rounding
+  the capping controller has no output for it. This takes a rounding
   circuit, two 20-bit ports and the round trip through the controller
-  (about 550 ps by the estimates of *Path lengths*) from the longest path,
-  and it is exact because ``c x U`` never saturates. ``run_cap_q`` loads 3FF with
-  EN at zero and at the clear, so a run sampled before a disable counts at
-  its largest.
+  (about 550 ps by the estimates of *Path lengths*) off the longest path.
+  It is exact because ``c x U`` never saturates, and ``run_cap_q`` loads
+  3FF with EN at zero and at the clear.
 * No saturation is built on ``c x U`` and ``h x U``. The all-ones value
   appears only with EN at zero, and the controller never applies it.
 * The floor shift comes from the leading-one positions of S and T, with one
   compare between s0 and s0 + 1, and not from a search over s.
-* The pass form of the cap applies to Pass and Floor actions only, so a
-  forwarded message leaves the cap unchanged. The action is decoded in the
-  take cycle, and a dropped message still leaves through Decode, so that
-  ready rises in cycle a + 2.
-* A master that is just enabled holds ``h = F`` and no cap, so its first
+* The pass form of the cap applies to the actions Pass and Floor only, and
+  a forwarded message leaves the cap unchanged. The action is decoded in
+  the take cycle, and a dropped message still leaves through Decode, so
+  that ready rises in cycle a+2.
+* A master that is just enabled holds ``h = F`` and no cap, and its first
   act sets ``min(F, max(F', I))``. HELD reads F on a joining tile.
 * A member that holds a message when EN is cleared raises its ready one
   cycle after the clear, because the unit sees EN one cycle after the
   access cycle. No message is taken in between.
+* STATE reads 3 in Drain only, and a RESYNC on the output after the act
+  reads 2. CAP in EXCH_DEMAND is the cap at the controller's input, pass
+  and drain forms included. Every status field reads zero with EN at zero.
+* MF_FLOOR is checked in the sample cycle of every run.
 * A commit of the master group on a member stays pending while EN is set
   and sets no RESYNC_REQ.
 * A commit pending while the master's token is out starts a
@@ -1589,8 +1642,8 @@ differed, the choice replaces it.
 * EXCH_ROTATIONS counts floor TOKENs with TOKENs on both roles, and the
   master counts a RESYNC at its act.
 * The floor sum saturates at 16,383 and the pool at 1023.
-* The trims hold by not loading, not by a zero step, so they hold also when
-  BUDGET_MAX is lowered.
+* The trims hold by not loading, not by a zero step, and they hold also
+  when BUDGET_MAX is lowered.
 * ``exch_cfg_t`` is 113 bits and ``exch_status_t`` 95 bits, counted from
   their fields, and the master's registers are those of the register table.
 * The capping controller, the allocator and the register file take the

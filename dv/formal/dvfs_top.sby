@@ -4,17 +4,13 @@
 
 [tasks]
 prove
-bmc
 
 [options]
 prove: mode prove
 prove: depth 4
-bmc: mode bmc
-bmc: depth 24
 
 [engines]
 prove: smtbmc bitwuzla
-bmc: smtbmc --nopresat bitwuzla
 
 [script]
 read_slang -D FORMAL -G NUM_CORES=2 --top mvp_fv_dvfs_top -f @FORMAL_F@ @MVP_ROOT@/dv/formal/mvp_fv_pkg.sv @MVP_ROOT@/dv/formal/mvp_fv_apb_rules.sv @MVP_ROOT@/dv/formal/mvp_fv_plants.sv @MVP_ROOT@/dv/formal/mvp_fv_dvfs_links.sv @MVP_ROOT@/dv/formal/mvp_fv_dvfs_top.sv

@@ -65,7 +65,7 @@ module mvp_fv_dvfs_rails
     end else if (!vf_pending_q) begin
       if (shadow_write_i) begin
         vf_shadow_q <= shadow_data_i;
-      end else if (commit_i && rails_commit_ok(vf_shadow_q, vf_active_q)) begin
+      end else if (commit_i && commit_ok(vf_shadow_q, vf_active_q, 1'b1)) begin
         vf_pending_q <= 1'b1;
       end
     end
@@ -276,10 +276,10 @@ module mvp_fv_dvfs_rails
 
   // Only groups the commit check accepts are held
   a_active_legal :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) rails_group_legal(vf_active_q));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) group_legal(vf_active_q, 1'b1));
   a_pending_legal :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !vf_pending_q || rails_commit_ok(
-      vf_shadow_q, vf_active_q
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !vf_pending_q || commit_ok(
+      vf_shadow_q, vf_active_q, 1'b1
   ));
 
 `ifdef FORMAL

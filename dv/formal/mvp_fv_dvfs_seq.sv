@@ -50,8 +50,15 @@ module mvp_fv_dvfs_seq
   vf_group_t vf_active_q;
   vf_group_t vf_shadow_q;
   vf_group_t vf_shadow;
+  vf_group_t shadow_data;
   logic      vf_pending_q;
   logic      vf_adopt;
+
+  // HEADROOM is removed without per-core rails, so writes to it are ignored
+  always_comb begin
+    shadow_data          = shadow_data_i;
+    shadow_data.headroom = '0;
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -63,7 +70,7 @@ module mvp_fv_dvfs_seq
       vf_pending_q <= 1'b0;
     end else if (!vf_pending_q) begin
       if (shadow_write_i) begin
-        vf_shadow_q <= shadow_data_i;
+        vf_shadow_q <= shadow_data;
       end else if (commit_i && commit_ok(vf_shadow, vf_active_q)) begin
         vf_pending_q <= 1'b1;
       end

@@ -33,74 +33,60 @@ package mvp_fv_pkg;
   // ==========================================================================
   typedef logic [VcodeW:0] need_t;
 
+  // A table code, GUARD and HEADROOM add up to at most 765, so rail needs
+  // take two bits over a code and never wrap
+  localparam int unsigned RailNeedW = VcodeW + 2;
+  typedef logic [RailNeedW-1:0] rail_need_t;
+
   function automatic need_t code_need(vf_group_t group, ratio_t ratio_code);
     return need_t'(group.codes[ratio_code]) + need_t'(group.guard);
   endfunction
 
-  // A group the register file can hold as active
-  function automatic logic group_legal(vf_group_t group);
-    return vf_rising(group.codes) && code_need(group, group.ratio_min) <= need_t'(group.vmax)
-        && code_need(group, '0) <= need_t'(group.vmax) && group.vmax <= VmaxReset;
+  function automatic rail_need_t rail_need(vf_group_t group, ratio_t ratio_code);
+    return rail_need_t'(code_need(group, ratio_code)) + rail_need_t'(group.headroom);
   endfunction
 
-  // Commit check of the shadow against the active group
-  function automatic logic commit_ok(vf_group_t shadow, vf_group_t active);
-    logic  ok;
-    need_t zero_need;
-    need_t zero_limit;
+  // Commit check of the shadow against the active group. HEADROOM is zero
+  // without per-core rails, which leaves the checks of release 1.0.
+  function automatic logic commit_ok(vf_group_t shadow, vf_group_t active,
+                                     logic core_rail_en = 1'b0);
+    logic       ok;
+    rail_need_t zero_need;
+    rail_need_t zero_limit;
 
+    // Shadow alone
     ok = vf_rising(shadow.codes);
-    ok &= code_need(shadow, shadow.ratio_min) <= need_t'(shadow.vmax);
+    ok &= rail_need(shadow, shadow.ratio_min) <= rail_need_t'(shadow.vmax);
     ok &= shadow.vmax <= VmaxReset;
 
-    zero_need  = code_need(active, '0) > code_need(shadow, '0)
-        ? code_need(active, '0) : code_need(shadow, '0);
-    zero_limit = active.vmax < shadow.vmax ? need_t'(active.vmax) : need_t'(shadow.vmax);
+    // Ratio 0 of both groups, as an adoption applies the higher need and the
+    // larger HEADROOM at once
+    zero_need = code_need(active, '0) > code_need(shadow, '0)
+        ? rail_need_t'(code_need(active, '0)) : rail_need_t'(code_need(shadow, '0));
+    zero_need += active.headroom > shadow.headroom
+        ? rail_need_t'(active.headroom) : rail_need_t'(shadow.headroom);
+    zero_limit = active.vmax < shadow.vmax ? rail_need_t'(active.vmax) : rail_need_t'(shadow.vmax);
     ok &= zero_need <= zero_limit;
+
+    // Resynchronization core code
+    if (core_rail_en) begin
+      ok &= shadow.headroom <= shadow.vmax;
+      ok &= rail_need_t'(shadow.vmax)
+          <= rail_need_t'(ResyncCoreVcode) + rail_need_t'(shadow.headroom);
+    end
     return ok;
+  endfunction
+
+  // A group the register file can hold as active: the reset group passes,
+  // and a group that passes against the active group also passes against
+  // itself
+  function automatic logic group_legal(vf_group_t group, logic core_rail_en = 1'b0);
+    return commit_ok(group, group, core_rail_en);
   endfunction
 
   // Consequence of a non-decreasing table for one pair of ratios
   function automatic logic rising_pair(vf_table_t codes, ratio_t low, ratio_t high);
     return low > high || codes[low] <= codes[high];
-  endfunction
-
-  // ==========================================================================
-  // V/F groups with per-core rails
-  // ==========================================================================
-  // Core code and headroom sums are nine bits, so they never wrap
-  function automatic need_t rail_need(vf_group_t group, ratio_t ratio_code);
-    return code_need(group, ratio_code) + need_t'(group.headroom);
-  endfunction
-
-  // A group the register file can hold as active with per-core rails
-  function automatic logic rails_group_legal(vf_group_t group);
-    return vf_rising(group.codes) && rail_need(group, group.ratio_min) <= need_t'(group.vmax)
-        && rail_need(group, '0) <= need_t'(group.vmax) && group.vmax <= VmaxReset
-        && group.headroom <= group.vmax
-        && group.vmax - group.headroom <= ResyncCoreVcode;
-  endfunction
-
-  // Commit check with per-core rails
-  function automatic logic rails_commit_ok(vf_group_t shadow, vf_group_t active);
-    logic              ok;
-    logic [VcodeW+1:0] zero_need;
-    logic [VcodeW+1:0] zero_limit;
-
-    ok = vf_rising(shadow.codes);
-    ok &= rail_need(shadow, shadow.ratio_min) <= need_t'(shadow.vmax);
-    ok &= shadow.vmax <= VmaxReset;
-    ok &= shadow.headroom <= shadow.vmax;
-    ok &= shadow.vmax - shadow.headroom <= ResyncCoreVcode;
-
-    // An adoption applies the higher need and the larger HEADROOM at once
-    zero_need  = code_need(active, '0) > code_need(shadow, '0)
-        ? (VcodeW+2)'(code_need(active, '0)) : (VcodeW+2)'(code_need(shadow, '0));
-    zero_need += active.headroom > shadow.headroom
-        ? (VcodeW+2)'(active.headroom) : (VcodeW+2)'(shadow.headroom);
-    zero_limit = active.vmax < shadow.vmax ? (VcodeW+2)'(active.vmax) : (VcodeW+2)'(shadow.vmax);
-    ok &= zero_need <= zero_limit;
-    return ok;
   endfunction
 
 endpackage

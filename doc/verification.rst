@@ -718,7 +718,9 @@ whichever comes first. In the sequencer run the V/F group comes from a model
 of the register file in which software writes the shadow with any value in
 any cycle while no commit is pending, and a commit is taken only when the
 commit check of *Shadow Groups* passes, using the package's ``vf_rising``.
-The boundary input is free, so an adoption can start in any cycle the
+The model forms the check's sums in ten bits, which hold three codes, so no
+sum wraps. HEADROOM reads zero in this run, as in every build without per-core
+rails. The boundary input is free, so an adoption can start in any cycle the
 sequencer allows. The top-level run reads the register file itself, and its
 APB master, free within the APB4 rules, can write the V/F shadow and commit
 in any order, as software can. The two covers show that the sequencer run's

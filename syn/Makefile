@@ -24,14 +24,29 @@ flow_libs = $(shell MAKEFLAGS= make -s -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(
 # ----------------------------------------------------------------------------
 # Full-size synthesis, timed at the slow corner
 # ----------------------------------------------------------------------------
-# The unit hierarchy is kept, so that ABC maps each module on its own. One
-# flat ABC run over the whole 16-core design maps most adders and compares as
+# Each unit that mvp_pcu instantiates is kept as a module and flattened
+# inside, so that ABC maps each unit on its own, as its layout does. One flat
+# ABC run over the whole 16-core design maps most adders and compares as
 # ripple chains, which miss the clock by over 2 ns in paths that meet it by a
-# wide margin when their module is mapped alone.
-synth:
+# wide margin when their unit is mapped alone. The units are named from the
+# elaborated design, where each instance has a module of its own.
+SYNTH_CANON := $(SYNTH_WORK)/results/$(FLOW_PATH)/1_1_yosys_canonicalize.rtlil
+unit_modules = awk -v units="$(UNITS)" \
+  'BEGIN { n = split(units, u, " "); for (i = 1; i <= n; i++) want[u[i]] = 1 } \
+   $$1 == "module" { name = substr($$2, 2); base = substr(name, 1, index(name, "$$") - 1); \
+                     if (base in want) printf "%s ", name }' $(1)
+
+define synth_netlist
 	mkdir -p $(SYNTH_WORK)
-	cd $(SYNTH_WORK) && $(ORFS) WORK_HOME=$(SYNTH_WORK) MVP_NUM_CORES=16 \
-	  SYNTH_HIERARCHICAL=1 SYNTH_MINIMUM_KEEP_SIZE=0 synth
+	cd $(SYNTH_WORK) && $(ORFS) WORK_HOME=$(SYNTH_WORK) MVP_NUM_CORES=16 $(SYNTH_CANON)
+	cd $(SYNTH_WORK) && SYNTH_KEEP_MODULES="$$($(call unit_modules,$(SYNTH_CANON)))" \
+	  && test -n "$$SYNTH_KEEP_MODULES" && export SYNTH_KEEP_MODULES \
+	  && $(ORFS) WORK_HOME=$(SYNTH_WORK) MVP_NUM_CORES=16 \
+	  SYNTH_HIERARCHICAL=1 SYNTH_MINIMUM_KEEP_SIZE=1000000000 synth
+endef
+
+synth:
+	$(synth_netlist)
 	cd $(SYNTH_WORK) && \
 	  MVP_LIBS="$(call flow_libs,$(SYNTH_WORK),WC)" \
 	  MVP_NETLIST=$(SYNTH_WORK)/results/$(FLOW_PATH)/1_2_yosys.v \
@@ -122,15 +137,13 @@ port-budgets:
 # ----------------------------------------------------------------------------
 # Cells per unit of the full-size synthesis
 # ----------------------------------------------------------------------------
-# make synth keeps every module, so its netlist gives each unit's cells
+# make synth keeps every unit, so its netlist gives each unit's cells
 # directly. The flow's synthesis step is skipped when its netlist is already
 # there.
 .PHONY: synth-hier
 
 synth-hier:
-	mkdir -p $(SYNTH_WORK)
-	cd $(SYNTH_WORK) && $(ORFS) WORK_HOME=$(SYNTH_WORK) MVP_NUM_CORES=16 \
-	  SYNTH_HIERARCHICAL=1 SYNTH_MINIMUM_KEEP_SIZE=0 synth
+	$(synth_netlist)
 	cd $(SYNTH_WORK) && \
 	  MVP_LIBS="$(call flow_libs,$(SYNTH_WORK),WC)" \
 	  MVP_NETLIST=$(SYNTH_WORK)/results/$(FLOW_PATH)/1_2_yosys.v \

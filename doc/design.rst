@@ -276,8 +276,8 @@ context, and a turn of the final check's fit lasts five cycles while a cost
 takes four. The sequencer still holds for a busy evaluator before the freed
 reciprocal, for the weight reciprocal before the first split and for the cost
 pipeline at the end of the last fit turn, although none of these waits can be
-taken. Without them the 16-core netlist of ``make synth`` came out with a
-worst setup slack of -98.2 ps on the allocator's freed-budget update, against
+taken. Without them the 16-core netlist of ``make synth`` in release 1.0
+came out with a worst setup slack of -98.2 ps on the allocator's freed-budget update, against
 +83.1 ps with them, because synthesis restructured the logic around them.
 ``mvp_alloc_seq`` asserts each of the four facts, and ``make formal-alloc``
 proves them at two cores with the leakage unit's spacing as the assumption.
@@ -358,7 +358,8 @@ at start + 180 and start + 194. The evaluator serves at most 145 allocator
 requests in a run, 128 of them for a table build.
 
 The allocator with per-core rails was first synthesized on its own at 16
-cores by the flow's synthesis step with ``MVP_TOP=mvp_budget_alloc`` and timed
+cores by the flow's synthesis step with ``MVP_TOP=mvp_budget_alloc``
+(outside the make targets) and timed
 at the slow corner like ``make synth``. That flat netlist had 41,459 cells
 against about 23,400 for the shared-rail allocator, and a worst setup slack of
 +79.1 ps on the step core to the granted sum, a path of the shared-rail
@@ -600,7 +601,8 @@ count, the timeout pulse, the looked-up code with its ratio and a valid bit
 (15), and the six-bit goal limit of the adoption. The handshake bits load only on an issue, an acknowledge, a tick
 while waiting or a boot step, and the looked-up code only on its write, each
 group behind its own clock gate. In a flat generic Yosys synthesis of
-``mvp_dvfs_seq`` alone (``read_slang``, then ``synth -flatten``) the
+``mvp_dvfs_seq`` alone (``read_slang``, then ``synth -flatten``, outside the
+make targets) the
 sequencer comes to 7,091 cells at 4 cores without the option and 12,200 with
 it, and to 11,545 and 24,865 cells at 16 cores. The option therefore adds
 about 680 cells per core and 2,400 shared, mostly the eight-bit compares of
@@ -1901,31 +1903,44 @@ Size and Timing
 ===============
 
 The reference flow is ASAP7 at 575 MHz (1,739 ps). The full design at 16
-cores is synthesized by ``make synth`` with every module kept, so that ABC
-maps each module on its own, and timed at the slow corner before placement
-with the port delays of ``syn/constraint.sdc``. The default build has
-190,485 cells and misses the clock by 373.2 ps, with no timing exception.
-Every endpoint within 10% of the period is listed, one per line with its
-start point, in ``synth_timing_near.rpt`` beside the timing report. 674 of
-them are negative, all in the sequencer. Each starts at a core's
-acknowledged ratio in ``mvp_dvfs_ratio`` and ends, through the per-core rules
-of ``mvp_dvfs_vreg``, at an issue register of a clock or core regulator
-handshake (the request, its tick count, the pending flag, the kept higher
-code, their clock gates) or at the gate of the rail target's maximum. No
-other unit has a negative endpoint. The sequencer alone, synthesized flat at
-16 cores by the flow's synthesis step (``MVP_TOP=mvp_dvfs_seq``, outside the
-make targets), meets the clock with +52.9 ps, so most of the miss comes from
-keeping its submodules apart. The design is therefore not closed at 16 cores.
+cores is synthesized by ``make synth`` with each unit that ``mvp_pcu``
+instantiates kept as a module and flattened inside, so that ABC maps each
+unit on its own as its layout does, and timed at the slow corner before
+placement with the port delays of ``syn/constraint.sdc``. The default build
+has 177,476 cells and misses the clock by 250.1 ps, with no timing
+exception. Every endpoint within 10% of the period is listed, one per line
+with its start point, in ``synth_timing_near.rpt`` beside the timing report.
+704 of them are negative. 699 are in the sequencer and start at a core's
+ratio acknowledge, ``ratio_ack_i``, which arrives at 30% of the period. The
+acknowledge makes the core idle, the adoption start and end rules reduce the
+idle, capped and free flags of all sixteen cores, and their result blocks
+every per-core rule of the cycle, which ends at an issue register of a
+clock or core regulator handshake or at its clock gate. ABC is given no
+arrival time for the port and maps the reduction as a chain of fifteen
+four- and five-input ORs. The other five are in the allocator, at -29.2 ps
+on a granted-budget update and -10.9 ps on the table search's code
+registers.
 
-Two changes were made for per-core rails. The rail target's maximum over
-the cores was a chain of sixteen compares behind each core's higher code
-(-2,457 ps). It is now two balanced trees of two-input maxima, and each
-core's higher code is a register of its own, loaded with the handshake it
-follows. A flat synthesis of the whole design, as ``make synth`` ran for
-release 1.0, maps most adders and compares as ripple chains at this size
-(157,370 cells, -2,562 ps, with 952 negative endpoints in the allocator, the
-capping controller and the estimator as well as the sequencer), so
-``make synth`` now keeps the hierarchy.
+Two changes were made in the RTL for per-core rails. The rail target's
+maximum over the cores was a chain of sixteen compares behind each core's
+higher code (-2,457 ps). It is now two balanced trees of two-input maxima,
+and each core's higher code is a register of its own, loaded with the
+handshake it follows. Two synthesis settings were then tried. A flat
+synthesis of the whole design, as ``make synth`` ran for release 1.0, maps
+most adders and compares as ripple chains at this size (157,370 cells,
+-2,562 ps, with 952 negative endpoints in the allocator, the capping
+controller and the estimator as well as the sequencer). With every module
+kept (190,485 cells) the miss was -373.2 ps on 674 endpoints, all in the
+sequencer, from a core's acknowledged ratio in ``mvp_dvfs_ratio`` through
+the per-core rules of ``mvp_dvfs_vreg``, because ABC stopped at the
+sequencer's inner boundaries. The sequencer alone, synthesized flat at 16
+cores by the flow's synthesis step (``MVP_TOP=mvp_dvfs_seq``, outside the
+make targets), met the clock with +52.9 ps. The design is not closed at 16
+cores. The change expected to close it is in the RTL: the adoption rules
+decided from registered flags a cycle earlier, so that no rule of a cycle
+waits on that cycle's acknowledges. It moves the adoption by a cycle, which
+the datasheet's adoption timing, the proofs and the exact-cycle checks of the
+tests would follow, and it was not made for this release.
 
 Release 1.0 came to 122,876 cells in the flat synthesis with a worst setup
 slack of +83.1 ps. Figures from ``make synth`` move between RTL revisions
@@ -1946,29 +1961,29 @@ the pool multiply, and the pool is now registered with the reciprocal.
 The table below gives the size of each unit at 16 cores. The generic gates
 are counted by ``make gates`` after ``synth -noabc`` with the hierarchy kept.
 The mapped cells come from ``make synth-hier``, which counts them in the
-netlist of ``make synth``, where every module is kept. The generic count of
+netlist of ``make synth``, where every unit is kept. The generic count of
 a unit whose RTL has not changed can move by a few tens of gates when the
 file list changes, and its mapped count by a few percent.
 
 ===================== ========= ============= ============
 Unit                  Instances Generic gates Mapped cells
 ===================== ========= ============= ============
-``mvp_regfile``       1         31,030        25,763
-``mvp_budget_alloc``  1         32,931        42,420
-``mvp_dvfs_seq``      1         27,880        26,632
+``mvp_regfile``       1         31,030        19,224
+``mvp_budget_alloc``  1         32,931        38,517
+``mvp_dvfs_seq``      1         27,880        24,510
 ``mvp_sensor_fe``     16        23,424        23,008
-``mvp_throttle_arb``  16        19,296        18,865
-``mvp_telemetry_in``  1         14,978        12,033
-``mvp_leak_current``  1         9,494         12,169
-``mvp_power_est``     1         5,719         7,895
+``mvp_throttle_arb``  16        19,296        18,844
+``mvp_telemetry_in``  1         14,978        12,039
+``mvp_leak_current``  1         9,494         11,643
+``mvp_power_est``     1         5,719         7,973
 ``mvp_cap_ctrl``      1         7,311         6,113
 ``mvp_held_set``      1         2,031         5,979
 ``mvp_droop_det``     16        4,016         4,016
-``mvp_window_mon``    1         2,641         3,021
-``mvp_func_eval``     1         2,189         2,363
+``mvp_window_mon``    1         2,641         3,088
+``mvp_func_eval``     1         2,189         2,314
 ``mvp_timebase``      1         215           184
 ``mvp_pcu`` own logic 1         63            24
-Total                           183,218       190,485
+Total                           183,218       177,476
 ===================== ========= ============= ============
 
 Units that decide once per control period or once per handshake share their

@@ -1976,11 +1976,16 @@ Budget moves in exchange units of ``U = 2^UNIT_SHIFT`` power steps, and
 UNIT_SHIFT must be equal on every tile of a ring. Each tile has a floor F and
 a ceiling C in units and holds h units, its held budget. The master also has
 the package total T. The token carries the pool p, the number of free units,
-and the level L. The rule that the whole protocol keeps is conservation: at
-every moment the sum of h over the member tiles plus p of the live token is
-at most T. A total that a commit lowers is in force from the first unmarked
-return whose floor sum fits it, and the higher total holds until then, also
-under a floor shift.
+and the level L. The rule that the whole protocol keeps is conservation. At
+every moment the sum of h over the enabled tiles plus the pool of every TOKEN
+is at most the total in force. Every TOKEN counts, whatever its epoch,
+whether it is on a link, inside a tile for its pass or forwarding, or held
+by the master. A joining tile, and a master that has not acted since its
+enable, count as holding nothing. The total in force is the master's T with
+one exception. A total that an adoption lowers is in force only from the
+first unmarked return whose floor sum fits it, and the higher total holds
+until then, also under a floor shift. A total that an adoption raises is in
+force from the adoption.
 
 Link ports
 ----------
@@ -2065,9 +2070,12 @@ Bits    Width   Field        Meaning
 ======= ======= ============ ==================================================
 
 Units, floors, ceilings, h, T, p and L are 10 bits. Sums formed on the way
-(F + L, h + STEP, the ask plus MARGIN) are exact and saturate at 1023, and
-the floor sum cannot overflow, because 16 counts of at most 1023 are below
-2^14.
+(F + L, h + STEP, the ask plus MARGIN) are exact and saturate at 1023. The
+pool that a pass sends also saturates at 1023, and the floor sum saturates
+at 16,383 at every add, the master's own count included. Neither
+saturation acts on a ring of at most 16 tiles with well-formed tokens,
+because 16 counts of at most 1023 are below 2^14 and ``h + p`` never
+exceeds T.
 
 Registers
 ---------
@@ -2120,19 +2128,22 @@ EXCH_TIME_*        7:0    PERIOD        08    Intervals between token
                                                 releases, 0 acts as 1 (master)
 EXCH_TIME_*        29:16  TIMEOUT       0200  Intervals, 0 disables, raised to
                                                 a minimum (master, see *Timing*)
-EXCH_STATUS        1:0    STATE         0     0 disabled, 1 joining, 2 member,
-                                                3 draining
+EXCH_STATUS        1:0    STATE         0     0 disabled, 1 joining, 2 member
+                                                or master, 3 draining
 EXCH_STATUS        2      FAULT         0     Some EXCH_FAULT bit is set
 EXCH_STATUS        3      RESYNC_OUT    0     Master: its RESYNC is out
 EXCH_STATUS        6:4    EPOCH         0     Epoch held (member) or counter
                                                 (master)
 EXCH_STATUS        7      RAISE         0     Counted value not yet taken
+                                                (member)
 EXCH_STATUS        11:8   SHIFT         0     Floor shift in force
-EXCH_STATUS        25:16  HELD          000   Held budget h
-EXCH_TOKEN         9:0    LEVEL         000   Level of the last token
+EXCH_STATUS        25:16  HELD          000   Held budget h, or F before the
+                                                first act
+EXCH_TOKEN         9:0    LEVEL         000   LEVEL field of the last token
 EXCH_TOKEN         25:16  POOL          000   Pool of the last token
-EXCH_DEMAND        9:0    TARGET        000   Target d of the last pass
-EXCH_DEMAND        25:16  CAP           000   Cap in units
+EXCH_DEMAND        9:0    TARGET        000   Target of the last pass or floor
+                                                TOKEN
+EXCH_DEMAND        25:16  CAP           000   Present cap in units
 EXCH_FORCE         9:0    IN_FORCE      000   In-force count of the last write
 EXCH_FORCE         25:16  MF            000   m of the last write
 EXCH_FAULT         0      TIMEOUT       0     Master: nothing came back in time
@@ -2141,20 +2152,46 @@ EXCH_FAULT         2      MASTER        0     A message named another master
 EXCH_FAULT         3      MF_FLOOR      0     Minimum feasible budget above F
 EXCH_FAULT         4      UNKNOWN       0     Unknown message dropped
 EXCH_ROTATIONS     31:0   COUNT         0     Tokens of the held epoch
-EXCH_RESYNCS       31:0   COUNT         0     RESYNCs started or acted on
+EXCH_RESYNCS       31:0   COUNT         0     RESYNCs sent or acted on
 EXCH_FLOOR_SUM     13:0   SUM           0000  Floor sum, see below
 ================== ====== ============= ===== ===================================
 
-EXCH_TOKEN shows, on a member, the level of the last TOKEN of its epoch and
-the pool that left with it. On the master it shows its level L and the pool
-of the last token that came back. On a member EXCH_FLOOR_SUM is the floor
-sum it forwarded in the last RESYNC it acted on, and on the master it is the
-total of the last unmarked return, its own count included. EXCH_ROTATIONS
-counts the TOKENs of its epoch that a member passed on, or that came back to
-the master. EXCH_RESYNCS counts the RESYNCs that a member acted on, or that
-the master started. Both saturate at 2^32 - 1 and clear with
-COUNTER_CLEAR.EXCHANGE. STATE reads 3 (draining) while a member holds a
-RESYNC and while the master drains before it sends one.
+STATE reads 3 while the tile drains, from the cycle after it takes a new
+RESYNC, or on the master from the first cycle of its drain, up to and
+including its act. A RESYNC waiting on the output after the act reads 2. A
+joining tile that is not draining reads 1, and the master reads 2 outside its
+drain, also while it is stopped. RAISE is never set on the master, which takes
+``h = R`` at the formation. SHIFT reads s from the write of a floor TOKEN of
+the tile's pair, or on the master from the formation of a floor TOKEN, and
+returns to zero at the tile's next act. HELD reads F on a joining tile and on
+a master that has not acted since its enable, which is the value that the
+capping controller samples for h (see *Cap and in-force count*).
+
+EXCH_TOKEN shows, on a member, the LEVEL field of the last TOKEN of its pair
+that it passed and the pool that left with it. On the master it is loaded at
+the formation with the fields of the token formed (L and p, or s and zero
+for a floor TOKEN) and at every return with L after its update and the pool
+that came back. The master's own pass does not load it. EXCH_DEMAND.TARGET
+is the target d of the last pass, or ``F >> s`` after a floor TOKEN of the
+tile's pair or the master's formation of one. EXCH_DEMAND.CAP is the cap in
+units at the capping controller's input in the present cycle, the pass and
+drain forms included. On a member EXCH_FLOOR_SUM is the floor sum it
+forwarded in the last RESYNC it acted on, and on the master it is the total
+of the last unmarked return, its own count included.
+
+EXCH_ROTATIONS counts, on a member, every TOKEN and floor TOKEN of its pair
+that it passes on, at the write. On the master it counts every TOKEN and
+floor TOKEN of its epoch that comes back while it is out, also one that
+starts a resynchronization. EXCH_RESYNCS counts acts, those of a member on a
+new RESYNC and those at which the master sends its RESYNC. A start that is
+cut off before its act, and a RESYNC that is only forwarded, are not
+counted. Both counters saturate at 2^32 - 1 and clear with
+COUNTER_CLEAR.EXCHANGE.
+
+While EN reads zero, every field of EXCH_STATUS, EXCH_TOKEN, EXCH_DEMAND,
+EXCH_FORCE and EXCH_FLOOR_SUM reads zero except EXCH_STATUS.FAULT. A write
+that clears EN resets them from the cycle after its access cycle.
+EXCH_FAULT, the counters and the configuration words keep their values.
 
 A write is refused with PSLVERR, and nothing changes, in these cases besides
 those of *Errors*:
@@ -2172,11 +2209,25 @@ is not held to the cap. Software sets AUTO_MODE before EN, and clears EN
 before AUTO_MODE. MASTER, TILE_ID and UNIT_SHIFT can be written in the same
 write that sets EN.
 
-Every EXCH_FAULT bit is sticky. STATUS.EXCH is set in the cycle after any
-EXCH_FAULT bit is set, and it is the summary and the interrupt source
-(IRQ_EN.EXCH). Clearing STATUS.EXCH releases nothing. Clearing
-EXCH_FAULT.MASTER releases a master (see *Faults*). The other bits only
-record.
+Every EXCH_FAULT bit is sticky. STATUS.EXCH is the summary and the
+interrupt source (IRQ_EN.EXCH). Clearing STATUS.EXCH releases nothing.
+Clearing EXCH_FAULT.MASTER releases a master (see *Faults*). The other bits
+only record.
+
+An EXCH_FAULT bit reads set from the second cycle after the cycle of its
+event, and STATUS.EXCH from the cycle after that. The event of each bit is
+given in the table below, with a the cycle in which a message is taken.
+
+=========== ==================================================================
+Bit         Event
+=========== ==================================================================
+TIMEOUT     The interval start of the timeout (see *Resynchronization*)
+FLOOR_SUM   The write of a floor TOKEN's formation, cycle a + 3 of the
+            return, or a + 4 when a capping run samples in cycle a + 3
+MASTER      Cycle a of a message that names another master, on the master
+MF_FLOOR    The cycle in which a capping run samples
+UNKNOWN     Cycle a of an unknown message, on every enabled tile
+=========== ==================================================================
 
 Cap and in-force count
 ----------------------
@@ -2191,37 +2242,41 @@ cap in units is given in the table below for each state.
 State                                Cap in units
 ==================================== ==========================================
 Disabled                             None (the input is 2^20 - 1)
-Joining                              F
+Joining, or master from its enable   F
+to its first act
 Member or master after a TOKEN pass  ``min(h, d)`` of that pass
 Member after it acted on a RESYNC,   h
 master after it sent its RESYNC or
 formed the token
 Member or master after a floor       ``min(h, F >> s)``
 TOKEN with shift s
-During a pass                        ``min(c, I)``, see *Token and the control
-                                     path*
+During a pass or the handling of a   ``min(c, I)``
+floor TOKEN of the tile's pair
 Draining                             ``min(c, F')``
 ==================================== ==========================================
 
 Here c is the cap that the tile had before the pass or the drain. It is F
-for a joining tile, and a master that was just enabled has none, so its
-drain cap is F'. F' is the drain floor, the lower of the active and the
-shadow floor while COMMIT.EXCH_TILE is pending and the active floor
-otherwise. Neither a pass nor a drain ever raises the cap.
+for a joining tile and for a master that has not acted since its enable, so
+the drain cap of either is F'. F' is the drain floor, the lower of the
+active and the shadow floor while COMMIT.EXCH_TILE is pending and the active
+floor otherwise. The pass form is timed as *Token and the control path*
+gives. A message that is only forwarded leaves the cap as it is, and
+neither a pass nor a drain ever raises the cap.
 
-The capping controller samples the exchange cap and ``h x U`` in the cycle
-t in which a run starts, and it uses both for the whole run. While RAISE is
-set, R stands for h in that sample. A loop output equal to the cap wins the
-tie, and CAP_STATUS.LIMITING_LOOP keeps its meaning. The cap is applied when
-it is below the three loop outputs and not above BUDGET_MAX. It binds from
-the publication of a run in which it was applied and whose allocation left
-a core below its clamped request q_i, until the next publication. Such a
-core was held below its request and table limit for lack of budget, and the
-allocator reports that condition beside the granted sum. In a run in which
-the cap is applied while it binds, the three integrators hold. The cap
-throttle rises by one level in a run whose budget is above the sampled
-``h x U``, as it does at the minimum budget. It falls only in a run whose budget is neither
-above that sample nor at its minimum.
+The capping controller samples the exchange cap and ``h x U`` in the cycle t
+in which a run starts, and it uses both for the whole run. While RAISE is set,
+R stands for h in that sample. A joining tile, and a master that has not acted
+since its enable, present F for h, which is also their cap outside a drain. A
+loop output equal to the cap wins the tie, and CAP_STATUS.LIMITING_LOOP keeps
+its meaning. The cap is applied when it is below the three loop outputs and
+not above BUDGET_MAX. It binds from the publication of a run in which it was
+applied and whose allocation left a core below its clamped request q_i, until
+the next publication. Such a core was held below its request and table limit
+for lack of budget, and the allocator reports that condition beside the
+granted sum. In a run in which the cap is applied while it binds, the three
+integrators hold. The cap throttle rises by one level in a run whose budget is
+above the sampled ``h x U``, as it does at the minimum budget. It falls only
+in a run whose budget is neither above that sample nor at its minimum.
 
 The in-force count that a tile shows in a cycle is the package budget of
 its last published allocation, rounded up to units. While a capping run is
@@ -2261,26 +2316,33 @@ The tile then sets its target d and moves units in four steps.
    ``min(h, d)``.
 
 An idle tile therefore cuts its cap at one pass and gives the units back at
-the next, once a capping run has brought its in-force count down. A tile
-sets the flags and never clears them, and a member with a pending commit, or
-a joining tile, also sets RESYNC_REQ. The master clears all three flags when
-it releases the token.
+the next, once a capping run has brought its in-force count down. A tile sets
+the flags and never clears them, and a member with a commit of its tile group
+pending, or a joining tile, also sets RESYNC_REQ. The master clears all three
+flags when it releases the token.
 
 The master is a tile with a budget of its own. It holds the token between
 rotations and releases it at the first interval start at which it holds the
 token and at least PERIOD intervals have passed since the last release. The
-first token of an epoch is released at the first interval start after it is
-formed. At the release the master clears the flags, makes its own pass with
-the four steps above, and sends the token. When the token comes back, the
-master counts a rotation and updates the level once:
+first token of an epoch is released at the first interval start at which
+the master holds it. A token that comes back in cycle a is held from cycle
+a + 2, and a token formed from a return in cycle a from the cycle after the
+formation's write (see *Resynchronization*). A token that comes back in an
+interval-start cycle therefore waits for a later interval start. At the
+release the master clears the flags, makes its own pass with the four steps
+above, and sends the token. When the token comes back, the master counts a
+rotation and updates the level once:
 
 * SHORT set: ``L = max(0, L - LSTEP)``,
 * otherwise, CAPPED set and p above zero: ``L = min(T, L + LSTEP)``,
 * otherwise L is unchanged.
 
 This converges to a max-min fair share above the floors. A returning token
-with RESYNC_REQ set, or a commit pending on the master, starts a
-resynchronization instead of the next release.
+with RESYNC_REQ set starts a resynchronization instead of the next release.
+The master still counts the rotation and updates the level, which has no
+further effect, because the formation of the next epoch sets L again. A
+commit at the master does not wait for the token's return (see
+*Resynchronization*).
 
 Token and the control path
 --------------------------
@@ -2323,30 +2385,48 @@ resynchronization when it becomes enabled, when EXCH_FAULT.MASTER is
 cleared, when its token or RESYNC has not come back within TO intervals
 (see *Timing*), when a returning token carries RESYNC_REQ, when a commit of
 either of its groups is pending and no RESYNC of its own is out, and when
-its RESYNC comes back marked as a duplicate. The timeout is counted from the
-cycle in which the message is taken downstream, so a master whose output is
-stalled does not time out. A commit that comes while a RESYNC is out stays
+its RESYNC comes back marked as a duplicate. A commit starts one also while
+the token is out, without waiting for its return, and the token is dropped
+when it comes back. A commit that comes while a RESYNC is out stays
 pending, and the master starts again once that RESYNC has come back or
 timed out.
+
+The timeout falls at the TO-th interval start after the cycle in which the
+token or RESYNC is taken downstream. An interval start in that cycle does
+not count, and a master whose output is stalled does not time out. A
+message that comes back in the cycle of the TO-th interval start is in time,
+and no timeout fires.
+
+A start that falls while the master makes its own pass, or while its output
+still holds a message, waits until that message has been taken downstream,
+and the drain begins in the second cycle after that take. This covers a
+commit during a release, and an enable or a restart that finds a message
+left on ``exch_out_o`` from before an EN clear or a stop. Until the drain
+begins, the master keeps its cap and reads STATE = 2.
 
 The master first drains like a member (see *Member action*). Its cap is
 ``min(c, F')``, and it waits until its in-force count is at or below the
 larger of F' and m. It then acts in one cycle in which no capping run
 samples. It adopts both pending groups, sets h and its cap to
 ``min(h, max(F', I))``, adds one to its epoch counter, and presents a RESYNC
-of that epoch with a floor sum of zero in the next cycle. The epoch counter
-is zero after reset, so the first RESYNC after reset carries epoch 1.
-While it drains and while its RESYNC is out, the master drops every TOKEN
-that reaches it, whatever its epoch, and every RESYNC other than its own.
+of that epoch with a floor sum of zero in the next cycle. At its first act
+after its enable it sets h and its cap to zero instead, because it held
+nothing. The epoch counter is zero after reset, so the first RESYNC after
+reset carries epoch 1. While it drains and while its RESYNC is out, the
+master drops every TOKEN that reaches it, whatever its epoch, and every
+RESYNC other than its own.
 
-When its RESYNC comes back unmarked, the master counts itself as a member
-does, with ``R = max(F, I)`` and I of the cycle the return is taken, and
-forms the total ``S = FLOOR_SUM + R``. If S is at most T, it sets h and its
-cap to R and holds a TOKEN of the epoch with ``p = T - S`` and ``L = p``. It
-releases that token at the next interval start, with its own pass, as at
-every release. Otherwise see *Floor sum above the total*. When its RESYNC
-comes back marked, the epoch collided with one still held on the ring, and
-the master starts again at once with the next epoch.
+When its RESYNC comes back unmarked in cycle a, the master counts itself as
+a member does, with ``R = max(F, I)`` and I of cycle a, and forms the total
+``S = FLOOR_SUM + R``. The formation writes in cycle a + 3, or a + 4 when a
+capping run samples in cycle a + 3, and the master holds the token it forms
+from the next cycle. If S is at most T, the write sets h and the cap to R
+and forms a TOKEN of the epoch with ``p = T - S`` and ``L = p``. The master
+releases that token at the first interval start at which it holds it, with
+its own pass, as at every release. Otherwise see *Floor sum above the
+total*. When its RESYNC comes back marked, the epoch collided with one
+still held on the ring, and the master starts again at once with the next
+epoch.
 
 Member action
 ~~~~~~~~~~~~~
@@ -2388,20 +2468,20 @@ shift s, the smallest for which ``S >> s`` is at most T (at most 14). The
 floors then yield as core floors do in the allocator, and because
 ``sum(F >> s) <= S >> s``, the shifted floors fit within T.
 
-The floor TOKEN circulates once per PERIOD like a token, with no level
-update, until a RESYNC_REQ or a commit at the master starts a
-resynchronization. A floor TOKEN only ever lowers h. A member that receives
-a floor TOKEN of its pair sets h to ``min(h, max(F >> s, I))`` and then its
-cap to ``min(h, F >> s)``, clears RAISE, and forwards the token, setting
-RESYNC_REQ if it has a commit pending. Here h is the held budget, never the
+The floor TOKEN circulates once per PERIOD like a token, with no level update,
+until a RESYNC_REQ or a commit at the master starts a resynchronization. A
+floor TOKEN only ever lowers h. A member that receives a floor TOKEN of its
+pair sets h to ``min(h, max(F >> s, I))`` and then its cap to
+``min(h, F >> s)``, clears RAISE, and forwards the token, setting RESYNC_REQ
+if a commit of its tile group is pending. Here h is the held budget, never the
 count R, so a tile whose RAISE is set drops R and keeps h. I is the largest
 in-force count from the take to the write, as for a pass. Units within the
 in-force count stay held until a capping run at the shifted cap has brought
-the count down, and the next round lowers h to them. The master does the
-same when it forms the floor TOKEN and at every release. A tile that held
-less than its shifted floor, such as one that has just joined, stays there,
-because raising it while another tile still holds more than its shifted
-floor could pass T.
+the count down, and the next round lowers h to them. The master does the same
+when it forms the floor TOKEN and at every release. A tile that held less than
+its shifted floor, such as one that has just joined, stays there, because
+raising it while another tile still holds more than its shifted floor could
+pass T.
 
 Message handling
 ----------------
@@ -2433,9 +2513,9 @@ Member or    RESYNC, marked                        Forward
 joining
 ============ ===================================== =============================
 
-A member or joining tile with a commit pending sets RESYNC_REQ in every
-TOKEN and floor TOKEN it forwards. A member does not check the MASTER field
-beyond the pair, so only a master detects a second master.
+A member or joining tile with a commit of its tile group pending sets
+RESYNC_REQ in every TOKEN and floor TOKEN it forwards. A member does not check
+the MASTER field beyond the pair, so only a master detects a second master.
 
 Configuration changes
 ---------------------
@@ -2445,11 +2525,17 @@ LSTEP, PERIOD, TIMEOUT) have the commit bits COMMIT.EXCH_TILE and
 COMMIT.EXCH_MASTER. A commit bit reads pending from the cycle after the
 commit write until the group is adopted. A member adopts its tile group when
 it acts on a new RESYNC, and the master adopts both groups as it sends its
-RESYNC. The member with a pending commit sets RESYNC_REQ in every token that
-passes, so its commit is adopted within one rotation and one
-resynchronization. A tile with EN = 0 adopts a committed group in the cycle
-after the commit write, and a pending commit is adopted in the cycle after
-EN is cleared. The master group is read only on the master.
+RESYNC. A member with a commit of its tile group pending sets RESYNC_REQ in
+every token that passes, so its commit is adopted within one rotation and
+one resynchronization. The master group is read only on the master. On a
+member a commit of the master group stays pending while EN is set, sets no
+RESYNC_REQ, and is adopted once EN is cleared.
+
+A tile with EN = 0 adopts a group in the first cycle in which its commit
+bit reads pending. That is the cycle after the commit write, or for a
+commit already pending, the cycle after the access cycle of the write that
+clears EN. The commit bit therefore reads pending for exactly one cycle,
+and the active word shows the group from the cycle after it.
 
 Joining
 ~~~~~~~
@@ -2481,12 +2567,15 @@ Faults
 The master sets TIMEOUT at every timeout, and FLOOR_SUM at every total above
 T. A master that receives a message naming another master sets MASTER and
 then drops every message and starts nothing until software clears
-EXCH_FAULT.MASTER, after which it starts a resynchronization. With two
-masters on one ring each absorbs the other's RESYNCs, so neither RESYNC
-returns, no token is issued and both record the fault. MF_FLOOR is set when a
-capping run's minimum feasible budget, rounded up to units, is above the
-active floor while EN is set. UNKNOWN is set when an enabled tile drops an
-unknown message.
+EXCH_FAULT.MASTER, after which it starts a resynchronization. A stopped
+master keeps h and its cap. It drops a token that it holds, and a drain in
+progress ends without an act. A token already in its own pass or on its
+output is sent, and it is dropped when it comes back. With two masters on one ring each absorbs the other's RESYNCs, so
+neither RESYNC returns, no token is issued and both record the fault.
+MF_FLOOR is checked in the sample cycle of every capping run while EN is
+set, and it is set when that run's minimum feasible budget, rounded up to
+units, is above the active floor. UNKNOWN is set when an enabled tile drops
+an unknown message.
 
 Collisions
 ~~~~~~~~~~
@@ -2509,6 +2598,11 @@ Counter increment and counter read         Read returns the value before the
 Write that clears EN in the cycle a        The message is dropped, and a
 message is taken                           message already on ``exch_out_o``
                                            stays until taken
+Return of the master's token in the first  The return is taken, counted and
+cycle in which a commit reads pending      used for the level update, and the
+                                           commit then starts a
+                                           resynchronization instead of the
+                                           next release
 ========================================== ====================================
 
 A message and a capping sample or an allocator publication in the same
@@ -2533,8 +2627,10 @@ latency below.
 
 A member raises ``exch_in_ready_o`` again in the cycle after its message is
 taken downstream, and in cycle a + 2 after a message taken in cycle a that
-it drops. The master and a disabled tile keep it high, and each decides on
-a message in the cycle it is taken.
+it drops. A member that holds a message when a write clears EN raises it in
+the second cycle after the access cycle of that write, and it takes nothing
+in between. The master and a disabled tile keep it high otherwise, and each
+decides on a message in the cycle it is taken.
 
 A token rotation on a ring of N tiles with free outputs takes ``N x H``
 cycles plus one for each hop that a sample delays, so at most ``5 x N``
@@ -2587,7 +2683,9 @@ can pass T in these cases, which software must allow for.
   reaches it. The package can be over T by that floor for up to one rotation
   and one resynchronization. Under a floor shift no TOKEN raises the tile,
   and its budget falls to its minimum feasible budget at the publication
-  of the first capping run that samples its cap after its act.
+  of the first capping run that samples its cap after its act. A master's
+  floor is outside the accounting in the same way from its enable to its
+  first act, after which it holds nothing until its formation.
 * A tile that leaves reset, or whose EN is cleared, is set by its own loops
   up to its BUDGET_MAX until it joins again. The units it held leave the
   accounting and no other tile can take them, so the package can be over T
@@ -2746,10 +2844,11 @@ The rules below are decisions of this datasheet where the message protocol
 left a choice, and the model follows each of them.
 
 * An act on a RESYNC never raises h, it sets ``h = min(h, max(F', I))``, a
-  joining tile counts as holding nothing, and h rises to the counted value
-  R at the first TOKEN of the epoch.
+  joining tile and a master at its first act after its enable count as
+  holding nothing, and h rises to the counted value R at the first TOKEN of
+  the epoch.
 * A lowered total is in force from the first unmarked return whose floor
-  sum fits it.
+  sum fits it, and a raised one from its adoption.
 * A floor TOKEN only lowers h, to ``min(h, max(F >> s, I))`` with h the
   held budget and never R, and it drops R.
 * A drain only lowers the cap, to ``min(c, F')``.
@@ -2760,9 +2859,9 @@ left a choice, and the model follows each of them.
   drops everything and starts nothing until its fault is cleared.
 * A RESYNC that reaches the master while none of its own is out is
   dropped.
-* A commit of either master group starts a resynchronization, but not
-  while a RESYNC of the master is out, and a commit pending at a token's
-  return starts one instead of the next release.
+* A commit of either group at the master starts a resynchronization at
+  once, also while its token is out, but not while a RESYNC of the master
+  is out.
 * Members hold one message, while the master takes a message in every
   cycle, so the ring cannot lock.
 * The timeout counts from the cycle the message is taken downstream,
@@ -2782,7 +2881,12 @@ left a choice, and the model follows each of them.
   commit starts a resynchronization.
 
 These rules were decided in this datasheet and are outside the model: the
-hop latency and the rotation time of *Timing*, the hardware minimum of TO,
-the release of the first token of an epoch at the next interval start, and
-the values that EXCH_FORCE shows. The cycle rules of a pass against the
+hop latency and the rotation time of *Timing*, the hardware minimum of TO
+and the interval start at which a timeout falls, the release of a token at
+the first interval start at which the master holds it, the wait of a master
+start for its output, the status values, counters and fault timing of
+*Registers*, and the values that EXCH_FORCE shows. The model leaves out the
+level update at a return that carries RESYNC_REQ. No property depends on
+that update, because the formation of the next epoch sets the level again.
+The cycle rules of a pass against the
 control path are checked by the pipeline model of the design datasheet.

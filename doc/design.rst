@@ -797,7 +797,8 @@ Register               Bits Reset Loads on                                      
 ``minimum_shown_q``
 ``level_q``            10   0     Pass write on a member, return, formation,    ``u_level``
                                   clear
-``pool_q``             10   0     Pass write on a member, return, clear         ``u_pool``
+``pool_q``             10   0     Pass write on a member, return, formation,    ``u_pool``
+                                  clear
 ``floor_sum_q``        14   0     Act, Decode of a formation, clear             ``u_floor_sum``
 ``epoch_q``            3    0     Act on the master, clear                      none
 ``token_out_q``,       2    0     Hand-off, act, return, timeout, clear         none
@@ -832,14 +833,20 @@ sampled. ``level_q`` and ``pool_q`` are EXCH_TOKEN, and on the master
 ``level_q`` is the level L itself. ``floor_sum_q`` is EXCH_FLOOR_SUM. The
 counters EXCH_ROTATIONS and EXCH_RESYNCS sit in the register file, which the
 unit pulses once per event through ``rotation_q`` and ``resync_q``.
-``fault_q`` holds the set pulses of the five EXCH_FAULT bits: UNKNOWN when
-an enabled tile drops a message of KIND 0, MASTER when the master drops one
-that names another master, MF_FLOOR in a sample cycle with EN set whose MF,
-rounded up, is above the active floor, and on the master TIMEOUT and
-FLOOR_SUM.
+``fault_q`` holds the set pulses of the five EXCH_FAULT bits, each loaded
+in the cycle of its event. UNKNOWN comes from the decode of the take cycle
+of a message of KIND 0 on an enabled tile, and MASTER from that of a
+message that names another master on the master. MF_FLOOR is loaded in a
+sample cycle with EN set whose MF, rounded up, is above the active floor.
+On the master TIMEOUT is loaded at the interval start of the timeout and
+FLOOR_SUM in the Write cycle of a formation whose S does not fit. The
+register file sets the bit at the end of the next cycle, so it reads set
+two cycles after the event, as the interface datasheet gives.
 
-At the enable, ``held_q`` loads the active floor F. ``cap_q`` loads F on a
-joining tile and 3FF on the master, which has no cap until it acts. At the
+At the enable, ``held_q`` and ``cap_q`` load the active floor F on both
+roles. HELD and ``exch_held_o`` show that floor until the first act, which
+sets h to zero on a joining tile and on a master whose ``member_q`` is
+still clear, because neither held anything in the accounting. At the
 clear, every register loads its reset value except ``run_cap_q``, which
 loads 3FF, and ``msg_q``, ``state_q`` and ``out_valid_q`` while a message is
 on ``exch_out_o``, which stay until it is taken. The master's epoch counter
@@ -1006,19 +1013,19 @@ c           Drain           The act, at the earliest in cycle a+1
 c+1         Out             RESYNC presented downstream
 =========== =============== ==================================================
 
-A new RESYNC enters Drain in cycle a+1. While the tile drains, its cap
-output is ``min(cap, F')``, with F' the drain floor of the interface
-datasheet, so draining never raises a cap. ``force_q`` and ``minimum_q``
-reload in every Drain cycle. The tile acts in the first Drain cycle c in
-which ``force_q`` is at or below ``max(F', minimum_q)`` and no capping run
-samples. The act reads I and m of cycle c - 1, which show every run in
-progress, and writes in cycle c: the tile group's adoption pulse,
-``h' = min(h, max(F', I))`` (zero on a joining tile), ``R = max(F, I)`` into
-``count_q`` and the floor sum, RAISE, ``member_q``, the pair, ``cap = h'``,
-a zero ``shift_q`` and the RESYNC pulse. F in R is the floor that the act
-makes active, which is the shadow floor of ``cfg_i`` while COMMIT.EXCH_TILE
-is pending, because the register file copies the group only at the end of
-cycle c. The RESYNC is presented in cycle c + 1.
+A new RESYNC enters Drain in cycle a+1. While the tile drains, its cap output
+is ``min(cap, F')``, with F' the drain floor of the interface datasheet, so
+draining never raises a cap. ``force_q`` and ``minimum_q`` reload in every
+Drain cycle. The tile acts in the first Drain cycle c in which ``force_q`` is
+at or below ``max(F', minimum_q)`` and no capping run samples. The act reads I
+and m of cycle c - 1, which show every run in progress, and writes in cycle c:
+the tile group's adoption pulse, ``h' = min(h, max(F', I))`` (zero while
+``member_q`` is clear), ``R = max(F, I)`` into ``count_q`` and the floor sum,
+RAISE, ``member_q``, the pair, ``cap = h'``, a zero ``shift_q`` and the RESYNC
+pulse. F in R is the floor that the act makes active, which is the shadow
+floor of ``cfg_i`` while COMMIT.EXCH_TILE is pending, because the register
+file copies the group only at the end of cycle c. The RESYNC is presented in
+cycle c + 1.
 
 A sample in a Drain cycle keeps the act from that cycle, and ``force_q`` and
 ``minimum_q`` load the count with the run counted at ``min(cap, F')`` and at
@@ -1050,26 +1057,34 @@ counts down at each interval start to zero, where it stays.
 
 When the token has been taken downstream, ``token_out_q`` is set and
 ``timer_q`` loads TO. The timer counts down at each interval start, and the
-timeout is the interval start at which it reaches zero. A TO of zero leaves
-it at zero, which disarms it. A TOKEN or floor TOKEN of the master's epoch
-that is taken while ``token_out_q`` is set is loaded with the action Return,
-and the rotation pulse follows in Decode. There ``pool_q`` loads the
-returned pool and, for a TOKEN, ``level_q`` takes the level update of the
-interface datasheet, SHORT ahead of CAPPED. The master then goes to Drain
-when the token carries RESYNC_REQ or a commit is pending, and to Hold
-otherwise.
+timeout is the interval start at which it reaches zero. A TO of zero leaves it
+at zero, which disarms it. A return taken in the cycle of the timeout disarms
+the timer first, so it is in time and no timeout fires. A TOKEN or floor TOKEN
+of the master's epoch that is taken while ``token_out_q`` is set is loaded
+with the action Return, and the rotation pulse follows in Decode. There
+``pool_q`` loads the returned pool and, for a TOKEN, ``level_q`` takes the
+level update of the interface datasheet, SHORT ahead of CAPPED. The master
+then goes to Drain when the token carries RESYNC_REQ or a commit is pending,
+and to Hold otherwise.
 
-The master starts a resynchronization by going to Drain from Idle or Hold.
-It does so at the enable, at the timeout of its token or RESYNC, when a
-commit of either group is pending and ``resync_out_q`` is clear, at the
-restart after a stop, and in the cycle after a marked return of its own
-RESYNC. The start clears ``token_out_q``, ``resync_out_q`` and the timer,
-and a token that the master holds is dropped, as is one that returns while
-it drains. It acts under the drain rule above, and the act pulses both
-adoptions, sets ``h`` and the cap to ``min(h, max(F', I))``, sets
-``member_q``, increments ``epoch_q``, sets ``resync_out_q``, pulses the
-RESYNC count and loads ``msg_q`` with a RESYNC of the new epoch, its TILE_ID
-and a floor sum of zero. The timer starts at the hand-off, as for a token.
+The master starts a resynchronization by going to Drain from Idle or Hold, or
+from the Decode of a return. It does so at the timeout of its token or RESYNC,
+when a commit of either group is pending and ``resync_out_q`` is clear, in the
+cycle after a marked return of its own RESYNC, in an Idle cycle after the
+enable while ``member_q`` and ``stopped_q`` are clear, and at the restart
+after a stop. A start therefore never falls in the master's own pass or in
+Out. The commit, the enable and the restart are conditions that hold until
+they are taken, so one that comes during the pass or in Out is taken in the
+Idle cycle after the message has been taken downstream, and the drain begins
+in the second cycle after that take, as the interface datasheet gives. No flop
+is added for the wait. The start clears ``token_out_q``, ``resync_out_q`` and
+the timer, and a token that the master holds is dropped, as is one that
+returns while it drains. It acts under the drain rule above, and the act
+pulses both adoptions, sets ``h`` and the cap to ``min(h, max(F', I))``, or to
+zero while ``member_q`` is clear, sets ``member_q``, increments ``epoch_q``,
+sets ``resync_out_q``, pulses the RESYNC count and loads ``msg_q`` with a
+RESYNC of the new epoch, its TILE_ID and a floor sum of zero. The timer starts
+at the hand-off, as for a token.
 
 An unmarked return of its RESYNC is loaded with the action Form. In Decode
 ``count_q`` loads ``R = max(F, force_q)`` and ``floor_sum_q`` loads
@@ -1080,17 +1095,21 @@ When S fits, Write sets h and the cap to R and loads a TOKEN with ``p = L = T - 
 into ``msg_q`` and ``level_q``, with ``T - S`` formed in that cycle from
 ``floor_sum_q``. When S does not fit, Write pulses FLOOR_SUM, takes the
 floor TOKEN write above on itself and loads a floor TOKEN with s. In both
-cases ``resync_out_q`` clears, ``period_q`` loads zero so that the
-release comes at the next interval start, and the state is Hold. The
-formation's Write waits on a sample like every write.
+cases ``level_q`` and ``pool_q`` load the LEVEL and POOL fields of the
+token formed (s and zero for a floor TOKEN), ``resync_out_q`` clears,
+``period_q`` loads zero so that the release comes at the next interval
+start, and the state is Hold. The formation's Write waits on a sample like
+every write.
 
 A message that names another master pulses MASTER and sets ``stopped_q``.
 While it is set the master drops every message, starts nothing and keeps its
-timer disarmed. The fault bit of the register file comes back through
-``cfg_i`` two cycles after the pulse, so ``stop_seen_q`` is set once the
-unit has seen the bit, and the restart is the first cycle after that in
-which the bit reads clear. The restart clears both flags and starts a
-resynchronization.
+timer disarmed. The stop moves Drain and Hold to Idle, so a drain ends
+without an act and a held token is dropped. It leaves h, the cap, a pass in
+progress and a message in Out as they are. The fault bit of the register
+file comes back through ``cfg_i`` two cycles after the pulse, so
+``stop_seen_q`` is set once the unit has seen the bit, and the restart is
+the first cycle after that in which the bit reads clear and the state is
+Idle. The restart clears both flags and starts a resynchronization.
 
 In-force count
 --------------
@@ -1123,15 +1142,15 @@ Cap to the capping controller
 -----------------------------
 
 ``exch_cap_o`` is ``c x U`` for the cap c in units that the interface
-datasheet gives for the tile's state, with the pass and drain forms above.
-The cap in units is ``cap_q``, or ``min(cap_q, force_q)`` in Decode, Target
-and Write of the actions Pass and Floor, or ``min(cap_q, F')`` in Drain. One
+datasheet gives for the tile's state, with the pass and drain forms above. The
+cap in units is ``cap_q``, or ``min(cap_q, force_q)`` in Decode, Target and
+Write of the actions Pass and Floor, or ``min(cap_q, F')`` in Drain. One
 compare and select forms both minima, after a select of the second operand.
-The shift by UNIT_SHIFT follows, and the saturation of the interface
-datasheet is not built because it never acts. ``exch_held_o`` is
-``count_q x U`` while RAISE is set and ``held_q x U`` otherwise, and on a
-joining tile ``held_q`` holds F, which is the joining cap that the
-controller's throttle rule samples. With EN at zero both outputs are all
+The shift by UNIT_SHIFT follows, and the saturation of the interface datasheet
+is not built because it never acts. ``exch_held_o`` is ``count_q x U`` while
+RAISE is set and ``held_q x U`` otherwise, and on a joining tile and a master
+before its first act ``held_q`` holds F, which is their cap and the value that
+the controller's throttle rule samples. With EN at zero both outputs are all
 ones.
 
 The capping controller samples both in cycle t, the cycle in which MF is
@@ -1253,8 +1272,9 @@ otherwise, and EPOCH is ``epoch_q`` on the master and the epoch of
 ``pair_q`` on a member. TARGET is ``target_q``, which after a floor TOKEN
 holds ``F >> s``, the target of that write. With EN at zero every status
 field reads zero, because the clear has reset the registers behind them.
-HELD reads F on a joining tile, which is the value ``exch_held_o``
-presents.
+HELD reads F on a joining tile and on a master before its first act, which
+is the value ``exch_held_o`` presents. RAISE is set by a member's act only,
+so it reads zero on the master.
 
 Without ``EXCHANGE_EN`` the unit is not built, the link outputs are held at
 zero and the capping controller's exchange inputs are tied to all ones. The
@@ -1625,8 +1645,11 @@ sections above follow them.
   a forwarded message leaves the cap unchanged. The action is decoded in
   the take cycle, and a dropped message still leaves through Decode, so
   that ready rises in cycle a+2.
-* A master that is just enabled holds ``h = F`` and no cap, and its first
-  act sets ``min(F, max(F', I))``. HELD reads F on a joining tile.
+* ``held_q`` and ``cap_q`` load F at the enable on both roles, so a master
+  before its first act presents F like a joining tile and needs no
+  all-ones cap of its own. Its first act sets h and the cap to zero, as a
+  joining tile's act does, because the interface datasheet counts both as
+  holding nothing.
 * A member that holds a message when EN is cleared raises its ready one
   cycle after the clear, because the unit sees EN one cycle after the
   access cycle. No message is taken in between.
@@ -1758,23 +1781,26 @@ checks.
 Case Sequence                                 Check
 ==== ======================================== ====================================
 MC1  T is lowered from 2 to 1 by a commit     The held sum and pool stay within
-     while a member holds 2 units after its   T = 2 until a return whose floor sum
-     minimum feasible budget rose. A timeout  fits T = 1. FLOOR_SUM is set and the
-     starts a RESYNC that adopts T = 1. The   floor TOKEN carries s = 1.
-     member acts with h = 2 and counts 2,
-     and the master forms a floor TOKEN.
+     at the master while a member holds 2     T = 2 until a return whose floor sum
+     units after its minimum feasible budget  fits T = 1. FLOOR_SUM is set and the
+     rose. The commit starts a RESYNC at      floor TOKEN carries s = 1.
+     once, which adopts T = 1. The member
+     acts with h = 2 and counts 2, and the
+     master forms a floor TOKEN.
 MC2  The master starts a RESYNC with its      No act raises h. The joining tile
-     floor of 1, a joining tile acts, and a   holds 0 and the third tile keeps
-     third tile whose minimum feasible        ``min(h, max(F', I))`` until the
-     budget has risen to 2 acts.              first TOKEN raises each to its R.
-                                              The held sum stays within T = 2.
-MC3  Tile 2 is disabled and drops every       No timeout fires before the
-     RESYNC while a RESYNC of epoch 2 waits   effective timeout, also with
-     at the master's input. The master times  TIMEOUT written below it. With the
-     out repeatedly, and tile 2 is enabled    enable wait kept, the stale RESYNC
-     again.                                   is never taken as a return and the
-                                              first TOKEN after the enable comes
-                                              back.
+     floor of 1, a joining tile with a floor  holds 0 and the third tile keeps
+     of 0 acts, and a third tile with a       ``min(h, max(F', I))``. The floor
+     floor of 1 whose minimum feasible        sum of at least 3 is above T = 2, so
+     budget has risen to 2 acts.              the floor TOKEN that follows raises
+                                              no tile and drops each R. The held
+                                              sum stays within T = 2.
+MC3  A RESYNC of epoch 2 is held on tile 2's  No timeout fires before the
+     output by a stall of the link into the   effective timeout, also with
+     master, which is always ready, and tile  TIMEOUT written below it. With the
+     2 is then disabled, so it drops every    enable wait kept, the stale RESYNC
+     later RESYNC. The master times out       is never taken as a return and the
+     repeatedly, the stall ends, and tile 2   first TOKEN after the enable comes
+     is enabled again after its wait.         back.
 MC4  Floors of 2, 2 and 1 against T = 2 give  No tile's h rises at the floor
      a floor sum of 5 and s = 1, with tile 1  TOKEN. Tile 1 stays at 0, tile 2
      idle at h = 0 and tile 2 holding 1 unit  falls to its shifted floor only as

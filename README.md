@@ -146,19 +146,22 @@ without it the rows run in a pool of `JOBS` workers.
 
 These targets run outside CI. `make formal-extra` adds the unbounded
 top-level invariant proofs, with the shared rail and with per-core rails
-(about fifteen minutes each), and two covers. `make model` runs the two
+(12 to 25 minutes each in their last runs), and two covers. `make model` runs the two
 Murphi models of the budget exchange protocol, installing the Debian
 package rumur when it is missing. `make synth` synthesizes and times
-the full design at 16 cores with every module kept, so that ABC maps each
-module on its own, and `make synth-hier` counts the cells of each unit in
-that netlist. `make gates` prints the generic gate
+the full design at 16 cores with each unit kept as a module and flattened
+inside, so that ABC maps each unit on its own, and `make synth-hier` counts
+the cells of each unit in that netlist. `make gates` prints the generic gate
 count of each unit. `make pnr` takes the stock OpenROAD flow through layout
 unit by unit: every unit that `mvp_pcu` instantiates is the flow's top in
 turn, at `NUM_CORES = 4` in the default build, from the one config
 (`syn/config.mk`) and SDC (`syn/constraint.sdc`), at most two at once
-(`make pnr UNIT=mvp_dvfs_seq` runs one). The whole design at 4 cores is about
-75,000 cells, past the 40,000 up to which a block is laid out whole, and its
-last whole layout needed 21.7 GB in detailed routing. A port between two units
+(`make pnr UNIT=mvp_dvfs_seq` runs one). One rule sizes each unit's die
+for its cells or, if they need more edge, for its ports
+(`syn/die_rule.tcl`). The whole design at 4 cores is about 75,000 cells,
+past the 40,000 up to which a block is laid out whole, and its last whole
+layout needed 21.7 GB in detailed routing (both figures from a flow run
+outside the make targets). A port between two units
 takes a budget that splits the flat path as synthesis times it
 (`make port-budgets`). `make gls` runs the synthesized 4-core netlist from
 unknown state in Icarus over two control periods, and `make gls-top` runs
@@ -195,7 +198,7 @@ and 7 cores with `RESIDENCY_EN` and `CORE_RAIL_EN` (116 tests).
 | Frequency and voltage invariant at the top level, 2 cores | proved | proved unbounded (k-induction) on `mvp_pcu` with an APB master bound only by the APB4 rules: with the shared rail (dvfs_top.prove, 1,457 s) and, for both parts of the invariant, with per-core rails (dvfs_top_rails.prove, 934 s) | `make formal-extra` |
 | Coverage, top-level tests, default and minimal builds | 90% of lines and branches, and the test plan's cover points | lines 1,640 of 1,652 (99.3%), branches 1,327 of 1,339 (99.1%), 144 of 144 cover points hit (every sequencer rule, fault, adoption and resynchronization step, and the allocator's rail floor among them), none excluded; the default build has per-core rails and the minimal build the shared rail | `make coverage` |
 | Mutants | 30 one-line faults, each killed or proved, at most two waived | 40 active rows (eight new over the sequencer's and register file's per-core-rail lines): 35 killed, 4 proved equivalent by eqy (M15, M25, M29, M42), 1 waived as equivalent without proof (M28); 6 rows dropped (3 lines gone, 3 do not build) | `make mutants` |
-| Full design at 16 cores, ASAP7, slow corner, before placement | clean at 1,739 ps | **not met**: 190,485 cells with every module kept, worst setup slack -373.2 ps, 674 endpoints negative, all in the sequencer (Known Issues) | `make synth` |
+| Full design at 16 cores, ASAP7, slow corner, before placement | clean at 1,739 ps | **not met**: 177,476 cells with each unit kept, worst setup slack -250.1 ps, 704 endpoints negative, 699 in the sequencer from the ratio acknowledge port and 5 in the allocator (worst -29.2 ps) (Known Issues) | `make synth` |
 | Layout, unit by unit at 4 cores, WC and BC corners | every net routed, no router DRC violation, no negative setup or hold slack | **not met on the present RTL**: no unit routed to the end on the present RTL and port budgets (Known Issues); the release 1.0 figures of 13 of 14 units and the register file on its RTL before per-core rails are in the design datasheet, *Layout* | `make pnr` |
 | 4-core netlist from unknown state in Icarus | every control output known after reset | every control output known, the core regulator outputs included, in all 9,265 samples over two control periods | `make gls` |
 | 4-core netlist under the top-level harness | one top-level test passes | `dvfs_targets`, `droop_rail`, `rail_targets_order` and `control_cap_throttle_cycle` pass on the default build at 4 cores with per-core rails, droop latency 3 cycles over 323 trips, both invariant parts held, 14 cap level changes in their exact cycle | `make gls-top` |
@@ -208,19 +211,20 @@ are in the design datasheet.
 
 These are open. Each line gives the reason.
 
-- Release 1.1 is not called yet, because two of its closure runs are not
-  met. The ID register already reads VERSION 2, the value release 1.1 will
-  carry. `make synth` of the default build at 16 cores misses the clock by
-  373.2 ps, on 674 endpoints, all in the sequencer: from a core's
-  acknowledged ratio in `mvp_dvfs_ratio`, through the per-core rules of
-  `mvp_dvfs_vreg`, to the issue registers of the clock and core regulator
-  handshakes. Two RTL changes were made for it (the rail target's maximum as
-  balanced trees over a register of each core's higher code, from -2,457
-  ps), and the sequencer alone synthesized flat at 16 cores meets the clock
-  (+52.9 ps, outside the make targets), but the whole design with its
-  modules kept does not. A flat synthesis of the whole design maps adders as
-  ripple chains at this size (-2,562 ps), so `make synth` keeps the
-  hierarchy. See the design datasheet, *Size and Timing*.
+- `make synth` of the default build at 16 cores misses the clock by 250.1
+  ps, on 704 endpoints. 699 are in the sequencer: a core's ratio acknowledge
+  arrives at 30% of the period, and the adoption start and end rules reduce
+  the flags of all sixteen cores behind it before every per-core rule of the
+  cycle, which ends at a handshake issue register or its clock gate. ABC has
+  no arrival time for the port and maps the reduction as a chain of fifteen
+  ORs. Five are in the allocator, at -29.2 ps at worst. Two RTL changes (the
+  rail target's maximum as balanced trees over a register of each core's
+  higher code, from -2,457 ps) and two synthesis settings (the whole design
+  flat, -2,562 ps, and every module kept, -373.2 ps) were tried, and the
+  best figure, with each unit kept, is the one above. The change expected to
+  close it, the adoption rules decided from registered flags a cycle
+  earlier, moves the adoption by a cycle and was not made for this release.
+  See the design datasheet, *Size and Timing*.
 - Layout (`make pnr`) has not been completed on the present RTL. With the port budgets
   measured again by `make port-budgets`, the runs on the present RTL were
   all stopped for lack of time before the end of detailed routing: the

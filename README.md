@@ -245,9 +245,10 @@ These are open. Each line gives the reason.
   1/(V(0) ln 2) per code (0x038D for the reset table), and at its reset value
   0, leakage current falls with the code and the running maximum charges every
   ratio the leakage current of ratio 0, up to V(r)/V(0) times too much. The
-  capping loop then settles below its setpoint by that error over KP (0.46%
+  capping loop then settles below its setpoint by that error over KP (0.45%
   in the 16-core capping test with COEF_V at 0, a steady mean of -1.22%
-  against the 1% band). The capping tests with per-core rails therefore set
+  against the 1% band, in a run with that one register changed, which no
+  make target performs). The capping tests with per-core rails therefore set
   COEF_V to the plants' leakage slope (0x058A), and the shared-rail builds
   keep it at 0.
 - With per-core rails a core at ratio 0 is costed at zero, leakage included,
@@ -277,11 +278,12 @@ These are open. Each line gives the reason.
   core. DROOP_COUNT1, DROOP_COUNT2, the residency counters and the energy
   counter reach their ends in the tests only by a deposit from the testbench,
   because counting up to 2^32 takes 7.5 s of block time. The lines left uncovered are the
-  allocator's unreachable waits (below) and a boot-state ranking function of
+  allocator's waits (below), the default arm of its sequencer's phase case,
+  two saturation arms of the allocator, and a boot-state ranking function of
   the sequencer that only its proof invariants call.
 - Formal: every proof runs at two cores. The two top-level invariant proofs
-  (shared rail and per-core rails) run only in `make formal-extra`, about
-  fifteen minutes each, so in CI the sequencer-level proofs stand for them.
+  (shared rail and per-core rails) run only in `make formal-extra`, 12 to
+  25 minutes each, so in CI the sequencer-level proofs stand for them.
   Under a load of about 30 on eight cores the two sequencer proofs took 1,255
   s and 1,180 s, past the 1,200 s limit of a run, which fails them. The
   covers of `make formal-extra` (dvfs_seq.cover_fixed, cover_free) were not
@@ -297,9 +299,10 @@ These are open. Each line gives the reason.
   hierarchical name below the sequencer's rail generate block.
 - The allocator posts its weight reciprocal without a check of its request
   register, because the leakage unit never requests in two consecutive
-  cycles. Three other waits of its sequencer can never be taken, which
-  assertions state and `make formal` proves at two cores under the leakage
-  unit's spacing as an assumption. They hold the two lines and one of the
+  cycles. Without per-core rails three other waits of its sequencer can
+  never be taken, which assertions state and `make formal` proves at two
+  cores under the leakage unit's spacing as an assumption. With per-core
+  rails only the third has an assertion and a proof. They hold the two lines and one of the
   branches that `make coverage` leaves uncovered in it, and they stay in the
   RTL because the 16-core synthesis without them came out at -98.2 ps on the
   allocator's freed-budget update, against +83.1 ps with them (release 1.0).
@@ -338,16 +341,19 @@ These are open. Each line gives the reason.
   design datasheets, and its protocol passes both Murphi models
   (`make model`), but it has no RTL, no `EXCHANGE_EN` parameter and no
   ports in this release. The three-bit epoch holds only under two rules the
-  datasheet gives under *Exposures* (EXCH_TIMEOUT at least the RESYNC
+  datasheet gives under *Exposures* (EXCH_TIME.TIMEOUT at least the RESYNC
   rotation bound, which the hardware is to enforce, and software waiting
-  EXCH_TIMEOUT intervals before it enables exchange again).
+  EXCH_TIME.TIMEOUT intervals before it enables exchange again).
 - The allocator was reduced from 45,920 to 42,549 cells at 16 cores with its
-  hierarchy kept (design datasheet, *Control Path*). Reading the H table
+  hierarchy kept, in syntheses of the allocator alone outside the make
+  targets (design datasheet, *Control Path*). `make synth-hier` counts
+  38,517 in the design with each unit kept. Reading the H table
   over two cycles would take the worst run to about 1,900 cycles, past the
   1,725 of a control period of three intervals, counted from the sequence and
   not simulated. The table build's and the current budget's multipliers
   (about 1,700 and 1,400 cells) could move onto other multipliers, which was
   not done.
-- rail_activity_spread fails at four cores with per-core rails (a build that
-  does not ship) on seed 1: no two core codes differ in the 34 settled
-  samples it takes. It passes in the default and odd builds.
+- The four-core build with per-core rails does not ship and CI does not run
+  it. rail_activity_spread, which takes its budget from the model so that
+  the cores' codes differ, passed in it on seeds 1 to 5, with the build
+  given on the make command line.

@@ -36,10 +36,12 @@ formalff -declockgate
 opt_clean
 select -assert-none t:$dlatch t:$adlatch t:$sr %u %u
 
-# Assertions left for the solver, and the covers of their conditions
+# Assertions left for the solver, and the covers of their conditions. The
+# rail task adds the table build's entry count, which a_table_queue rests on.
 prove: chformal -cover -remove
 prove_rail: chformal -cover -remove
-select -assert-count 4 t:$check r:FLAVOR=assert %i
+~prove_rail: select -assert-count 4 t:$check r:FLAVOR=assert %i
+prove_rail: select -assert-count 5 t:$check r:FLAVOR=assert %i
 cover: select -assert-count 2 t:$check r:FLAVOR=cover %i
 prep -top mvp_fv_alloc_seq
 

@@ -226,6 +226,99 @@ module mvp_fv_alloc_seq
         !(request_load && request_held));
     a_table_queue: assert property (@(posedge clk_i) disable iff (!rst_ni)
         table_queue_q <= 3'd4);
+
+    // ------------------------------------------------------------------------
+    // Helper invariant for a_table_queue
+    // ------------------------------------------------------------------------
+    // Alone, pdr closes the queue bound only after walking much of the
+    // 64-entry build, and how long that takes varies with the load. The entry
+    // counts of the build are proved as one more assertion, which settles it.
+    localparam int unsigned IndexW = $clog2(NumRatios) + 1;
+
+    // Kind code of a table reciprocal in the allocator's request tag
+    localparam logic [2:0] TableRecipKind = 3'd4;
+
+    logic                generation;
+    logic                build_q;
+    logic                half_q;
+    logic [         1:0] prime;
+    logic [  IndexW-1:0] post_index;
+    logic [  IndexW-1:0] write_index;
+    logic [         1:0] stage;
+    logic [EvalTagW-1:0] request_tag;
+    logic [EvalTagW-1:0] s1_tag;
+    logic [EvalTagW-1:0] s2_tag;
+    logic [EvalTagW-1:0] rsp_tag;
+    logic                request_slot;
+    logic                s1_slot;
+    logic                s2_slot;
+    logic                rsp_slot;
+    logic                request_recip;
+    logic                s1_recip;
+    logic                s2_recip;
+    logic                rsp_recip;
+    logic [         2:0] recips_in_flight;
+    logic                old_requests_clear;
+    logic                priming_clear;
+    logic                queue_counted;
+    logic                entries_counted;
+    logic                recips_apart;
+
+    assign generation  = u_budget_alloc.generation;
+    assign build_q     = u_budget_alloc.g_volt.u_htable.build_q;
+    assign half_q      = u_budget_alloc.g_volt.u_htable.half_q;
+    assign prime       = u_budget_alloc.g_volt.u_htable.prime_q;
+    assign post_index  = u_budget_alloc.g_volt.u_htable.post_index_q;
+    assign write_index = u_budget_alloc.g_volt.u_htable.write_index_q;
+    assign stage       = u_budget_alloc.g_volt.u_htable.stage_q;
+    assign request_tag = u_budget_alloc.eval_req_q.tag;
+    assign s1_tag      = u_func_eval.s1_meta_q.tag;
+    assign s2_tag      = u_func_eval.s2_meta_q.tag;
+    assign rsp_tag     = u_func_eval.rsp_q.tag;
+
+    // Allocator requests in the request register and the evaluator stages
+    assign request_slot = u_budget_alloc.eval_valid_q;
+    assign s1_slot = u_func_eval.s1_valid_q && (u_func_eval.s1_meta_q.client == 1'(ClientAlloc));
+    assign s2_slot = u_func_eval.s2_valid_q && (u_func_eval.s2_meta_q.client == 1'(ClientAlloc));
+    assign rsp_slot = u_func_eval.rsp_valid_q && (u_func_eval.rsp_q.client == 1'(ClientAlloc));
+
+    assign request_recip = request_slot && (request_tag == {generation, TableRecipKind});
+    assign s1_recip      = s1_slot && (s1_tag == {generation, TableRecipKind});
+    assign s2_recip      = s2_slot && (s2_tag == {generation, TableRecipKind});
+    assign rsp_recip     = rsp_slot && (rsp_tag == {generation, TableRecipKind});
+
+    assign recips_in_flight = 3'(request_recip) + 3'(s1_recip) + 3'(s2_recip) + 3'(rsp_recip);
+
+    // A held request waits only behind leakage requests, so a request of the
+    // previous run leaves the evaluator before the next start
+    assign old_requests_clear = (leak_run_q <= 5'd16)
+        && (!(request_slot && (request_tag[EvalTagW-1] != generation))
+            || (6'(since_start_q) + 6'(leak_run_q) >= 6'd31))
+        && (!(s1_slot && (s1_tag[EvalTagW-1] != generation)) || (since_start_q >= 5'd14))
+        && (!(s2_slot && (s2_tag[EvalTagW-1] != generation)) || (since_start_q >= 5'd13))
+        && (!(rsp_slot && (rsp_tag[EvalTagW-1] != generation)) || (since_start_q >= 5'd12));
+
+    // Nothing is posted or returned while the build primes
+    assign priming_clear = !build_q || ((prime != 2'd3)
+        && ((prime == '0) || ((post_index == '0) && !half_q && (write_index == '0)
+            && (stage == '0) && (table_queue_q == '0))));
+
+    // Each queued scale waits for its reciprocal post or its response
+    assign queue_counted = (table_queue_q == 3'(build_q && half_q) + recips_in_flight)
+        && (build_q || (table_queue_q == '0));
+
+    // Every posted entry is queued, in the result stages or written
+    assign entries_counted = !build_q
+        || ((post_index <= IndexW'(NumRatios)) && (write_index <= post_index)
+            && (post_index == write_index + IndexW'(table_queue_q) + IndexW'(stage[0])
+                + IndexW'(stage[1])));
+
+    // An exponent post lies between two reciprocal posts
+    assign recips_apart = !(request_recip && s1_recip) && !(s1_recip && s2_recip)
+        && !(s2_recip && rsp_recip) && !(request_recip && build_q && half_q);
+
+    a_table_build_count: assert property (@(posedge clk_i) disable iff (!rst_ni)
+        old_requests_clear && priming_clear && queue_counted && entries_counted && recips_apart);
   end
 
   // The assumptions leave runs that reach the weight reciprocal's post and

@@ -232,7 +232,8 @@ module mvp_fv_alloc_seq
     // ------------------------------------------------------------------------
     // Alone, pdr closes the queue bound only after walking much of the
     // 64-entry build, and how long that takes varies with the load. The entry
-    // counts of the build are proved as one more assertion, which settles it.
+    // counts of the build are proved as one more assertion, and the bound
+    // closes in the pass in which they hold.
     localparam int unsigned IndexW = $clog2(NumRatios) + 1;
 
     // Kind code of a table reciprocal in the allocator's request tag

@@ -696,6 +696,12 @@ alloc_seq.prove      The allocator sequencer's post and pipeline  Proved, unboun
                      timing (``a_weights_post_free``,
                      ``a_freed_post_free``, ``a_weights_back``,
                      ``a_step_fit_drained``), in ``formal-alloc``
+alloc_seq.prove_rail The rail structure's own invariants          Proved, unbounded   abc pdr
+                     (``a_table_before_costs``,
+                     ``a_request_kept``, ``a_table_queue``),
+                     the table build's entry count
+                     (``a_table_build_count``) and
+                     ``a_step_fit_drained``, in ``formal-alloc``
 alloc_seq.cover      Weight reciprocal posted and a base pass in  Cover, reached at   smtbmc
                      the floor context (``formal-alloc``)         cycles 9 and 25     bitwuzla
 dvfs_seq.cover_fixed Shortest full rise and fall of the rail      Cover, reached at   smtbmc
@@ -708,6 +714,33 @@ dvfs_top_rails.prove Both per-core rail invariant parts on        Proved, unboun
                      mvp_pcu with ``CORE_RAIL_EN = 1``, any APB   k-induction depth 4 bitwuzla
                      traffic (formal-extra)
 ==================== ============================================ =================== ===========
+
+The pdr engine gives each property a slice of wall-clock time, and when every
+open property has used its slice it starts a new pass with twice the slice,
+keeping the clauses it has learned. Time spent waiting for a processor counts
+against the slice, so the path pdr takes, and its run time, change with the
+load of the machine. On ``a_table_queue`` alone it walks most of the 64-entry
+table build before the bound closes, and beside layout runs its run time
+varied widely from one run to the next. The rail run therefore also proves
+``a_table_build_count``. It states that every posted entry is queued, in the
+two result stages or written, that each queued entry waits for its reciprocal
+post or its response, that no two reciprocals sit in neighbouring request
+stages, and that a request of one run leaves the evaluator before the next
+start. pdr closes ``a_table_queue`` in the pass in which the helper holds. The
+times below are for six runs of ``make formal-alloc-prove_rail`` beside two
+layout runs and up to five other proofs, at ``nice -n 10``. Processor time is
+the sum of user and system time.
+
+===== ============= ================== ==========
+Run   Wall time (s) Processor time (s) pdr passes
+===== ============= ================== ==========
+1     71            38                 6
+2     68            39                 6
+3     66            38                 6
+4     54            41                 6
+5     55            41                 6
+6     59            45                 6
+===== ============= ================== ==========
 
 A trip is judged with the DROOP_CFG and DROOP_CAL values written by the second
 cycle before the sample. The invariant is ``CODE[f] + GUARD <= v`` for each

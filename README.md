@@ -202,7 +202,7 @@ and 7 cores with `RESIDENCY_EN` and `CORE_RAIL_EN` (116 tests).
 | Layout, unit by unit at 4 cores, WC and BC corners | every net routed, no router DRC violation, no negative setup or hold slack | **not met on the present RTL**: no unit routed to the end on the present RTL and port budgets (Known Issues); the release 1.0 figures of 13 of 14 units and the register file on its RTL before per-core rails are in the design datasheet, *Layout* | `make pnr` |
 | 4-core netlist from unknown state in Icarus | every control output known after reset | every control output known, the core regulator outputs included, in all 9,265 samples over two control periods | `make gls` |
 | 4-core netlist under the top-level harness | one top-level test passes | `dvfs_targets`, `droop_rail`, `rail_targets_order` and `control_cap_throttle_cycle` pass on the default build at 4 cores with per-core rails, droop latency 3 cycles over 323 trips, both invariant parts held, 14 cap level changes in their exact cycle | `make gls-top` |
-| CI: lint, test, elab, formal, coverage and mutants on 8 cores | 30 minutes | passed in 1,440 s (24 min) on a clean clone with an empty environment, beside other builds of this machine; an earlier full run failed once on formal-alloc-prove_rail, cut off at 1,200 s beside two layout runs, which passes in 44 to 53 s on its own, cause not found | `.ci/run` |
+| CI: lint, test, elab, formal, coverage and mutants on 8 cores | 30 minutes | passed in 1,440 s (24 min) on a clean clone with an empty environment, beside other builds of this machine; an earlier full run failed once on formal-alloc-prove_rail, cut off at 1,200 s beside two layout runs, because ABC's pdr gives each property a slice of wall-clock time and its path on `a_table_queue` varied with load; with the helper assertion `a_table_build_count`, six runs of `make formal-alloc-prove_rail` beside layout took 54 to 71 s | `.ci/run` |
 
 Sizes per unit (`make gates`, `make synth-hier`) and the layout of each unit
 are in the design datasheet.

@@ -76,3 +76,31 @@ $(ALLOC_FORMAL_TARGETS): formal-alloc-%:
 	  status=$$?; grep -E 'summary|DONE' $(ALLOC_FORMAL_BUILD)/$*.log; \
 	  test $$status -eq 0 && grep -q '^PASS' $(ALLOC_FORMAL_BUILD)/$*/status \
 	  || { echo "$@: not proved, see $(ALLOC_FORMAL_BUILD)/$*.log"; exit 1; }
+
+# ----------------------------------------------------------------------------
+# Setup waits of the sequencer with per-core rails, at two cores
+# ----------------------------------------------------------------------------
+# The proof passes when its status reads PASS. The reach tasks expect their
+# decision point, stated as never reached, to fail. The cover search expects
+# both waits unreached, and its log must say so for each.
+ALLOC_WAITS_TARGETS := formal-alloc-waits-prove formal-alloc-waits-reach_weights \
+                       formal-alloc-waits-reach_freed formal-alloc-waits-cover
+
+.PHONY: formal-alloc-waits $(ALLOC_WAITS_TARGETS)
+
+formal-alloc-waits: $(ALLOC_WAITS_TARGETS)
+
+formal: formal-alloc-waits-prove formal-alloc-waits-reach_weights formal-alloc-waits-reach_freed
+
+formal-alloc-waits-prove: ALLOC_WAITS_STATUS := PASS
+$(filter-out %-prove,$(ALLOC_WAITS_TARGETS)): ALLOC_WAITS_STATUS := FAIL
+
+$(ALLOC_WAITS_TARGETS): formal-alloc-waits-%:
+	mkdir -p $(ALLOC_FORMAL_BUILD)
+	sed -e 's#@MVP_ROOT@#$(MVP_ROOT)#g' $(ALLOC_DIR)/alloc_waits.sby > $(ALLOC_FORMAL_BUILD)/waits_$*.sby
+	cd $(ALLOC_FORMAL_BUILD) && \
+	  timeout $(FORMAL_TIMEOUT) $(SBY) -f -d waits_$* waits_$*.sby $* > waits_$*.log 2>&1; \
+	  status=$$?; grep -E 'summary|DONE' $(ALLOC_FORMAL_BUILD)/waits_$*.log; \
+	  test $$status -eq 0 && grep -q '^$(ALLOC_WAITS_STATUS) ' $(ALLOC_FORMAL_BUILD)/waits_$*/status \
+	  && { test $* != cover || test $$(grep -c 'Unreached cover statement at' waits_$*.log) -eq 2; } \
+	  || { echo "$@: not $(ALLOC_WAITS_STATUS) as expected, see $(ALLOC_FORMAL_BUILD)/waits_$*.log"; exit 1; }

@@ -24,7 +24,7 @@ reach: expect fail
 
 [engines]
 prove: abc pdr
-cover: smtbmc yices
+cover: smtbmc bitwuzla
 reach: abc bmc3
 
 [script]

@@ -95,6 +95,9 @@ formal: formal-alloc-waits-prove formal-alloc-waits-reach_weights formal-alloc-w
 formal-alloc-waits-prove: ALLOC_WAITS_STATUS := PASS
 $(filter-out %-prove,$(ALLOC_WAITS_TARGETS)): ALLOC_WAITS_STATUS := FAIL
 
+# The cover search's SMT steps past cycle 185 take about a minute each
+formal-alloc-waits-cover: FORMAL_TIMEOUT := 3600
+
 $(ALLOC_WAITS_TARGETS): formal-alloc-waits-%:
 	mkdir -p $(ALLOC_FORMAL_BUILD)
 	sed -e 's#@MVP_ROOT@#$(MVP_ROOT)#g' $(ALLOC_DIR)/alloc_waits.sby > $(ALLOC_FORMAL_BUILD)/waits_$*.sby

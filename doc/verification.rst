@@ -1000,36 +1000,84 @@ invariants read. None of them is excluded.
 Without per-core rails each of the three waits has an assertion that it is
 never taken, whose condition the allocator testbench counts and fails on when
 it never occurs, and which ``make formal-alloc`` proves at two cores as part
-of ``make formal``. The assertions of the first two waits are built only
-without per-core rails, where the leakage unit's requests are spaced, so with
-per-core rails nothing states or proves that those two waits are never taken,
-and no top-level test of the default build reached them. The assertion of the
-third wait is built in both rail structures, and ``formal-alloc-prove_rail``
-proves it with per-core rails. The waits stay in the RTL because the 16-core
-synthesis without them missed timing in release 1.0 (design datasheet,
-*Control Path*). A SymbiYosys miter of the sequencer with and without them,
-inside the allocator with the evaluator at two cores and with the datapath
-results that steer the sequencer left free, proved every output of the two
-equal. The miter is not part of the flow.
+of ``make formal``. The assertions of the first two waits in the sequencer are
+built only without per-core rails, where the leakage unit's requests are
+spaced. With per-core rails both waits are stated as never taken in
+``dv/alloc/mvp_fv_alloc_waits.sv``, which is bound into the sequencer, and
+``formal-alloc-waits-prove`` proves both at two cores, unbounded, with abc
+pdr, as part of ``make formal``. The assertion of the third wait is built in
+both rail structures, and ``formal-alloc-prove_rail`` proves it with per-core
+rails. The waits stay in the RTL because the 16-core synthesis without them
+missed timing in release 1.0 (design datasheet, *Control Path*). A
+SymbiYosys miter of the sequencer with and without them, inside the allocator
+with the evaluator at two cores and with the datapath results that steer the
+sequencer left free, proved every output of the two equal. The miter is not
+part of the flow.
 
-=============================== ======================== ===================================
-Point                           Logic                    Reason it cannot be reached without
-                                                         per-core rails
-=============================== ======================== ===================================
-``mvp_alloc_seq.sv``, lines     The end of the setup     The weight reciprocal returns
-334 and 335                     contexts holding for the within the minimum context
-                                weight reciprocal's      (``a_weights_back``)
-                                result
-``mvp_alloc_seq.sv``, if arm at The pool reciprocal      A request waits at most two cycles,
-line 399                        holding for a busy       and the cap pass before the post
-                                evaluator                posts nothing for at least
-                                                         NUM_CORES + 1 cycles
-                                                         (``a_freed_post_free``)
-``mvp_alloc_seq.sv``, the wait  The final check's last   A turn lasts five cycles and a cost
-at line 473                     fit turn ending while    takes four
-                                the cost pipeline is     (``a_step_fit_drained``)
-                                busy
-=============================== ======================== ===================================
+The per-core-rail proof keeps the environment of ``formal-alloc-prove_rail``,
+in which the leakage unit may request in up to 16 cycles running, more than
+its schedule in the interface datasheet allows. The MF timer and the datapath
+results that steer the sequencer (the watts compare, the trial and step
+answers, the zero weight sums, the table's codes and ratios, and the idle
+flags of the cost and share pipelines) are cut to free values, which can only
+add behaviour, so the proof holds for the design. Bounded searches on the same
+model show that the proof is not vacuous. ``formal-alloc-waits-reach_weights``
+and ``formal-alloc-waits-reach_freed`` find the earliest cycle in which each
+wait is decided, and ``formal-alloc-waits-cover`` looks for either wait taken
+in the cycles that follow. The two reach tasks run in ``make formal`` beside
+the proof, and the cover search runs only on its own target. The first run
+after reset builds the H table with 128 evaluator requests before its prep
+phase ends, which puts both decision points late in the run.
+
+The table below gives each wait and the reason it cannot be taken in each
+rail structure.
+
+===================== ==================== ========================= ============================
+Point                 Logic                Without per-core rails    With per-core rails
+===================== ==================== ========================= ============================
+``mvp_alloc_seq.sv``, The end of the setup The weight reciprocal     The minimum context posts
+lines 334 and 335     contexts holding for returns within the        its own request only into an
+                      the weight           minimum context           empty register, so the
+                      reciprocal's result  (``a_weights_back``)      weight reciprocal was taken
+                                                                     first and returns first, and
+                                                                     that context's base pass
+                                                                     waits for the later result
+                                                                     (``a_weights_wait_never``)
+``mvp_alloc_seq.sv``, The pool reciprocal  A request waits at most   The table build ends in the
+if arm at line 399    holding for a busy   two cycles, and the cap   prep phase, and each base
+                      evaluator            pass before the post      pass waits for the result of
+                                           posts nothing for at      its context's only request,
+                                           least NUM_CORES + 1       so the register is empty
+                                           cycles                    when the pool reciprocal is
+                                           (``a_freed_post_free``)   posted
+                                                                     (``a_freed_wait_never``)
+``mvp_alloc_seq.sv``, The final check's    A turn lasts five cycles  ``a_step_fit_drained``,
+the wait at line 473  last fit turn ending and a cost takes four     proved in
+                      while the cost       (``a_step_fit_drained``)  ``formal-alloc-prove_rail``
+                      pipeline is busy
+===================== ==================== ========================= ============================
+
+The results of the per-core-rail runs are below. The first three ran together
+under a load average of about 16 on eight cores, and cycles are counted from
+the reset cycle of the trace. The cover search ran alone afterwards, with
+little free memory on the machine, and its solver stopped, most likely for
+lack of memory, so the search is a known gap and the proof stands on its
+own.
+
+================================= ================================ =========
+Target                            Result                           Wall time
+================================= ================================ =========
+formal-alloc-waits-prove          Neither wait taken, proved       416 s
+                                  unbounded
+formal-alloc-waits-reach_weights  Weight wait decided at cycle 189 297 s
+formal-alloc-waits-reach_freed    Pool reciprocal posted at cycle  323 s
+                                  196
+formal-alloc-waits-cover          Not completed. Neither wait      708 s
+                                  taken at cycles 185 to 188, then
+                                  the SMT solver ended without an
+                                  answer at cycle 189 (status
+                                  ERROR, target fails)
+================================= ================================ =========
 
 Three points are reached by one test alone. They are listed below.
 

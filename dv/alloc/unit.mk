@@ -95,7 +95,7 @@ formal: formal-alloc-waits-prove formal-alloc-waits-reach_weights formal-alloc-w
 formal-alloc-waits-prove: ALLOC_WAITS_STATUS := PASS
 $(filter-out %-prove,$(ALLOC_WAITS_TARGETS)): ALLOC_WAITS_STATUS := FAIL
 
-# The cover search's SMT steps past cycle 185 take about a minute each
+# The cover search's SMT steps past cycle 185 take a minute or more each
 formal-alloc-waits-cover: FORMAL_TIMEOUT := 3600
 
 $(ALLOC_WAITS_TARGETS): formal-alloc-waits-%:

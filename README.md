@@ -195,11 +195,11 @@ and 7 cores with `RESIDENCY_EN` and `CORE_RAIL_EN` (116 tests).
 | Droop latency by SymbiYosys, 2 cores | proved | `stretch_o` and `throttle_o` proved unbounded (PDR) at the top level with both options and the shared rail, and on the droop path in both the default and the minimal build | `make formal` |
 | Frequency and voltage invariant by SymbiYosys, 2 cores, shared rail | proved | proved unbounded (k-induction) on the sequencer with `CORE_RAIL_EN = 0`, any V/F group the commit check accepts, shadow writes, commits and adoption at any boundary | `make formal` |
 | Both invariant parts by SymbiYosys, 2 cores, per-core rails | proved | proved unbounded (k-induction) on the sequencer with `CORE_RAIL_EN = 1`, any group the commit check accepts, free shadow writes, commits, boundaries, timeouts and VREG_FAULT bits, plants bound only by the handshake rules | `make formal` (dvfs_rails.prove) |
-| Frequency and voltage invariant at the top level, 2 cores | proved | proved unbounded (k-induction) on `mvp_pcu` with an APB master bound only by the APB4 rules: with the shared rail (dvfs_top.prove, 1,457 s) and, for both parts of the invariant, with per-core rails (dvfs_top_rails.prove, 934 s) | `make formal-extra` |
+| Frequency and voltage invariant at the top level, 2 cores | proved | proved unbounded (k-induction) on `mvp_pcu` with an APB master bound only by the APB4 rules, for both parts of the invariant with per-core rails (dvfs_top_rails.prove, 705 s); with the shared rail (dvfs_top.prove) proved in 1,457 s with the earlier model of the commit check, and **not decided** with the present one in runs cut off at 1,800 s and 3,600 s under load (Known Issues) | `make formal-extra` |
 | Coverage, top-level tests, default and minimal builds | 90% of lines and branches, and the test plan's cover points | lines 1,640 of 1,652 (99.3%), branches 1,327 of 1,339 (99.1%), 144 of 144 cover points hit (every sequencer rule, fault, adoption and resynchronization step, and the allocator's rail floor among them), none excluded; the default build has per-core rails and the minimal build the shared rail | `make coverage` |
 | Mutants | 30 one-line faults, each killed or proved, at most two waived | 40 active rows (eight new over the sequencer's and register file's per-core-rail lines): 35 killed, 4 proved equivalent by eqy (M15, M25, M29, M42), 1 waived as equivalent without proof (M28); 6 rows dropped (3 lines gone, 3 do not build) | `make mutants` |
 | Full design at 16 cores, ASAP7, slow corner, before placement | clean at 1,739 ps | **not met**: 177,476 cells with each unit kept, worst setup slack -250.1 ps, 704 endpoints negative, 699 in the sequencer from the ratio acknowledge port and 5 in the allocator (worst -29.2 ps) (Known Issues) | `make synth` |
-| Layout, unit by unit at 4 cores, WC and BC corners | every net routed, no router DRC violation, no negative setup or hold slack | **not met on the present RTL**: no unit routed to the end on the present RTL and port budgets (Known Issues); the release 1.0 figures of 13 of 14 units and the register file on its RTL before per-core rails are in the design datasheet, *Layout* | `make pnr` |
+| Layout, unit by unit at 4 cores, WC and BC corners | every net routed, no router DRC violation, no negative setup or hold slack | **not met on the present RTL**: LAYOUT_ROW (Known Issues); earlier figures of the other units, from earlier RTL or budgets, are in the design datasheet, *Layout* | `make pnr` |
 | 4-core netlist from unknown state in Icarus | every control output known after reset | every control output known, the core regulator outputs included, in all 9,265 samples over two control periods | `make gls` |
 | 4-core netlist under the top-level harness | one top-level test passes | `dvfs_targets`, `droop_rail`, `rail_targets_order` and `control_cap_throttle_cycle` pass on the default build at 4 cores with per-core rails, droop latency 3 cycles over 323 trips, both invariant parts held, 14 cap level changes in their exact cycle | `make gls-top` |
 | CI: lint, test, elab, formal, coverage and mutants on 8 cores | 30 minutes | passed in 1,440 s (24 min) on a clean clone with an empty environment, beside other builds of this machine; an earlier full run failed once on formal-alloc-prove_rail, cut off at 1,200 s beside two layout runs, because ABC's pdr gives each property a slice of wall-clock time and its path on `a_table_queue` varied with load; with the helper assertion `a_table_build_count`, six runs of `make formal-alloc-prove_rail` beside layout took 54 to 71 s | `.ci/run` |
@@ -225,21 +225,20 @@ These are open. Each line gives the reason.
   close it, the adoption rules decided from registered flags a cycle
   earlier, moves the adoption by a cycle and was not made for this release.
   See the design datasheet, *Size and Timing*.
-- Layout (`make pnr`) has not been completed on the present RTL. With the port budgets
-  measured again by `make port-budgets`, the runs on the present RTL were
-  all stopped for lack of time before the end of detailed routing: the
-  register file after its first pass (6,307 violations, no global-route
-  overflow), the allocator, the sequencer (1,740 violations at 70% of the
-  first pass) and the capping controller (227 at 30% of the first pass)
-  within their first pass. The capping controller's first run stopped at pin
-  placement with 2,330 pins, which its narrower input has fixed. The other
-  units were not run again.
-  The rows of the design datasheet's layout table are from earlier RTL or
-  port budgets, as its notes say. The register file and the held set keep
-  their own utilization (and the register file its placement density) in
-  `syn/config.mk`, sized for their pins, which were not tried at the common
-  values. Layout is unit by unit, so the top's own logic and the wiring
-  between units are not laid out.
+- Layout (`make pnr`) is complete on the present RTL and port budgets for
+  one unit of fourteen, the capping controller, which routes clean at both
+  corners. The register file's run under the die rule was stopped by the
+  kernel for lack of memory at 90% of its first detailed-routing pass (4,491
+  violations, 11.6 GB beside the allocator's run), and its first run on the
+  present RTL was stopped after its first pass (6,307 violations) for lack
+  of time, so its violations on the present RTL are not classified.
+  ALLOC_README The sequencer was not run again, because its synthesis miss may
+  still change its RTL, and the other units were not run on the present
+  budgets. The other rows of the design datasheet's layout table are from
+  earlier RTL or port budgets, as its notes say. One rule sizes every unit's
+  die for its cells or its ports (`syn/die_rule.tcl`), so no unit has
+  settings of its own. Layout is unit by unit, so the top's own logic and
+  the wiring between units are not laid out.
 - With per-core rails the allocator's leakage-current table H(r) is made
   non-decreasing by a running maximum. With LEAK_COEF.COEF_V below about
   1/(V(0) ln 2) per code (0x038D for the reset table), and at its reset value
@@ -281,16 +280,25 @@ These are open. Each line gives the reason.
   allocator's waits (below), the default arm of its sequencer's phase case,
   two saturation arms of the allocator, and a boot-state ranking function of
   the sequencer that only its proof invariants call.
+- Formal: `dvfs_top.prove` (the shared-rail top-level invariant, `make
+  formal-extra`) is not decided on the present proof environment. The
+  sequencer proofs' model of the commit check now follows the datasheet's
+  commit rules exactly, in ten bits, and the proof's induction step was
+  still running when its runs were cut off at 1,800 s and 3,600 s, beside
+  two layout runs and a load of about 15. It passed in 1,457 s with the
+  earlier model, whose one difference was an active-group check that could
+  wrap. The per-core-rail top-level proof and every sequencer proof pass on
+  the present environment.
 - Formal: every proof runs at two cores. The two top-level invariant proofs
   (shared rail and per-core rails) run only in `make formal-extra`, 12 to
   25 minutes each, so in CI the sequencer-level proofs stand for them.
-  Under a load of about 30 on eight cores the two sequencer proofs took 1,255
-  s and 1,180 s, past the 1,200 s limit of a run, which fails them. The
-  covers of `make formal-extra` (dvfs_seq.cover_fixed, cover_free) were not
-  run on the present RTL. The sequencer proof's model of the commit check adds
-  code, guard and HEADROOM in nine bits, which can wrap at values the
-  register file refuses, so that proof's environment is looser than the
-  design's, not tighter. The invariant proofs
+  Under a load of about 30 on eight cores the two sequencer proofs once took
+  1,255 s and 1,180 s, against the 1,200 s limit of a run, which fails them;
+  at a load of 8 to 15 they took 467 s and 389 s. The covers of `make
+  formal-extra` reach their points on the present RTL: a full rise and fall
+  of the rail at step 39 in 164 s (`make formal-dvfs_seq.cover_fixed`) and
+  an adoption that changes the V/F group at step 35 in 161 s (`make
+  formal-dvfs_seq.cover_free`). The invariant proofs
   assume the rising-table lemma at the ratios the sequencer holds, which
   `vf_rising.lemma` proves on its own. The proofs read a model of the
   clock-gate cell that must be kept in step with the RTL. The per-core-rail
@@ -299,10 +307,16 @@ These are open. Each line gives the reason.
   hierarchical name below the sequencer's rail generate block.
 - The allocator posts its weight reciprocal without a check of its request
   register, because the leakage unit never requests in two consecutive
-  cycles. Without per-core rails three other waits of its sequencer can
-  never be taken, which assertions state and `make formal` proves at two
-  cores under the leakage unit's spacing as an assumption. With per-core
-  rails only the third has an assertion and a proof. They hold the two lines and one of the
+  cycles. Three other waits of its sequencer can never be taken. Without
+  per-core rails assertions in the sequencer state this and `make formal`
+  proves it at two cores under the leakage unit's spacing as an assumption.
+  With per-core rails `make formal` proves the first two unbounded at two
+  cores (`formal-alloc-waits-prove`, with the datapath results that steer
+  the sequencer cut to free values) and the third through
+  `formal-alloc-prove_rail`, and two reach tasks show that both decision
+  points are reached. The cover search for the two waits
+  (`formal-alloc-waits-cover`, outside CI) ended without an answer when its
+  solver stopped at cycle 189. They hold the two lines and one of the
   branches that `make coverage` leaves uncovered in it, and they stay in the
   RTL because the 16-core synthesis without them came out at -98.2 ps on the
   allocator's freed-budget update, against +83.1 ps with them (release 1.0).

@@ -733,13 +733,15 @@ alloc_seq.prove_rail The allocator with ``CORE_RAIL_EN = 1``: no  Proved, unboun
 alloc_seq.cover      Weight reciprocal posted and a base pass in  Cover, reached at   smtbmc
                      the floor context (``formal-alloc``)         cycles 9 and 25     bitwuzla
 dvfs_seq.cover_fixed Shortest full rise and fall of the rail      Cover, reached at   smtbmc
-                     with the reset group (formal-extra)          cycle 39 on earlier bitwuzla
-                                                                  RTL
+                     with the reset group (formal-extra)          cycle 39            bitwuzla
 dvfs_seq.cover_free  Shortest adoption of a group other than the  Cover, reached at   smtbmc
-                     active one (formal-extra)                    cycle 35 on earlier bitwuzla
-                                                                  RTL
+                     active one (formal-extra)                    cycle 35            bitwuzla
 dvfs_top.prove       Frequency and voltage invariant on mvp_pcu,  Proved, unbounded,  smtbmc
                      any APB traffic (formal-extra)               k-induction depth 4 bitwuzla
+                                                                  on the earlier
+                                                                  environment, not
+                                                                  decided on the
+                                                                  present one
 dvfs_top_rails.prove Both per-core rail invariant parts on        Proved, unbounded,  smtbmc
                      mvp_pcu with ``CORE_RAIL_EN = 1``, any APB   k-induction depth 4 bitwuzla
                      traffic (formal-extra)
@@ -951,10 +953,13 @@ operators.
 In the last ``make formal`` with two jobs on the shared eight-core machine the
 sequencer proof took 8 min 54 s (7 min 57 s of process time) and every other
 run at most 3 min 38 s, so with one job per run the target takes as long as
-the sequencer proof. In ``make formal-extra`` the top-level proof took
-18 min 22 s (14 min 53 s of process time), and the two covers, on a machine
-loaded with two layout flows, 11 min 16 s and 11 min 53 s. The two covers
-have not been run on the present RTL.
+the sequencer proof. In ``make formal-extra`` the shared-rail top-level proof took
+18 min 22 s (14 min 53 s of process time) with the earlier model of the
+commit check. With the present model, which forms the commit rules' sums in
+ten bits, its induction step was still running when two runs were cut off
+at 1,800 s and 3,600 s beside two layout runs at a load of about 15, so it
+is not decided on the present environment. The two covers reached their
+points on the present RTL in 164 s and 161 s.
 
 The per-core rail proof, last run alone beside simulation builds on the
 shared machine, took 7 min 4 s (5 min 22 s of process time). The shared-rail
@@ -962,8 +967,8 @@ sequencer proof, last run together with it in a two-job run under load, took
 8 min 12 s (6 min 20 s).
 
 The top-level per-core rail proof, ``make formal-dvfs_top_rails.prove``, last
-took 10 min 43 s (10 min 26 s of process time) on the shared machine at a
-load of about 20. Under heavier load one run took 26 min 53 s and another was cut
+took 705 s on the present environment at a load of 8 to 15, and 10 min 43 s
+(10 min 26 s of process time) before it at a load of about 20. Under heavier load one run took 26 min 53 s and another was cut
 off at the limit of 1,800 seconds, which the target reports as a failure.
 
 All runs are at two cores. The sequencer's invariants are written for any

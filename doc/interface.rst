@@ -832,14 +832,19 @@ Table adoption
 --------------
 
 A committed V/F group is adopted at the first control-period boundary at which
-BOOT_DONE is set and no handshake is outstanding. For each core, let
+BOOT_DONE is set and every handshake is quiet. A handshake is quiet in a cycle
+when its request is low in that cycle and its acknowledge was low in the cycle
+before. The adoption rules take each acknowledge one cycle late in this way to
+keep the acknowledge ports off the timing path of every other rule. A
+handshake whose acknowledge falls in a boundary cycle therefore holds the
+adoption to the next boundary. For each core, let
 ``need(r)`` be the larger of the old and the new ``CODE[r] + GUARD``, and let
 the cap be the highest ratio at or below the core's acknowledged ratio whose
 need is at most the lower of the two VMAX values. While
 RAIL_STATUS.ADOPTING is set, each core is lowered to its cap where needed, no
 ratio rises, the rail is raised under the old table to the largest need of
 the cores' caps, and the rail is never lowered. When every core is at or
-below its cap, every handshake is idle and the acknowledged rail covers every
+below its cap, every handshake is quiet and the acknowledged rail covers every
 need, the new group becomes active, COMMIT.VF clears and ADOPTING clears.
 While ADOPTING is set, DVFS_STATUS.TARGET shows the capped target and
 RAIL_STATUS.TARGET_CODE the adoption need, and a regulator fault stalls the
@@ -986,7 +991,8 @@ Adoption with per-core rails
 
 A committed V/F group, HEADROOM included, is adopted at the first
 control-period boundary at which BOOT_DONE is set, the rail handshake is
-idle, and every clock and core regulator handshake is idle or TIMED_OUT. From
+quiet, and every clock and core regulator handshake is quiet or TIMED_OUT,
+with quiet as defined in *Table adoption*. From
 the start of the adoption to the switch, every test of the rules takes both
 groups: a ratio's need is the higher of the old and the new ``CODE[r] +
 GUARD``, HEADROOM is the larger of the two, and VMAX the lower. Targets are
@@ -997,13 +1003,13 @@ and its f, so each core code moves to the need of its present ratio, and the
 rail rises to cover every code target plus the larger HEADROOM.
 
 The groups switch, and COMMIT.VF and ADOPTING clear, once every target code
-has been looked up under both groups, the rail handshake is idle with its
+has been looked up under both groups, the rail handshake is quiet with its
 acknowledged code at or above its target, and every core meets all of these
 conditions at its worst case:
 
-- its clock handshake is idle or TIMED_OUT, and its acknowledged and requested
+- its clock handshake is quiet or TIMED_OUT, and its acknowledged and requested
   ratios are at or below its goal,
-- its core regulator handshake is idle or TIMED_OUT, and v is at or above the
+- its core regulator handshake is quiet or TIMED_OUT, and v is at or above the
   core code target,
 - u plus the larger HEADROOM is at or below the acknowledged rail code.
 

@@ -33,6 +33,7 @@ module mvp_dvfs_rail
     input  logic        rail_ack_i,
     output vcode_t      ack_o,
     output logic        idle_o,
+    output logic        quiet_o,
     output logic        lower_pending_o,
     output boot_count_t boot_count_o,
     output logic        reg_timeout_o,
@@ -65,6 +66,8 @@ module mvp_dvfs_rail
   logic        rail_reported_q;
   boot_count_t rail_boot_q;
   logic        rail_idle;
+  logic        rail_ack_seen_q;
+  logic        rail_quiet;
   logic        rail_acked;
   logic        rail_lower_pending;
   logic        rail_expired;
@@ -72,8 +75,20 @@ module mvp_dvfs_rail
   logic        rail_clk;
   logic        reg_timeout_q;
 
-  assign rail_idle = !rail_req_q && !rail_ack_i;
+  assign rail_idle  = !rail_req_q && !rail_ack_i;
   assign rail_acked = rail_req_q && rail_ack_i;
+
+  // The adoption rules take the acknowledge of the cycle before, to keep the
+  // input port off the path to every issue. Reset takes it as high.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rail_ack_seen_q <= 1'b1;
+    end else begin
+      rail_ack_seen_q <= rail_ack_i;
+    end
+  end
+
+  assign rail_quiet = !rail_req_q && !rail_ack_seen_q;
   assign rail_lower_pending = rail_req_q && (rail_code_q < rail_ack_q);
 
   assign rail_expired = rail_req_q && !rail_ack_i && !rail_reported_q && (reg_timeout_i != '0) &&
@@ -208,6 +223,7 @@ module mvp_dvfs_rail
   assign rail_req_o      = rail_req_q;
   assign ack_o           = rail_ack_q;
   assign idle_o          = rail_idle;
+  assign quiet_o         = rail_quiet;
   assign lower_pending_o = rail_lower_pending;
   assign boot_count_o    = rail_boot_q;
   assign reg_timeout_o   = reg_timeout_q;

@@ -26,6 +26,7 @@ module mvp_dvfs_ratio
     output ratio_t      [NUM_CORES-1:0] ack_o,
     output logic        [NUM_CORES-1:0] timed_out_o,
     output logic        [NUM_CORES-1:0] idle_o,
+    output logic        [NUM_CORES-1:0] quiet_o,
     output logic        [NUM_CORES-1:0] acked_o,
     output logic        [NUM_CORES-1:0] boot_done_o,
     output boot_count_t [NUM_CORES-1:0] boot_count_o,
@@ -42,6 +43,8 @@ module mvp_dvfs_ratio
   logic        [NUM_CORES-1:0] ratio_req_q;
   logic        [NUM_CORES-1:0] timed_out_q;
   logic        [NUM_CORES-1:0] core_idle;
+  logic        [NUM_CORES-1:0] core_quiet;
+  logic        [NUM_CORES-1:0] ack_seen_q;
   logic        [NUM_CORES-1:0] core_acked;
   logic        [NUM_CORES-1:0] core_counting;
   logic        [NUM_CORES-1:0] core_expired;
@@ -53,6 +56,17 @@ module mvp_dvfs_ratio
     for (int core = 0; core < NUM_CORES; core++) begin
       core_idle[core]  = !ratio_req_q[core] && !ratio_ack_i[core];
       core_acked[core] = ratio_req_q[core] && ratio_ack_i[core];
+      core_quiet[core] = !ratio_req_q[core] && !ack_seen_q[core];
+    end
+  end
+
+  // The adoption rules take the acknowledges of the cycle before, to keep
+  // the input ports off the path to every issue. Reset takes them as high.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ack_seen_q <= '1;
+    end else begin
+      ack_seen_q <= ratio_ack_i;
     end
   end
 
@@ -166,6 +180,7 @@ module mvp_dvfs_ratio
   assign ack_o         = core_ack_q;
   assign timed_out_o   = timed_out_q;
   assign idle_o        = core_idle;
+  assign quiet_o       = core_quiet;
   assign acked_o       = core_acked;
   assign boot_done_o   = core_boot_done;
   assign boot_count_o  = core_boot_q;

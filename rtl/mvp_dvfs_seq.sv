@@ -73,6 +73,7 @@ module mvp_dvfs_seq
   logic        [NUM_CORES-1:0] timed_out_q;
   boot_count_t [NUM_CORES-1:0] core_boot_q;
   logic        [NUM_CORES-1:0] core_idle;
+  logic        [NUM_CORES-1:0] core_quiet;
   logic        [NUM_CORES-1:0] core_acked;
   logic        [NUM_CORES-1:0] core_lower;
   logic        [NUM_CORES-1:0] core_raise;
@@ -90,6 +91,7 @@ module mvp_dvfs_seq
   boot_count_t                 rail_boot_q;
   logic                        rail_boot_done;
   logic                        rail_idle;
+  logic                        rail_quiet;
   logic                        rail_lower_pending;
   logic                        rail_raise;
   logic                        rail_lower;
@@ -252,10 +254,10 @@ module mvp_dvfs_seq
       core_fit[core] = (core_ack_q[core] <= pend_top) && (ratio_q[core] <= pend_top) &&
           (goal_q[core] <= pend_top);
 
-      core_capped[core] = core_idle[core] && (core_ack_q[core] <= cap);
+      core_capped[core] = core_quiet[core] && (core_ack_q[core] <= cap);
 
       // A timed-out clock handshake is taken at its higher ratio
-      core_capped_worst[core] = (core_idle[core] || timed_out_q[core]) &&
+      core_capped_worst[core] = (core_quiet[core] || timed_out_q[core]) &&
           (core_ack_q[core] <= cap) && (ratio_q[core] <= cap);
     end
   end
@@ -296,18 +298,23 @@ module mvp_dvfs_seq
 
   // With per-core rails an adoption does not wait on a timed-out handshake,
   // and switches once every core is legal under both groups
+  //
+  // Both adoption rules take every handshake as quiet, with no request and
+  // no acknowledge in the cycle before, instead of idle. They gate every
+  // rule, and a reduction over all of this cycle's acknowledges would not
+  // fit the clock after the input delay.
   if (CORE_RAIL_EN) begin : g_adopt_rules
     assign adopt_start = boundary_i && vf_pending_i && boot_done && !adopting_q && !vf_adopt_q &&
-        (&(core_idle | timed_out_q)) && (&vreg_adopt_free) && rail_idle;
+        (&(core_quiet | timed_out_q)) && (&vreg_adopt_free) && rail_quiet;
 
     assign adopt_done = adopting_q && settled && !vf_adopt_q && (&core_capped_worst) &&
-        (&vreg_adopt_ready) && rail_idle && vreg_rail_target_ok &&
+        (&vreg_adopt_ready) && rail_quiet && vreg_rail_target_ok &&
         (rail_ack_q >= vreg_rail_target);
   end else begin : g_adopt_rules
     assign adopt_start = boundary_i && vf_pending_i && boot_done && !adopting_q && !vf_adopt_q &&
-        (&core_idle) && rail_idle;
+        (&core_quiet) && rail_quiet;
 
-    assign adopt_done = adopting_q && settled && !vf_adopt_q && (&core_capped) && rail_idle &&
+    assign adopt_done = adopting_q && settled && !vf_adopt_q && (&core_capped) && rail_quiet &&
         (rail_ack_q >= rail_target_q);
   end
 
@@ -335,6 +342,7 @@ module mvp_dvfs_seq
       .ack_o        (core_ack_q),
       .timed_out_o  (timed_out_q),
       .idle_o       (core_idle),
+      .quiet_o      (core_quiet),
       .acked_o      (core_acked),
       .boot_done_o  (core_boot_done),
       .boot_count_o (core_boot_q),
@@ -370,6 +378,7 @@ module mvp_dvfs_seq
       .rail_ack_i     (rail_ack_i),
       .ack_o          (rail_ack_q),
       .idle_o         (rail_idle),
+      .quiet_o        (rail_quiet),
       .lower_pending_o(rail_lower_pending),
       .boot_count_o   (rail_boot_q),
       .reg_timeout_o  (reg_timeout_q),
@@ -596,6 +605,11 @@ module mvp_dvfs_seq
                 clk_i, rst_ni)
   end
 
+  // A quiet handshake is idle, because an acknowledge rises only with its
+  // request once the resynchronization has ended
+  `MVP_ASSERT(a_rail_quiet, boot_done && rail_quiet |-> rail_idle, clk_i, rst_ni)
+  `MVP_ASSERT(a_core_quiet, boot_done |-> ((core_quiet & ~core_idle) == '0), clk_i, rst_ni)
+
   `MVP_ASSERT(a_rail_fault, reg_fault_i && !rail_req_o |=> !rail_req_o, clk_i, rst_ni)
   `MVP_ASSERT(a_rail_adopt,
               adopting_q && !rail_req_o |=> !rail_req_o || (rail_vcode_o > rail_ack_q), clk_i,
@@ -642,6 +656,9 @@ module mvp_dvfs_seq
       assign need_active = need_of(vf_active_i.codes, vf_active_i.guard, frequency);
       assign need_shadow = need_of(vf_shadow_i.codes, vf_shadow_i.guard, frequency);
 
+      `MVP_ASSERT(a_vreg_quiet,
+                  boot_done && vreg_adopt_free[core] && !vreg.timed_out |-> vreg_idle[core], clk_i,
+                  rst_ni)
       `MVP_ASSERT(a_core_frequency, boot_done |-> need_active <= code_low, clk_i, rst_ni)
       `MVP_ASSERT(a_core_headroom,
                   boot_done |-> code_high + need_t'(vf_active_i.headroom) <= rail_low, clk_i,

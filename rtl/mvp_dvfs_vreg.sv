@@ -187,6 +187,8 @@ module mvp_dvfs_vreg
   logic   [NUM_CORES-1:0] expired;
   logic   [NUM_CORES-1:0] timeout_q;
   logic   [NUM_CORES-1:0] idle;
+  logic   [NUM_CORES-1:0] quiet;
+  logic   [NUM_CORES-1:0] vack_seen_q;
   logic   [NUM_CORES-1:0] acked;
   logic   [NUM_CORES-1:0] frozen;
   logic   [NUM_CORES-1:0] held;
@@ -205,6 +207,7 @@ module mvp_dvfs_vreg
     for (int core = 0; core < NUM_CORES; core++) begin
       idle[core] = !pending[core] && !core_vack_i[core];
       acked[core] = pending[core] && core_vack_i[core];
+      quiet[core] = !pending[core] && !vack_seen_q[core];
       lower_pending[core] = pending[core] && (req_code[core] < ack_code[core]);
       code_low[core] = pending[core] ? vcode_min(ack_code[core], req_code[core]) : ack_code[core];
 
@@ -229,10 +232,20 @@ module mvp_dvfs_vreg
 
       // Adoption starts past a timed-out handshake, and switches once the
       // core is legal under both groups at its worst case
-      adopt_free_o[core] = idle[core] || timed_out[core];
+      adopt_free_o[core] = quiet[core] || timed_out[core];
       adopt_ready_o[core] = adopt_free_o[core] && target_valid[core] &&
           (frequency[core] <= goal[core]) && (code_low[core] >= target_code[core]) &&
           fits(code_high[core], ack_room);
+    end
+  end
+
+  // The adoption rules take the acknowledges of the cycle before, to keep
+  // the input ports off the path to every issue. Reset takes them as high.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      vack_seen_q <= '1;
+    end else begin
+      vack_seen_q <= core_vack_i;
     end
   end
 

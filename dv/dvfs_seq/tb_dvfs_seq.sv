@@ -739,12 +739,14 @@ module tb_dvfs_seq #(
     end
   endtask
 
+  // An adoption starts with every handshake quiet, its request low now and
+  // its acknowledge low in the cycle before
   task automatic check_adoption();
-    logic all_idle;
+    logic all_quiet;
     int unsigned rail_cover;
-    all_idle = !rail_req && !rail_ack;
+    all_quiet = !rail_req && !prev_rail_ack_in;
     for (int core = 0; core < NUM_CORES; core++) begin
-      all_idle &= !ratio_req[core] && !ratio_ack[core];
+      all_quiet &= !ratio_req[core] && !prev_ack_in[core];
     end
 
     if (vf_adopt) begin
@@ -771,7 +773,7 @@ module tb_dvfs_seq #(
       last_adopt_rail = tb_rail_ack;
       adopting_model  = 1'b0;
       adoptions++;
-    end else if (boundary && vf_pending && rail_status.boot_done && !adopting_model && all_idle) begin
+    end else if (boundary && vf_pending && rail_status.boot_done && !adopting_model && all_quiet) begin
       adopting_model = 1'b1;
       adopt_old      = vf_active;
       adopt_new      = vf_shadow;

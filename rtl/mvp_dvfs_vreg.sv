@@ -339,23 +339,24 @@ module mvp_dvfs_vreg
   // ==========================================================================
   // The largest core code target plus HEADROOM, raised to the higher code of
   // every core whose code cannot fall, and kept under VMAX. The maximum over
-  // the cores and the target are registered one after the other, each
-  // loading only on a change. Decisions skip the two cycles after a load,
-  // so they act on a target at most two cycles old. That is safe because a
-  // rail decrease is checked again on every core's present codes.
+  // the cores and the target are registered one after the other. Decisions
+  // skip the two cycles after a change, so they act on a target at most two
+  // cycles old. That is safe because a rail decrease is checked again on
+  // every core's present codes.
   vcode_t [NUM_CORES-1:0] rail_need;
   vcode_t                 top_code_d;
   vcode_t                 top_code_q;
   vcode_t                 held_top_d;
   vcode_t                 held_top_q;
+  vcode_t                 top_code_last_q;
+  vcode_t                 held_top_last_q;
+  logic                   top_moved;
   need_t                  top_room;
   vcode_t                 rail_target_d;
   vcode_t                 rail_target_q;
-  logic                   top_load;
   logic                   rail_target_load;
-  logic                   top_moved_q;
   logic                   rail_target_moved_q;
-  logic                   top_clk;
+  logic                   top_last_clk;
   logic                   rail_target_clk;
   need_t                  held_room;
 
@@ -385,22 +386,35 @@ module mvp_dvfs_vreg
   assign top_code_d = need_tree[0];
   assign held_top_d = held_tree[0];
 
-  assign top_load   = (top_code_d != top_code_q) || (held_top_d != held_top_q);
-
-  mvp_clock_gate u_top_gate (
-      .clk_i    (clk_i),
-      .en_i     (top_load),
-      .test_en_i(1'b0),
-      .clk_o    (top_clk)
-  );
-
-  always_ff @(posedge top_clk or negedge rst_ni) begin
+  // The maxima load every cycle, and a change is found by comparing them
+  // with their copies of the cycle before. A clock gate or a change flag
+  // loaded from the compare in front of them misses the clock at 16 cores.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       top_code_q <= BootVcode;
       held_top_q <= '0;
     end else begin
       top_code_q <= top_code_d;
       held_top_q <= held_top_d;
+    end
+  end
+
+  assign top_moved = (top_code_q != top_code_last_q) || (held_top_q != held_top_last_q);
+
+  mvp_clock_gate u_top_last_gate (
+      .clk_i    (clk_i),
+      .en_i     (top_moved),
+      .test_en_i(1'b0),
+      .clk_o    (top_last_clk)
+  );
+
+  always_ff @(posedge top_last_clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      top_code_last_q <= BootVcode;
+      held_top_last_q <= '0;
+    end else begin
+      top_code_last_q <= top_code_q;
+      held_top_last_q <= held_top_q;
     end
   end
 
@@ -425,10 +439,8 @@ module mvp_dvfs_vreg
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      top_moved_q         <= 1'b1;
       rail_target_moved_q <= 1'b1;
-    end else if (top_load || rail_target_load || top_moved_q || rail_target_moved_q) begin
-      top_moved_q         <= top_load;
+    end else if (rail_target_load || rail_target_moved_q) begin
       rail_target_moved_q <= rail_target_load;
     end
   end
@@ -446,7 +458,7 @@ module mvp_dvfs_vreg
   end
 
   assign rail_target_o = rail_target_q;
-  assign rail_target_ok_o = (&target_valid) && !top_moved_q && !rail_target_moved_q;
+  assign rail_target_ok_o = (&target_valid) && !top_moved && !rail_target_moved_q;
   assign rail_fit_o = &fits_target;
 
   // Floor from the cores whose code cannot fall, active HEADROOM

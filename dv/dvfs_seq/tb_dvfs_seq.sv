@@ -349,6 +349,7 @@ module tb_dvfs_seq #(
   longint      ratio_requests;
   longint      rail_requests;
   int unsigned adoptions;
+  int unsigned held_at_boundary;
   int unsigned boots;
   int unsigned clk_timeouts_seen;
   int unsigned rail_lowers;
@@ -742,11 +743,20 @@ module tb_dvfs_seq #(
   // An adoption starts with every handshake quiet, its request low now and
   // its acknowledge low in the cycle before
   task automatic check_adoption();
-    logic all_quiet;
+    logic        all_quiet;
+    logic        all_idle;
     int unsigned rail_cover;
     all_quiet = !rail_req && !prev_rail_ack_in;
+    all_idle  = !rail_req && !rail_ack;
     for (int core = 0; core < NUM_CORES; core++) begin
       all_quiet &= !ratio_req[core] && !prev_ack_in[core];
+      all_idle &= !ratio_req[core] && !ratio_ack[core];
+    end
+
+    // Adoption held only by an acknowledge that falls in the boundary cycle
+    if (boundary && vf_pending && rail_status.boot_done && !adopting_model && !vf_adopt &&
+        all_idle && !all_quiet) begin
+      held_at_boundary++;
     end
 
     if (vf_adopt) begin
@@ -1337,6 +1347,39 @@ module tb_dvfs_seq #(
     settle("reset table");
   endtask
 
+  // A ratio decrease ends at each offset before a boundary with a commit
+  // pending, so that in one of them the last acknowledge falls in the
+  // boundary cycle and holds the adoption to the next boundary. The codes of
+  // ratios 4 to 8 are equal, so the rail does not move.
+  task automatic test_adoption_ack_at_boundary();
+    vf_group_t   group;
+    int unsigned held_before;
+    $display("test_adoption_ack_at_boundary");
+    set_latency(0, 0);
+    group           = flat_group(140, 200);
+    group.ratio_min = 8'd4;
+    commit_group(group);
+    wait_adopted("flat table");
+    held_before = held_at_boundary;
+    for (int offset = 2; offset <= 16; offset++) begin
+      set_all_targets(8);
+      settle("before the offset");
+      while (!boundary) @(negedge clk);
+      commit_group(group);
+      while (boundary_count != boundary_period - offset) @(negedge clk);
+      set_all_targets(4);
+      wait_adopted("offset commit");
+    end
+    if (held_at_boundary == held_before) begin
+      fail("no acknowledge fell in a boundary cycle with a commit pending");
+    end
+    commit_group(vf_reset_group());
+    wait_adopted("reset table");
+    set_latency(0, 4);
+    set_all_targets(BootRatio);
+    settle("reset table");
+  endtask
+
   task automatic test_mode_switch();
     $display("test_mode_switch");
     for (int round = 0; round < 8; round++) begin
@@ -1807,6 +1850,7 @@ module tb_dvfs_seq #(
     ratio_requests    = 0;
     rail_requests     = 0;
     adoptions         = 0;
+    held_at_boundary  = 0;
     boots             = 0;
     clk_timeouts_seen = 0;
     rail_lowers       = 0;
@@ -1851,6 +1895,7 @@ module tb_dvfs_seq #(
     test_timeout_writes();
     test_table_during_transition();
     test_adoption_caps();
+    test_adoption_ack_at_boundary();
     test_mode_switch();
     test_targets_during_rise();
     test_raise_during_rail_rise();
@@ -1871,6 +1916,8 @@ module tb_dvfs_seq #(
         ratio_requests, rail_requests, adoptions, boots, clk_timeouts_seen, reg_timeouts_seen);
     $display("  clock timeouts seen up to %0d cycles after CLK_TIMEOUT", clk_late_max);
     $display("  rail floor checked in %0d cycles", checked_floor);
+    $display("  %0d boundaries with an adoption held by an acknowledge falling in them",
+             held_at_boundary);
     if (errors != 0) begin
       $fatal(1, "tb_dvfs_seq: FAIL with %0d errors", errors);
     end

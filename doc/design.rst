@@ -1933,23 +1933,36 @@ cores is synthesized by ``make synth`` with each unit that ``mvp_pcu``
 instantiates kept as a module and flattened inside, so that ABC maps each
 unit on its own as its layout does, and timed at the slow corner before
 placement with the port delays of ``syn/constraint.sdc``. The default build
-has 177,476 cells and misses the clock by 250.1 ps, with no timing
-exception. Every endpoint within 10% of the period is listed, one per line
-with its start point, in ``synth_timing_near.rpt`` beside the timing report.
-704 of them are negative. 699 are in the sequencer and start at a core's
-ratio acknowledge, ``ratio_ack_i``, which arrives at 30% of the period. The
-acknowledge makes the core idle, the adoption start and end rules reduce the
-idle, capped and free flags of all sixteen cores, and their result blocks
-every per-core rule of the cycle, which ends at an issue register of a
-clock or core regulator handshake or at its clock gate. ABC is given no
-arrival time for the port and maps the reduction as a chain of fifteen
-four- and five-input ORs. The other five are in the allocator, at -29.2 ps
-on a granted-budget update and -10.9 ps on the table search's code
-registers.
+has 177,515 cells and misses the clock by 29.2 ps, with no timing exception.
+Every endpoint within 10% of the period is listed, one per line with its
+start point, in ``synth_timing_near.rpt`` beside the timing report. Five of
+them are negative, all in the allocator: -29.2 ps on a granted-budget update
+and down to -10.9 ps on the table search's code registers. The sequencer's
+worst endpoint has +128.0 ps, from a register of the active group to a core
+regulator's issue register and its clock gate.
 
-Two changes were made in the RTL for per-core rails. The rail target's
-maximum over the cores was a chain of sixteen compares behind each core's
-higher code (-2,457 ps). It is now two balanced trees of two-input maxima,
+Two changes in the sequencer's RTL took it from -250.1 ps on 699 endpoints to
+that figure. A core's ratio acknowledge, ``ratio_ack_i``, arrives at 30% of
+the period. The adoption start and end rules reduced the idle, capped and
+free flags of all sixteen cores, whose result blocked every per-core rule of
+the cycle up to an issue register of a clock or core regulator handshake or
+its clock gate, and ABC, given no arrival time for the port, mapped the
+reduction as a chain of fifteen four- and five-input ORs. The adoption rules
+now take each handshake as quiet, with its request low and its acknowledge
+low in the cycle before. ``mvp_dvfs_ratio``, ``mvp_dvfs_vreg`` and
+``mvp_dvfs_rail`` register their acknowledges for this, so no rule waits on
+a reduction of the acknowledges of its own cycle. An acknowledge that falls
+in a boundary cycle holds the adoption to the next boundary, as the
+interface datasheet states under *Table adoption*. The build then missed by
+48.4 ps on two endpoints, from a core's VREG_FAULT bit through the maximum of
+the core code targets to the clock gate of the maximum's registers and to
+their change flag. The maxima now load every cycle, and the change flag is a
+compare of the maxima with their copies of the cycle before, which holds the
+rail rules in the same cycles as before.
+
+Before that, two changes were made in the RTL for per-core rails. The rail
+target's maximum over the cores was a chain of sixteen compares behind each
+core's higher code (-2,457 ps). It is now two balanced trees of two-input maxima,
 and each core's higher code is a register of its own, loaded with the
 handshake it follows. Two synthesis settings were then tried. A flat
 synthesis of the whole design, as ``make synth`` ran for release 1.0, maps
@@ -1961,12 +1974,7 @@ sequencer, from a core's acknowledged ratio in ``mvp_dvfs_ratio`` through
 the per-core rules of ``mvp_dvfs_vreg``, because ABC stopped at the
 sequencer's inner boundaries. The sequencer alone, synthesized flat at 16
 cores by the flow's synthesis step (``MVP_TOP=mvp_dvfs_seq``, outside the
-make targets), met the clock with +52.9 ps. The design is not closed at 16
-cores. The change expected to close it is in the RTL: the adoption rules
-decided from registered flags a cycle earlier, so that no rule of a cycle
-waits on that cycle's acknowledges. It moves the adoption by a cycle, which
-the datasheet's adoption timing, the proofs and the exact-cycle checks of the
-tests would follow, and it was not made for this release.
+make targets), met the clock with +52.9 ps.
 
 Release 1.0 came to 122,876 cells in the flat synthesis with a worst setup
 slack of +83.1 ps. Figures from ``make synth`` move between RTL revisions
@@ -1994,11 +2002,11 @@ file list changes, and its mapped count by a few percent.
 ===================== ========= ============= ============
 Unit                  Instances Generic gates Mapped cells
 ===================== ========= ============= ============
-``mvp_regfile``       1         31,030        19,224
+``mvp_regfile``       1         31,030        19,147
 ``mvp_budget_alloc``  1         32,931        38,517
-``mvp_dvfs_seq``      1         27,880        24,510
+``mvp_dvfs_seq``      1         27,880        24,639
 ``mvp_sensor_fe``     16        23,424        23,008
-``mvp_throttle_arb``  16        19,296        18,844
+``mvp_throttle_arb``  16        19,296        18,831
 ``mvp_telemetry_in``  1         14,978        12,039
 ``mvp_leak_current``  1         9,494         11,643
 ``mvp_power_est``     1         5,719         7,973
@@ -2009,7 +2017,7 @@ Unit                  Instances Generic gates Mapped cells
 ``mvp_func_eval``     1         2,189         2,314
 ``mvp_timebase``      1         215           184
 ``mvp_pcu`` own logic 1         63            24
-Total                           183,218       177,476
+Total                           183,218       177,515
 ===================== ========= ============= ============
 
 Units that decide once per control period or once per handshake share their

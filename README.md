@@ -198,7 +198,7 @@ and 7 cores with `RESIDENCY_EN` and `CORE_RAIL_EN` (116 tests).
 | Frequency and voltage invariant at the top level, 2 cores | proved | proved unbounded (k-induction) on `mvp_pcu` with an APB master bound only by the APB4 rules: with the shared rail (dvfs_top.prove, 1,457 s) and, for both parts of the invariant, with per-core rails (dvfs_top_rails.prove, 934 s) | `make formal-extra` |
 | Coverage, top-level tests, default and minimal builds | 90% of lines and branches, and the test plan's cover points | lines 1,640 of 1,652 (99.3%), branches 1,327 of 1,339 (99.1%), 144 of 144 cover points hit (every sequencer rule, fault, adoption and resynchronization step, and the allocator's rail floor among them), none excluded; the default build has per-core rails and the minimal build the shared rail | `make coverage` |
 | Mutants | 30 one-line faults, each killed or proved, at most two waived | 40 active rows (eight new over the sequencer's and register file's per-core-rail lines): 35 killed, 4 proved equivalent by eqy (M15, M25, M29, M42), 1 waived as equivalent without proof (M28); 6 rows dropped (3 lines gone, 3 do not build) | `make mutants` |
-| Full design at 16 cores, ASAP7, slow corner, before placement | clean at 1,739 ps | **not met**: 177,476 cells with each unit kept, worst setup slack -250.1 ps, 704 endpoints negative, 699 in the sequencer from the ratio acknowledge port and 5 in the allocator (worst -29.2 ps) (Known Issues) | `make synth` |
+| Full design at 16 cores, ASAP7, slow corner, before placement | clean at 1,739 ps | **not met**: 177,515 cells with each unit kept, worst setup slack -29.2 ps, 5 endpoints negative, all in the allocator; the sequencer's worst slack is +128.0 ps (Known Issues) | `make synth` |
 | Layout, unit by unit at 4 cores, WC and BC corners | every net routed, no router DRC violation, no negative setup or hold slack | **not met on the present RTL**: no unit routed to the end on the present RTL and port budgets (Known Issues); the release 1.0 figures of 13 of 14 units and the register file on its RTL before per-core rails are in the design datasheet, *Layout* | `make pnr` |
 | 4-core netlist from unknown state in Icarus | every control output known after reset | every control output known, the core regulator outputs included, in all 9,265 samples over two control periods | `make gls` |
 | 4-core netlist under the top-level harness | one top-level test passes | `dvfs_targets`, `droop_rail`, `rail_targets_order` and `control_cap_throttle_cycle` pass on the default build at 4 cores with per-core rails, droop latency 3 cycles over 323 trips, both invariant parts held, 14 cap level changes in their exact cycle | `make gls-top` |
@@ -211,20 +211,14 @@ are in the design datasheet.
 
 These are open. Each line gives the reason.
 
-- `make synth` of the default build at 16 cores misses the clock by 250.1
-  ps, on 704 endpoints. 699 are in the sequencer: a core's ratio acknowledge
-  arrives at 30% of the period, and the adoption start and end rules reduce
-  the flags of all sixteen cores behind it before every per-core rule of the
-  cycle, which ends at a handshake issue register or its clock gate. ABC has
-  no arrival time for the port and maps the reduction as a chain of fifteen
-  ORs. Five are in the allocator, at -29.2 ps at worst. Two RTL changes (the
-  rail target's maximum as balanced trees over a register of each core's
-  higher code, from -2,457 ps) and two synthesis settings (the whole design
-  flat, -2,562 ps, and every module kept, -373.2 ps) were tried, and the
-  best figure, with each unit kept, is the one above. The change expected to
-  close it, the adoption rules decided from registered flags a cycle
-  earlier, moves the adoption by a cycle and was not made for this release.
-  See the design datasheet, *Size and Timing*.
+- `make synth` of the default build at 16 cores misses the clock by 29.2
+  ps, on 5 endpoints, all in the allocator: a granted-budget update (-29.2
+  ps) and four of the table search's code registers (-10.9 ps at worst).
+  The sequencer, which
+  missed by 250.1 ps from a core's ratio acknowledge through the adoption
+  rules, now has +128.0 ps, because the adoption rules take each handshake's
+  acknowledge from the cycle before. See the design datasheet, *Size and
+  Timing*.
 - Layout (`make pnr`) has not been completed on the present RTL. With the port budgets
   measured again by `make port-budgets`, the runs on the present RTL were
   all stopped for lack of time before the end of detailed routing: the

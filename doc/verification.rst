@@ -48,7 +48,10 @@ Target             Unit                   What it checks
                                           DVFS_TIMEOUT written while a request waits
                                           (test_timeout_writes), and the configuration strobe cycle by
                                           cycle, with ``CORE_RAIL_EN = 0`` and the rail floor compared
-                                          with the need of RATIO_MIN. 2, 4 and 16 cores.
+                                          with the need of RATIO_MIN. The cycle of ADOPTING against the
+                                          adoption rule, with a ratio acknowledge falling in the
+                                          boundary cycle of a pending adoption at least once
+                                          (test_adoption_ack_at_boundary). 2, 4 and 16 cores.
 ``test-dvfs-seq``  ``mvp_dvfs_seq`` with  Core regulator responders with their own latencies, silent
 (rails bench)      ``CORE_RAIL_EN = 1``   or late. Both invariant parts per core in every cycle on the
                                           ports and on the plants, with the regulators at their worst

@@ -2004,7 +2004,7 @@ Unit                  Instances Generic gates Mapped cells
 ===================== ========= ============= ============
 ``mvp_regfile``       1         31,030        19,147
 ``mvp_budget_alloc``  1         32,931        38,517
-``mvp_dvfs_seq``      1         27,880        24,639
+``mvp_dvfs_seq``      1         27,992        24,639
 ``mvp_sensor_fe``     16        23,424        23,008
 ``mvp_throttle_arb``  16        19,296        18,831
 ``mvp_telemetry_in``  1         14,978        12,039
@@ -2017,7 +2017,7 @@ Unit                  Instances Generic gates Mapped cells
 ``mvp_func_eval``     1         2,189         2,314
 ``mvp_timebase``      1         215           184
 ``mvp_pcu`` own logic 1         63            24
-Total                           183,218       177,515
+Total                           183,330       177,515
 ===================== ========= ============= ============
 
 Units that decide once per control period or once per handshake share their

@@ -2112,24 +2112,28 @@ Unit                    Cells  Util  WC setup WC hold BC setup BC hold DRC Resul
 ``mvp_budget_alloc``    18,271 49.6% +59.1    +30.2   +861.1   +31.1   0   pass (2,3)
 ``mvp_regfile``         20,031 16.3% +301.7   +25.8   +503.2   +9.4    0   pass (3,4)
 ``mvp_dvfs_seq``        7,061  51.7% +154.5   +47.3   +591.0   +29.8   0   pass (3)
-``mvp_cap_ctrl``        6,169  47.8% +142.3   +33.4   +922.5   +35.0   0   pass
+``mvp_cap_ctrl``        6,168  47.9% +145.2   +44.9   +928.4   +38.3   0   pass
 ``mvp_leak_current``    6,096  50.0% +521.8   +37.9   +995.1   +23.6   0   pass (3)
 ``mvp_power_est``       5,013  51.8% +203.2   +28.1   +711.6   +31.5   0   pass (1,3)
-``mvp_telemetry_in``    3,463  50.4% +357.1   +40.1   +712.1   +32.1   0   pass
+``mvp_telemetry_in``    3,463  50.4% +357.1   +40.1   +712.1   +32.1   0   pass (1)
 ``mvp_window_mon``      3,479  50.6% +790.3   +24.1   +1,087.2 +26.7   0   pass (3)
-``mvp_func_eval``       2,268  45.7% +670.3   +54.8   +1,087.9 +35.2   0   pass
+``mvp_func_eval``       2,268  45.7% +670.3   +54.8   +1,087.9 +35.2   0   pass (1)
 ``mvp_held_set``        3,771  14.0% +386.5   +24.0   +480.0   +27.5   0   pass (1,3)
-``mvp_sensor_fe``       1,585  49.4% +527.2   +31.2   +801.5   +24.9   0   pass
-``mvp_throttle_arb``    1,598  55.1% +866.3   +30.1   +1,120.5 +27.8   0   pass
-``mvp_droop_det``       305    52.9% +974.4   +24.7   +1,111.1 +24.2   0   pass
-``mvp_timebase``        277    59.0% +367.2   +51.1   +525.3   +34.0   0   pass
+``mvp_sensor_fe``       1,585  49.4% +527.2   +31.2   +801.5   +24.9   0   pass (1)
+``mvp_throttle_arb``    1,598  55.1% +866.3   +30.1   +1,120.5 +27.8   0   pass (1)
+``mvp_droop_det``       305    52.9% +974.4   +24.7   +1,111.1 +24.2   0   pass (1)
+``mvp_timebase``        277    59.0% +367.2   +51.1   +525.3   +34.0   0   pass (1)
 ======================= ====== ===== ======== ======= ======== ======= === ==========
 
 Cells are the standard cells of the routed unit without the well taps, and
-utilization is the cell area over the core area. Rows without a note are
-from runs on the present RTL and the present ``syn/unit_budgets.tcl``. Rows
-marked (1) are from runs on the same RTL of that unit with an earlier budget
-file, because their new runs did not finish in the time given to layout.
+utilization is the cell area over the core area. The row without a note
+is from a run of ``make pnr`` on the present RTL, the present
+``syn/unit_budgets.tcl`` and the present die rule. Rows marked (1) are from
+runs on the same RTL of that unit with an earlier budget file, because their
+new runs did not finish in the time given to layout. Every row but the
+capping controller's predates the die rule, under which each unit at 45%
+gets the settings it had, the register file the same 12% and 0.30, and the
+held set a density below its former 0.60.
 The allocator's row (2) is from its RTL without the three sequencer waits
 that no input reaches (see *Control Path*), which were put back afterwards
 for the 16-core synthesis. A SymbiYosys miter showed the outputs of the
@@ -2225,18 +2229,28 @@ The port budgets in ``syn/unit_budgets.tcl`` were measured again by
 ``make port-budgets`` with per-core rails, after the sequencer was split and
 the capping controller's input narrowed, and before the allocator's last
 sharing change and the sequencer's timing changes, which leave the ports of
-both units as they were. On these budgets and the present RTL the layout
-runs went as follows. The capping controller's first run stopped at pin
-placement, because it took the whole held set as one port and had 2,330 pins
-against 1,804 places on its die edge (PPL-0024). It now takes the two
-averages and the maximum temperature. The register file reached the end of
-its first detailed-routing pass with 6,307 violations and no global-route
-overflow at 18% utilization, and was stopped in its second pass for lack of
-time, so it has no routed figures on the present RTL.The allocator, the sequencer (1,740
-violations at 70% of its first pass) and the capping controller (227 at 30%
-of its first pass) were stopped in their first detailed-routing pass for the
-same reason, and the other units were not run again, so every row of the
-layout table above is from earlier RTL or earlier port budgets.
+both units as they were. The capping controller's first run on them stopped
+at pin placement, because it took the whole held set as one port and had
+2,330 pins against 1,804 places on its die edge (PPL-0024). It now takes the
+two averages and the maximum temperature (354 port bits), and it routes
+clean in six detailed-routing passes (1,162, 138, 68, 2, 2 and 0
+violations), with the figures in the table.
+
+The register file has no routed figures on the present RTL. Its first run
+reached the end of its first detailed-routing pass with 6,307 violations and
+no global-route overflow at 18% utilization, and was stopped in its second
+pass for lack of time. The second, under the die rule at 11.8% and 0.30,
+reached 90% of its first pass with 4,491 violations after 46 minutes and was
+then stopped by the kernel for lack of memory, at 11.6 GB beside the
+allocator's run (about 10 GB) on the machine's 23 GB, so its violations on
+the present RTL were not classified. The classes above are from its RTL
+before per-core rails. The two runs changed nothing but the die rule, which
+gives the settings of that clean route, so the same seven passes are
+expected and were not reached. The allocator's run on the present RTL and
+budgets left 7,048 and 716 violations after its first two detailed-routing
+passes and was still routing when these figures were taken. The sequencer was
+not run again, because its RTL changed for the 16-core synthesis while these
+runs went on, and the other units were not run on the present budgets.
 
 The layout flow was first run on the whole first-release design, before the
 interval and control paths were added. Every net was routed with no router

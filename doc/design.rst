@@ -1896,9 +1896,9 @@ flop bits, the bits loaded in every cycle and the enabled bits per cycle.
 ======================================= =====================
 Quantity                                Value
 ======================================= =====================
-Flop bits                               22,874
-Enabled flop bits per cycle, average    1,406.4
-Share                                   6.15% (target 15%)
+Flop bits                               22,922
+Enabled flop bits per cycle, average    1,455.4
+Share                                   6.35% (target 15%)
 ======================================= =====================
 
 The same run gives each unit's flop bits, the bits it loads in every cycle
@@ -1914,9 +1914,9 @@ Unit                      Flop bits  Every cycle  Enabled/cycle
 ``mvp_power_est``             1,518            6          135.3
 ``mvp_telemetry_in``            733           69           86.7
 ``mvp_leak_current``          2,354           11           78.2
+``mvp_dvfs_seq``              1,824           64           64.1
 ``mvp_droop_det``               528           32           32.0
 ``mvp_regfile``               3,511           25           25.0
-``mvp_dvfs_seq``              1,776           15           15.1
 ``mvp_func_eval``               131            3           14.0
 ``mvp_timebase``                 34           10           10.0
 ``mvp_cap_ctrl``                429            2            2.2
@@ -2050,7 +2050,9 @@ The registers loaded in every cycle in steady state are the droop path's
 stage registers and its software side path, the throttle arbiter's cause
 and output registers, the snapshot engine's per-core state and ready flags,
 the timebase cycle counter, and one-bit strobes and flags of the register
-file and the sequencer (25 and 15 bits at 16 cores), as the activity table
+file (25 bits at 16 cores), and the sequencer's flags, the acknowledges
+that its adoption rules read a cycle later and the maxima of its core code
+targets (64 bits), as the activity table
 under *Low Power* gives per unit.
 
 Layout

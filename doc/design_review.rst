@@ -65,7 +65,7 @@ No.  Failing case                             Severity Fix                      
      release position                                                                           zero); top: droop_codes
 14   A cut waits behind a rise                Minor    Rules act on the latest targets          ``test-dvfs-seq``: test_targets_during_rise;
                                                                                                 top: dvfs_random
-15   Narrow groups count as always enabled on Minor    Activity counted before mapping, where   ``make activity``: 6.15% of flop bits
+15   Narrow groups count as always enabled on Minor    Activity counted before mapping, where   ``make activity``: 6.35% of flop bits
      the mapped netlist                                enables are flop pins, and groups of     enabled per cycle at 16 cores with per-core
                                                        eight bits or more are clock-gated       rails (7.16% in release 1.0), target 15%
 16   Energy wraps in 104 days, long average   Minor    Power and current with 8 fraction bits,  top: power_estimator_exact (averages with
@@ -156,7 +156,7 @@ L2   ``apb_pready_o`` and ``apb_pslverr_o``   Serious  Address decoded in the se
 L3   With no ratio fitting both tables under  Serious  Such a V/F group is refused at commit    ``test-regfile``: test_vf_pair; top:
      the lower VMAX, adoption raises the rail          with VF_TABLE_ERR                        dvfs_vf_pair_refused; assertion that the
      to ratio 0's need above that VMAX                                                          rail never passes VMAX
-L4   No clock gate is instantiated            Medium   Clock gates on register groups of eight  ``make activity``: 6.15% with per-core rails
+L4   No clock gate is instantiated            Medium   Clock gates on register groups of eight  ``make activity``: 6.35% with per-core rails
                                                        bits or more that hold outside their     (7.16% in release 1.0), target 15%
                                                        work, test enable tied low
 L5   Mutant M04 sits in the sensor front      Minor    Draws take only synthesized lines, M17   ``make mutants`` (M15 proved by eqy in the
@@ -224,7 +224,7 @@ C4   Verible's default formatting flattens    Minor    ``make format`` runs Veri
 C5   The top keeps its own cycle-0 copy of    Minor    The held set takes the code sampled by   top: power_estimator_exact (held set
      the rail code beside the estimator's and          the leakage unit                         bit-exact)
      the leakage unit's
-C6   About twenty registers load only when    Medium   Compare enables removed. Groups that     ``make activity``: 6.15% of flop bits
+C6   About twenty registers load only when    Medium   Compare enables removed. Groups that     ``make activity``: 6.35% of flop bits
      their next value differs from the                 hold load on the condition that loads    enabled per cycle with per-core rails (7.16%
      present one, which adds a comparator and          them, behind a clock gate from eight     in release 1.0), target 15%; top:
      a multiplexer per flop and lets ``make            bits. The droop path's positions and     droop_apb; ``test-regfile``
@@ -277,7 +277,7 @@ D6   The allocator, register file, leakage    Minor    Split into mvp_alloc_seq,
      lines of logic                                    mvp_regfile_status, mvp_leak_eval,       equivalent with eqy
                                                        mvp_leak_package and mvp_dvfs_targets,
                                                        mutant rows following their lines
-D7   The sequencer's targets, goals, highest  Medium   Configuration strobe from the register   ``make activity``: 6.15% of flop bits
+D7   The sequencer's targets, goals, highest  Medium   Configuration strobe from the register   ``make activity``: 6.35% of flop bits
      ratio and rail target (206 bits at 16             file, stages loaded on their events      enabled per cycle with per-core rails (7.16%
      cores) load in every cycle, and the               through clock gates, gates on the other  in release 1.0); ``test-dvfs-seq``; proof
      evaluator stages, the timebase's                  groups                                   invariant stages_current in ``make formal``

@@ -191,7 +191,7 @@ and 7 cores with `RESIDENCY_EN` and `CORE_RAIL_EN` (116 tests).
 | Capping loop, 30% to 100% step, short window 256 us, control period 8 us, 16 cores, per-core rails, limit 198.8 W | peak at most +5%, within 2% in 12 periods, steady mean within 1% below | peak -0.04%, within 2% after 2.2 periods, steady mean -0.81% | `make test-top-default` (control_cap_target) |
 | Capping loop, 7 cores, per-core rails, limit 87.9 W | as above | peak +0.30%, within 2% after 2.1 periods, steady mean -0.59% | `make test-top-odd` (control_cap_target) |
 | Capping loop, shared rail, 4 cores (limit 39.8 W) and 2 cores (limit 20.0 W) | as above | 4 cores: peak +0.08%, 3.4 periods, mean -0.36%; 2 cores: peak +0.14%, 3.4 periods, mean -0.36% | `make test-top-minimal`, `make test-top-two` (control_cap_target) |
-| Enable activity, 16 cores, default build with per-core rails, steady state with no trips | at most 15% of flop bits per cycle | 6.15% of 22,874 flop bits (1,406.4 bits per cycle) | `make activity` |
+| Enable activity, 16 cores, default build with per-core rails, steady state with no trips | at most 15% of flop bits per cycle | 6.35% of 22,922 flop bits (1,455.4 bits per cycle) | `make activity` |
 | Droop latency by SymbiYosys, 2 cores | proved | `stretch_o` and `throttle_o` proved unbounded (PDR) at the top level with both options and the shared rail, and on the droop path in both the default and the minimal build | `make formal` |
 | Frequency and voltage invariant by SymbiYosys, 2 cores, shared rail | proved | proved unbounded (k-induction) on the sequencer with `CORE_RAIL_EN = 0`, any V/F group the commit check accepts, shadow writes, commits and adoption at any boundary | `make formal` |
 | Both invariant parts by SymbiYosys, 2 cores, per-core rails | proved | proved unbounded (k-induction) on the sequencer with `CORE_RAIL_EN = 1`, any group the commit check accepts, free shadow writes, commits, boundaries, timeouts and VREG_FAULT bits, plants bound only by the handshake rules | `make formal` (dvfs_rails.prove) |

@@ -469,8 +469,10 @@ module tb_formal;
         temp_valid[core] = chance(2);
         temp_code[core]  = temp_t'(100 + pick(100));
       end
-      droop_ratio_ack = NumCores'(next_random());
-      droop_rail_ack  = chance(50);
+      droop_rail_ack = respond(u_droop.rail_req, droop_rail_ack, 50);
+      for (int unsigned core = 0; core < NumCores; core++) begin
+        droop_ratio_ack[core] = respond(u_droop.ratio_req[core], droop_ratio_ack[core], 50);
+      end
 
       // Droop path inputs
       if (chance(5)) begin

@@ -449,10 +449,13 @@ B4   The capping controller took the whole    Medium   The controller takes the 
 B5   At 16 cores the rail target's maximum    Serious  Both maxima are balanced trees, each     ``make synth``; ``make formal``
      over the cores was a chain of sixteen             core's higher code is a register of its  (formal-dvfs_rails.prove, lemma on the kept
      compares behind each core's higher code,          own, and ``make synth`` keeps each unit  code); ``test-dvfs-seq``
-     -2,457 ps in a synthesis with the                 and flattens it inside. Not closed:
-     hierarchy kept; a flat synthesis mapped           -250.1 ps from the ratio acknowledge
-     adders as ripple chains, -2,562 ps                port through the adoption rules'
-                                                       reduction over the cores (Known Issues)
+     -2,457 ps in a synthesis with the                 and flattens it inside. The adoption     (test_adoption_ack_at_boundary)
+     hierarchy kept; a flat synthesis mapped           rules then missed by -250.1 ps from the
+     adders as ripple chains, -2,562 ps                ratio acknowledge port, and now take
+                                                       each handshake's acknowledge from the
+                                                       cycle before (sequencer +128.0 ps). The
+                                                       allocator's -29.2 ps is open (Known
+                                                       Issues)
 B6   The register file and the held set had   Minor    One rule in ``syn/die_rule.tcl`` sizes   ``make pnr`` (mvp_cap_ctrl routed under it;
      die settings of their own in                      every die for its cells at 45% or for    the register file's run stopped for
      ``syn/config.mk``, sized for their pins           its ports at 1.3 pin places per port     memory, not routed)

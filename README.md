@@ -223,6 +223,12 @@ These are open. Each line gives the reason.
   -2,562 ps, and every module kept, -373.2 ps) were tried. The allocator's
   five paths appear only with each unit flattened inside and were not
   worked on. See the design datasheet, *Size and Timing*.
+- The sequencer's adoption rules take a handshake as quiet when its request
+  is low and its acknowledge was low in the cycle before. That equals idle
+  only while every acknowledge follows the four-phase rules of the interface
+  datasheet (an acknowledge never rises with its request low), which
+  assertions in `mvp_dvfs_seq` check after BOOT_DONE. An acknowledge that
+  falls in a boundary cycle holds the adoption to the next boundary.
 - Layout (`make pnr`) is complete on the present RTL and port budgets for
   one unit of fourteen, the capping controller, which routes clean at both
   corners. The register file's run under the die rule was stopped by the

@@ -2115,7 +2115,7 @@ Unit                    Cells  Util  WC setup WC hold BC setup BC hold DRC Resul
 ``mvp_regfile``         20,031 16.3% +301.7   +25.8   +503.2   +9.4    0   pass (3,4)
 ``mvp_dvfs_seq``        7,061  51.7% +154.5   +47.3   +591.0   +29.8   0   pass (3)
 ``mvp_cap_ctrl``        6,168  47.9% +145.2   +44.9   +928.4   +38.3   0   pass
-``mvp_leak_current``    6,096  50.0% +521.8   +37.9   +995.1   +23.6   0   pass (3)
+``mvp_leak_current``    7,968  50.6% +431.1   +31.7   +963.8   +24.0   0   pass
 ``mvp_power_est``       5,013  51.8% +203.2   +28.1   +711.6   +31.5   0   pass (1,3)
 ``mvp_telemetry_in``    3,463  50.4% +357.1   +40.1   +712.1   +32.1   0   pass (1)
 ``mvp_window_mon``      3,479  50.6% +790.3   +24.1   +1,087.2 +26.7   0   pass (3)
@@ -2128,12 +2128,12 @@ Unit                    Cells  Util  WC setup WC hold BC setup BC hold DRC Resul
 ======================= ====== ===== ======== ======= ======== ======= === ==========
 
 Cells are the standard cells of the routed unit without the well taps, and
-utilization is the cell area over the core area. The row without a note
-is from a run of ``make pnr`` on the present RTL, the present
+utilization is the cell area over the core area. The rows without a note
+are from runs of ``make pnr`` on the present RTL, the present
 ``syn/unit_budgets.tcl`` and the present die rule. Rows marked (1) are from
 runs on the same RTL of that unit with an earlier budget file, because their
 new runs did not finish in the time given to layout. Every row but the
-capping controller's predates the die rule, under which each unit at 45%
+capping controller's and the leakage unit's predates the die rule, under which each unit at 45%
 gets the settings it had, the register file the same 12% and 0.30, and the
 held set a density below its former 0.60.
 The allocator's row (2) is from its RTL without the three sequencer waits
@@ -2236,7 +2236,8 @@ at pin placement, because it took the whole held set as one port and had
 2,330 pins against 1,804 places on its die edge (PPL-0024). It now takes the
 two averages and the maximum temperature (354 port bits), and it routes
 clean in six detailed-routing passes (1,162, 138, 68, 2, 2 and 0
-violations), with the figures in the table.
+violations), with the figures in the table. The leakage unit routes clean
+in four passes (1,556, 131, 79 and 0 violations).
 
 The register file has no routed figures on the present RTL. Its first run
 reached the end of its first detailed-routing pass with 6,307 violations and
@@ -2249,8 +2250,9 @@ the present RTL were not classified. The classes above are from its RTL
 before per-core rails. The two runs changed nothing but the die rule, which
 gives the settings of that clean route, so the same seven passes are
 expected and were not reached. The allocator's run on the present RTL and
-budgets left 7,048 and 716 violations after its first two detailed-routing
-passes and was still routing when these figures were taken. The sequencer was
+budgets left 7,048, 716 and 432 violations after its first three
+detailed-routing passes and was still routing when these figures were taken,
+and the estimator's run was in its first pass. The sequencer was
 not run again, because its RTL changed for the 16-core synthesis while these
 runs went on, and the other units were not run on the present budgets.
 

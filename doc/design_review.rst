@@ -456,9 +456,9 @@ B5   At 16 cores the rail target's maximum    Serious  Both maxima are balanced 
                                                        cycle before (sequencer +128.0 ps). The
                                                        allocator's -29.2 ps is open (Known
                                                        Issues)
-B6   The register file and the held set had   Minor    One rule in ``syn/die_rule.tcl`` sizes   ``make pnr`` (mvp_cap_ctrl routed under it;
-     die settings of their own in                      every die for its cells at 45% or for    the register file's run stopped for
-     ``syn/config.mk``, sized for their pins           its ports at 1.3 pin places per port     memory, not routed)
-                                                       bit, and spreads a pin-sized die's
+B6   The register file and the held set had   Minor    One rule in ``syn/die_rule.tcl`` sizes   ``make pnr`` (mvp_cap_ctrl and
+     die settings of their own in                      every die for its cells at 45% or for    mvp_leak_current routed under it; the
+     ``syn/config.mk``, sized for their pins           its ports at 1.3 pin places per port     register file's run stopped for memory,
+                                                       bit, and spreads a pin-sized die's       not routed)
                                                        cells
 ==== ======================================== ======== ======================================== ============================================

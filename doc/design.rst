@@ -2111,7 +2111,7 @@ table below gives the result of each unit from ``make pnr``, in ps at
 ======================= ====== ===== ======== ======= ======== ======= === ==========
 Unit                    Cells  Util  WC setup WC hold BC setup BC hold DRC Result
 ======================= ====== ===== ======== ======= ======== ======= === ==========
-``mvp_budget_alloc``    18,271 49.6% +59.1    +30.2   +861.1   +31.1   0   pass (2,3)
+``mvp_budget_alloc``    34,251 48.5% +40.1    +42.4   +865.6   +28.3   0   pass
 ``mvp_regfile``         20,031 16.3% +301.7   +25.8   +503.2   +9.4    0   pass (3,4)
 ``mvp_dvfs_seq``        7,061  51.7% +154.5   +47.3   +591.0   +29.8   0   pass (3)
 ``mvp_cap_ctrl``        6,168  47.9% +145.2   +44.9   +928.4   +38.3   0   pass
@@ -2133,15 +2133,11 @@ are from runs of ``make pnr`` on the present RTL, the present
 ``syn/unit_budgets.tcl`` and the present die rule. Rows marked (1) are from
 runs on the same RTL of that unit with an earlier budget file, because their
 new runs did not finish in the time given to layout. Every row but the
-capping controller's and the leakage unit's predates the die rule, under which each unit at 45%
+allocator's, the capping controller's and the leakage unit's predates the
+die rule, under which each unit at 45%
 gets the settings it had, the register file the same 12% and 0.30, and the
 held set a density below its former 0.60.
-The allocator's row (2) is from its RTL without the three sequencer waits
-that no input reaches (see *Control Path*), which were put back afterwards
-for the 16-core synthesis. A SymbiYosys miter showed the outputs of the
-sequencer with and without them equal, in a run outside the make targets.
-The allocator was routed after its detailed router started from 3,534
-violations at the end of the first pass. Rows marked (3) are from the RTL of
+Rows marked (3) are from the RTL of
 that unit before per-core rails, which changed it (for the window monitor,
 only by the parameter that keeps the package current without the current
 limit), and those units have not been laid out again. The register file's
@@ -2249,10 +2245,10 @@ allocator's run (about 10 GB) on the machine's 23 GB, so its violations on
 the present RTL were not classified. The classes above are from its RTL
 before per-core rails. The two runs changed nothing but the die rule, which
 gives the settings of that clean route, so the same seven passes are
-expected and were not reached. The allocator's run on the present RTL and
-budgets left 7,048, 716 and 432 violations after its first three
-detailed-routing passes and was still routing when these figures were taken,
-and the estimator's run was in its first pass. The sequencer was
+expected and were not reached. The allocator, on the RTL that ships with its three
+sequencer waits, routes clean in five passes (7,048, 716, 432, 3 and 0
+violations). The estimator's and the held set's runs were stopped in their
+first pass for lack of time. The sequencer was
 not run again, because its RTL changed for the 16-core synthesis while these
 runs went on, and the other units were not run on the present budgets.
 

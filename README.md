@@ -199,7 +199,7 @@ and 7 cores with `RESIDENCY_EN` and `CORE_RAIL_EN` (116 tests).
 | Coverage, top-level tests, default and minimal builds | 90% of lines and branches, and the test plan's cover points | lines 1,640 of 1,652 (99.3%), branches 1,327 of 1,339 (99.1%), 144 of 144 cover points hit (every sequencer rule, fault, adoption and resynchronization step, and the allocator's rail floor among them), none excluded; the default build has per-core rails and the minimal build the shared rail | `make coverage` |
 | Mutants | 30 one-line faults, each killed or proved, at most two waived | 40 active rows (eight new over the sequencer's and register file's per-core-rail lines): 35 killed, 4 proved equivalent by eqy (M15, M25, M29, M42), 1 waived as equivalent without proof (M28); 6 rows dropped (3 lines gone, 3 do not build) | `make mutants` |
 | Full design at 16 cores, ASAP7, slow corner, before placement | clean at 1,739 ps | **not met**: 177,515 cells with each unit kept, worst setup slack -29.2 ps, 5 endpoints negative, all in the allocator; the sequencer's worst slack is +128.0 ps (Known Issues) | `make synth` |
-| Layout, unit by unit at 4 cores, WC and BC corners | every net routed, no router DRC violation, no negative setup or hold slack | **not met on the present RTL**: two units of fourteen routed clean at both corners on the present RTL and budgets: the capping controller (WC setup +145.2 ps, hold +44.9 ps; BC setup +928.4 ps, hold +38.3 ps; DRC 0) and the leakage unit (WC +431.1 / +31.7 ps; BC +963.8 / +24.0 ps; DRC 0) (Known Issues); earlier figures of the other units, from earlier RTL or budgets, are in the design datasheet, *Layout* | `make pnr` |
+| Layout, unit by unit at 4 cores, WC and BC corners | every net routed, no router DRC violation, no negative setup or hold slack | **not met on the present RTL**: three units of fourteen routed clean at both corners on the present RTL and budgets: the allocator (WC setup +40.1 ps, hold +42.4 ps; BC setup +865.6 ps, hold +28.3 ps; DRC 0), the capping controller (WC +145.2 / +44.9 ps; BC +928.4 / +38.3 ps; DRC 0) and the leakage unit (WC +431.1 / +31.7 ps; BC +963.8 / +24.0 ps; DRC 0) (Known Issues); earlier figures of the other units, from earlier RTL or budgets, are in the design datasheet, *Layout* | `make pnr` |
 | 4-core netlist from unknown state in Icarus | every control output known after reset | every control output known, the core regulator outputs included, in all 9,265 samples over two control periods, on the netlist before the sequencer's adoption change (not rerun since) | `make gls` |
 | 4-core netlist under the top-level harness | one top-level test passes | `dvfs_targets`, `droop_rail`, `rail_targets_order` and `control_cap_throttle_cycle` pass on the default build at 4 cores with per-core rails, droop latency 3 cycles over 323 trips, both invariant parts held, 14 cap level changes in their exact cycle, on the netlist before the sequencer's adoption change (not rerun since) | `make gls-top` |
 | CI: lint, test, elab, formal, coverage and mutants on 8 cores | 30 minutes | passed in 1,440 s (24 min) on a clean clone with an empty environment, beside other builds of this machine; an earlier full run failed once on formal-alloc-prove_rail, cut off at 1,200 s beside two layout runs, because ABC's pdr gives each property a slice of wall-clock time and its path on `a_table_queue` varied with load; with the helper assertion `a_table_build_count`, six runs of `make formal-alloc-prove_rail` beside layout took 54 to 71 s | `.ci/run` |
@@ -230,15 +230,14 @@ These are open. Each line gives the reason.
   assertions in `mvp_dvfs_seq` check after BOOT_DONE. An acknowledge that
   falls in a boundary cycle holds the adoption to the next boundary.
 - Layout (`make pnr`) is complete on the present RTL and port budgets for
-  two units of fourteen, the capping controller and the leakage unit, which
-  route clean at both corners. The register file's run under the die rule was stopped by the
+  three units of fourteen, the allocator, the capping controller and the
+  leakage unit, which route clean at both corners. The register file's run under the die rule was stopped by the
   kernel for lack of memory at 90% of its first detailed-routing pass (4,491
   violations, 11.6 GB beside the allocator's run), and its first run on the
   present RTL was stopped after its first pass (6,307 violations) for lack
   of time, so its violations on the present RTL are not classified.
-  The allocator's run was still in detailed routing (432 violations
-  after its third pass) when these figures were taken, and the estimator's
-  in its first pass. The sequencer was not run again, because its RTL changed for
+  The estimator's and the held set's runs were stopped in their
+  first pass for lack of time. The sequencer was not run again, because its RTL changed for
   the 16-core synthesis while these runs went on, and the other units were
   not run on the present budgets. The other rows of the design datasheet's layout table are from
   earlier RTL or port budgets, as its notes say. One rule sizes every unit's

@@ -196,13 +196,13 @@ and 7 cores with `RESIDENCY_EN` and `CORE_RAIL_EN` (116 tests).
 | Frequency and voltage invariant by SymbiYosys, 2 cores, shared rail | proved | proved unbounded (k-induction) on the sequencer with `CORE_RAIL_EN = 0`, any V/F group the commit check accepts, shadow writes, commits and adoption at any boundary | `make formal` |
 | Both invariant parts by SymbiYosys, 2 cores, per-core rails | proved | proved unbounded (k-induction) on the sequencer with `CORE_RAIL_EN = 1`, any group the commit check accepts, free shadow writes, commits, boundaries, timeouts and VREG_FAULT bits, plants bound only by the handshake rules | `make formal` (dvfs_rails.prove) |
 | Frequency and voltage invariant at the top level, 2 cores | proved | proved unbounded (k-induction) on `mvp_pcu` with an APB master bound only by the APB4 rules, for both parts of the invariant with per-core rails (dvfs_top_rails.prove, 705 s); with the shared rail (dvfs_top.prove) proved in 1,457 s with the earlier model of the commit check, and **not decided** with the present one in runs cut off at 1,800 s and 3,600 s under load (Known Issues) | `make formal-extra` |
-| Coverage, top-level tests, default and minimal builds | 90% of lines and branches, and the test plan's cover points | lines 1,640 of 1,652 (99.3%), branches 1,327 of 1,339 (99.1%), 144 of 144 cover points hit (every sequencer rule, fault, adoption and resynchronization step, and the allocator's rail floor among them), none excluded; the default build has per-core rails and the minimal build the shared rail | `make coverage` |
+| Coverage, top-level tests, default and minimal builds | 90% of lines and branches, and the test plan's cover points | lines 1,645 of 1,657 (99.3%), branches 1,335 of 1,347 (99.1%), 144 of 144 cover points hit (every sequencer rule, fault, adoption and resynchronization step, and the allocator's rail floor among them), none excluded; the default build has per-core rails and the minimal build the shared rail | `make coverage` |
 | Mutants | 30 one-line faults, each killed or proved, at most two waived | 40 active rows (eight new over the sequencer's and register file's per-core-rail lines): 35 killed, 4 proved equivalent by eqy (M15, M25, M29, M42), 1 waived as equivalent without proof (M28); 6 rows dropped (3 lines gone, 3 do not build) | `make mutants` |
 | Full design at 16 cores, ASAP7, slow corner, before placement | clean at 1,739 ps | **not met**: 177,515 cells with each unit kept, worst setup slack -29.2 ps, 5 endpoints negative, all in the allocator; the sequencer's worst slack is +128.0 ps (Known Issues) | `make synth` |
 | Layout, unit by unit at 4 cores, WC and BC corners | every net routed, no router DRC violation, no negative setup or hold slack | **not met on the present RTL**: three units of fourteen routed clean at both corners on the present RTL and budgets: the allocator (WC setup +40.1 ps, hold +42.4 ps; BC setup +865.6 ps, hold +28.3 ps; DRC 0), the capping controller (WC +145.2 / +44.9 ps; BC +928.4 / +38.3 ps; DRC 0) and the leakage unit (WC +431.1 / +31.7 ps; BC +963.8 / +24.0 ps; DRC 0) (Known Issues); earlier figures of the other units, from earlier RTL or budgets, are in the design datasheet, *Layout* | `make pnr` |
 | 4-core netlist from unknown state in Icarus | every control output known after reset | every control output known, the core regulator outputs included, in all 9,265 samples over two control periods, on the netlist before the sequencer's adoption change (not rerun since) | `make gls` |
 | 4-core netlist under the top-level harness | one top-level test passes | `dvfs_targets`, `droop_rail`, `rail_targets_order` and `control_cap_throttle_cycle` pass on the default build at 4 cores with per-core rails, droop latency 3 cycles over 323 trips, both invariant parts held, 14 cap level changes in their exact cycle, on the netlist before the sequencer's adoption change (not rerun since) | `make gls-top` |
-| CI: lint, test, elab, formal, coverage and mutants on 8 cores | 30 minutes | passed in 1,440 s (24 min) on a clean clone with an empty environment, beside other builds of this machine; an earlier full run failed once on formal-alloc-prove_rail, cut off at 1,200 s beside two layout runs, because ABC's pdr gives each property a slice of wall-clock time and its path on `a_table_queue` varied with load; with the helper assertion `a_table_build_count`, six runs of `make formal-alloc-prove_rail` beside layout took 54 to 71 s | `.ci/run` |
+| CI: lint, test, elab, formal, coverage and mutants on 8 cores | 30 minutes | passed in 2,030 s (33.8 min) on a clean clone with an empty environment, beside two layout runs and a netlist synthesis for most of its length, so over the 30 minutes (an earlier commit passed in 1,192 s and 1,440 s); no unloaded run was made on this commit; an earlier full run failed once on formal-alloc-prove_rail, cut off at 1,200 s beside two layout runs, because ABC's pdr gives each property a slice of wall-clock time and its path on `a_table_queue` varied with load; with the helper assertion `a_table_build_count`, six runs of `make formal-alloc-prove_rail` beside layout took 54 to 71 s | `.ci/run` |
 
 Sizes per unit (`make gates`, `make synth-hier`) and the layout of each unit
 are in the design datasheet.

@@ -29,7 +29,9 @@ flow_libs = $(shell MAKEFLAGS= make -s -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(
 # ABC run over the whole 16-core design maps most adders and compares as
 # ripple chains, which miss the clock by over 2 ns in paths that meet it by a
 # wide margin when their unit is mapped alone. The units are named from the
-# elaborated design, where each instance has a module of its own.
+# elaborated design, where each instance has a module of its own. The flow
+# keeps every module above SYNTH_MINIMUM_KEEP_SIZE as well, so that size is
+# set past any module to keep the units alone.
 SYNTH_CANON := $(SYNTH_WORK)/results/$(FLOW_PATH)/1_1_yosys_canonicalize.rtlil
 unit_modules = awk -v units="$(UNITS)" \
   'BEGIN { n = split(units, u, " "); for (i = 1; i <= n; i++) want[u[i]] = 1 } \

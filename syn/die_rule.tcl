@@ -32,8 +32,7 @@ if { [llength [$mvp_block getRows]] == 0 } {
     set layer [[ord::get_db_tech] findLayer $name]
     set pitch [expr { max($pitch, double([$layer getPitch]) / $mvp_dbu) }]
   }
-  set pins 0
-  foreach bterm [$mvp_block getBTerms] { incr pins }
+  set pins [llength [$mvp_block getBTerms]]
   set side [expr { $::env(MVP_PIN_SLOTS) * 2.0 * $pitch * $pins / 4.0 }]
   set util [expr { min(double($::env(MVP_UTILIZATION)),
                        100.0 * $mvp_area / ($side * $side)) }]

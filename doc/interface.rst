@@ -50,7 +50,8 @@ width column gives the width of one element times N, the core count.
 Port                 Dir   Width     Description
 ==================== ===== ========= ===========================================
 ``clk_i``            in    1         Clock, 575 MHz
-``rst_ni``           in    1         Asynchronous reset, active low
+``rst_ni``           in    1         Reset, active low, asserted asynchronously
+                                     and released synchronously to ``clk_i``
 ``apb_psel_i``       in    1         APB4 select
 ``apb_penable_i``    in    1         APB4 enable
 ``apb_pwrite_i``     in    1         APB4 write
@@ -117,7 +118,9 @@ Reset
 =====
 
 ``rst_ni`` resets every control register of the block. It must be held low
-across at least one rising edge of ``clk_i``. While it is asserted,
+across at least one rising edge of ``clk_i``. ``rst_ni`` may fall at any time.
+It must rise synchronously to ``clk_i``, from a reset synchronizer outside the
+block clocked by ``clk_i``. While it is asserted,
 ``apb_pready_o``, ``snap_ready_o``, ``snap_req_o``, ``ratio_req_o``,
 ``rail_req_o``, ``core_vreq_o``, ``exch_in_ready_o``, ``exch_out_valid_o``,
 ``irq_o`` and ``shutdown_req_o`` are low, ``exch_out_o`` is zero,
@@ -126,10 +129,10 @@ across at least one rising edge of ``clk_i``. While it is asserted,
 ``CORE_RAIL_EN``) and ``core_vcode_o`` holds the boot core code (120 with
 ``CORE_RAIL_EN``, zero without). No
 port accepts a transfer while the block is in reset. The first APB access
-after reset completes normally, including one whose setup cycle is the first
-cycle after ``rst_ni`` rises. An access held through reset completes one
-cycle later than an access with its own setup, because its first cycle after
-reset stands in for the setup cycle.
+after reset completes normally, including one whose setup cycle is cycle 0
+(see *Timebase*). An access held in its access phase through reset takes
+cycle 0 as its setup cycle, so a write completes in cycle 1 and a read in
+cycle 2.
 
 Reset does not reach the regulator, the core regulators, the clock generators
 or the cores. The
@@ -149,13 +152,13 @@ holds its acknowledge low while in reset. Software can restore a lost handshake 
 Timebase
 ========
 
-An interval is 575 cycles. Cycle 0 of interval 0 is the first cycle after
-``rst_ni`` rises. A control period is ``PERIOD.PERIOD_M1 + 1`` intervals. The
+An interval is 575 cycles. Cycle 0 of interval 0 is the cycle that ends with
+the first rising edge of ``clk_i`` at which ``rst_ni`` is high. A control period is ``PERIOD.PERIOD_M1 + 1`` intervals. The
 period index advances at each interval start and wraps to zero at the interval
 start that follows an index equal to or above ``PERIOD_M1``, using the
 value of ``PERIOD_M1`` in the last cycle of the ending interval. A control-period
-boundary is cycle 0 of an interval whose period index is zero, so the first
-cycle after reset is a boundary.
+boundary is cycle 0 of an interval whose period index is zero, so cycle 0 of
+interval 0 is a boundary.
 
 APB Access
 ==========
@@ -259,6 +262,9 @@ Read of ``ENERGY_LO``                      ``ENERGY_HI`` reads the high half
                                            captured by that read
 Commit write while the group is pending    No effect, the write completes
                                            without error
+Commit write of the weights or limits in   No effect, the write completes
+the boundary cycle that adopts that        without error
+group's pending commit
 Exchange commit write in the cycle of the  The group is adopted at the next
 RESYNC that adopts its group               RESYNC (see *Budget Exchange*)
 ========================================== ===================================
@@ -673,8 +679,10 @@ Counters and flags
 ------------------
 
 DROOP_COUNT1 and DROOP_COUNT2 count the samples at which a level's state
-becomes set. RES_DROOP, RES_CURRENT, RES_THERMAL and RES_CAP count the cycles
-in which the source is the CAUSE. Every counter saturates at 2^32 - 1, and
+becomes set. RES_DROOP, RES_CURRENT, RES_THERMAL and RES_CAP are the
+residency counters. A residency counter counts a cycle in which its source is
+the CAUSE at the end of that cycle, so a read whose first access cycle is t
+returns the cycles before t. Every counter saturates at 2^32 - 1, and
 COUNTER_CLEAR clears them across all cores. STATUS.DROOP is set when a level
 of any core becomes set. The clear reaches the counters in
 the cycle after the write's access cycle, and a counter that counts in that
@@ -703,7 +711,8 @@ shows its minimum from cycle 1 of the interval that starts the next window.
 WINDOW is read at every interval start, so a change ends the running window
 at the next aligned start. The values CODE shows in the first three cycles
 after reset are left out. Until the first window completes WINMIN reads 63.
-L1_TRIP and L2_TRIP show the levels' states.
+L1_TRIP and L2_TRIP in cycle t show the levels' states after the sample
+presented in cycle t-2, one cycle ahead of ``stretch_o``.
 
 DVFS Sequencing
 ===============
@@ -825,7 +834,8 @@ after ADOPTING rises and after it falls, and up to 6 cycles longer after it
 rises when a search is in progress. No pause follows BOOT_DONE. A ratio
 increase waits for the search at a newly acknowledged rail code, and a rail
 decrease for the search at its code. A new target reaches the ratio rules two
-cycles after it is written and the rail target four cycles after. The rail is
+cycles after CORE_REQ first reads it and the rail target four cycles after.
+The rail is
 lowered only to a code that also covers every core's present target.
 
 Table adoption
@@ -1070,8 +1080,9 @@ boundary.
 Timing with per-core rails
 --------------------------
 
-A target written in cycle w reaches the goal, and the ratio rules, in cycle
-w + 2 as without the option. The core code targets are looked up one core per
+Here w is the first cycle in which CORE_REQ reads a new target, one cycle
+after the access cycle of its write. The target reaches the goal, and the
+ratio rules, in cycle w + 2 as without the option. The core code targets are looked up one core per
 cycle, lowest core first, in two stages that share one lookup port per
 table. A core's target code is valid in cycle w + 4 + j, where j is the
 number of lower-numbered cores whose lookups are also pending, and rules 2 to
@@ -1083,7 +1094,7 @@ rules 2 to 6 pause for up to NUM_CORES + 2 cycles then. The
 searches of the table are unchanged at seven cycles each.
 
 The table below gives the cycles for an idle sequencer and one core whose
-target is written in cycle w.
+new target CORE_REQ first reads in cycle w.
 
 ======================================== ==========================
 Event                                    Cycle
@@ -1095,15 +1106,16 @@ RAIL_STATUS.TARGET_CODE                  w + 6
 Rail increase on ``rail_req_o``          w + 8
 ======================================== ==========================
 
-When a late acknowledge, a write that clears the core's VREG_FAULT bit and a
-write of a new target all fall in one cycle t, each takes effect as it would
-alone. ACK_CODE takes the late code and PENDING and TIMED_OUT clear in t + 1,
-and the core is no longer frozen from t + 1. The new goal invalidates the
-core code target in t + 2. Only a regulator that lowers its acknowledge in
-t + 1 can therefore see a request for the old target, decided in t + 1. With
-the acknowledge low from t + 2 or later, the next core code request is for
-the new target, decided in t + 4 at the earliest. A timeout pulse in t sets
-the VREG_FAULT bit, because a hardware set wins over the clear.
+When a late acknowledge, the access cycle of a write that clears the core's
+VREG_FAULT bit and the cycle w of a new target all fall in one cycle, each
+takes effect as it would alone. ACK_CODE takes the late code and PENDING and
+TIMED_OUT clear in w + 1, and the core is no longer frozen from w + 1. The new
+goal invalidates the core code target in w + 2. Only a regulator that lowers
+its acknowledge in w + 1 can therefore see a request for the old target,
+decided in w + 1. With the acknowledge low from w + 2 or later, the next core
+code request is for the new target, decided in w + 4 at the earliest. A
+timeout pulse in w sets the VREG_FAULT bit, because a hardware set wins over
+the clear.
 
 Interval Path
 =============
@@ -1157,9 +1169,14 @@ and a further request while one waits latches that snapshot's counts again.
 A wrapper holds ``snap_valid_i`` and its beat until the beat is taken, but
 the block never relies on it.
 
+A count measures activity per core cycle (events per core cycle over the
+interval, scaled to its 575 cycles), so it does not grow with the core's
+ratio. The estimator applies the clock through r.
+
 The block keeps a frame count per core: the number of beats taken since the
-last beat marked last. A beat presented while the frame count is zero starts
-a frame. The snapshot of an interval is the first frame that the core starts
+last beat marked last. A beat presented while no frame is open starts a
+frame. The frame stays open, also when that beat is withdrawn, until a beat
+marked last is taken. The snapshot of an interval is the first frame that the core starts
 in cycle 1 of that interval or later.
 
 The snapshot is taken into the drain only when its first beat is presented no
@@ -1202,8 +1219,8 @@ a snapshot that is not stale waits with ``snap_ready_o`` low, for its first
 beat and then for the drain, whenever the core's frame count is zero. In every
 other case ``snap_ready_o`` is high, so the tail of an earlier frame and beats
 that belong to no snapshot, such as those of a wrapper that was reset on its
-own, are discarded and keep the frame count right. In the first cycle after
-reset ``snap_ready_o`` is low on every core, and a beat presented in that
+own, are discarded and keep the frame count right. In cycle 0
+``snap_ready_o`` is low on every core, and a beat presented in that
 cycle starts a frame that cannot be the snapshot of interval 0.
 
 A stale snapshot that has not started a frame by cycle 1 of the next interval
@@ -1249,7 +1266,8 @@ Thermal input
 
 A thermal code is presented with ``temp_valid_i``. Codes 0x00 and above 0xBE
 (150 degrees C) are invalid. They are rejected, leave the filter unchanged,
-and increment TEMP_STATUS.INVALID_COUNT, which saturates at 255. The first
+and increment TEMP_STATUS.INVALID_COUNT, which saturates at 255. An invalid
+code presented in cycle t is counted in INVALID_COUNT from cycle t+1. The first
 valid code after reset loads the filter with ``T = code x 16``. Each later
 valid code updates it to ``T + ((code x 16 - T) >> TEMP_FILTER_SHIFT)``, with the
 difference taken as a signed number and TEMP_FILTER_SHIFT as it is in the
@@ -1257,8 +1275,8 @@ cycle in which the code is presented. A code presented in cycle t updates
 TEMP_STATUS.TEMP from cycle t+1. The hot and critical trips are evaluated
 from the filtered value in the cycle after its update, against THERMAL_CFG as
 it is in that cycle, and TEMP_STATUS.HOT and CRITICAL and the thermal
-throttle source change from cycle t+2. Trips are evaluated only after a
-valid code has updated T.
+throttle source change from cycle t+2. Trips are evaluated only in the cycle
+after a valid code updates T, so a THERMAL_CFG write alone changes no trip.
 
 A core's hot trip is set when the whole degrees of T (``T >> 4``) reach HOT
 and cleared when they fall below ``HOT - HOT_HYST``. STATUS.HOT is set when
@@ -1379,7 +1397,9 @@ boundary cycle. The control path reads only the held set. Each core's
 current and temperature factor are held as zero without ``CORE_RAIL_EN``.
 The per-core registers ACT_SUM_LO, ACT_SUM_HI, DYN_POWER, LEAK_POWER and
 CURRENT read the held set, so with ``PERIOD_M1 = 0`` they show the results of
-every interval. The boundary in the first cycle after reset copies the reset
+every interval. ACT_SUM_LO, ACT_SUM_HI, DYN_POWER, LEAK_POWER and CURRENT
+read the new values from the cycle after the boundary. The boundary in cycle 0
+copies the reset
 values of the interval results, so these registers read zero until the next
 boundary.
 
@@ -1646,8 +1666,8 @@ in its first cycle, when no build has completed since reset, or when
 run whose build completed (that cycle included) to the cycle before the run's
 own start cycle. A run abandoned during its build leaves the table to be
 built by the next run. At the top level ``table_changed_i`` is high in the
-cycle of the sequencer's adoption pulse of a V/F group and in the cycle of
-the register file's pulse for an accepted write to LEAK_COEF or LEAK_REF.
+cycle of the sequencer's adoption pulse of a V/F group and in the cycle
+after the access cycle of an accepted write to LEAK_COEF or LEAK_REF.
 
 Cost
 ''''

@@ -153,7 +153,8 @@ Timebase
 ========
 
 An interval is 575 cycles. Cycle 0 of interval 0 is the cycle that ends with
-the first rising edge of ``clk_i`` at which ``rst_ni`` is high. A control period is ``PERIOD.PERIOD_M1 + 1`` intervals. The
+the first rising edge of ``clk_i`` at which ``rst_ni`` is high. A control
+period is ``PERIOD.PERIOD_M1 + 1`` intervals. The
 period index advances at each interval start and wraps to zero at the interval
 start that follows an index equal to or above ``PERIOD_M1``, using the
 value of ``PERIOD_M1`` in the last cycle of the ending interval. A control-period
@@ -1082,7 +1083,8 @@ Timing with per-core rails
 
 Here w is the first cycle in which CORE_REQ reads a new target, one cycle
 after the access cycle of its write. The target reaches the goal, and the
-ratio rules, in cycle w + 2 as without the option. The core code targets are looked up one core per
+ratio rules, in cycle w + 2 as without the option. The core code targets are
+looked up one core per
 cycle, lowest core first, in two stages that share one lookup port per
 table. A core's target code is valid in cycle w + 4 + j, where j is the
 number of lower-numbered cores whose lookups are also pending, and rules 2 to
@@ -1176,7 +1178,8 @@ ratio. The estimator applies the clock through r.
 The block keeps a frame count per core: the number of beats taken since the
 last beat marked last. A beat presented while no frame is open starts a
 frame. The frame stays open, also when that beat is withdrawn, until a beat
-marked last is taken. The snapshot of an interval is the first frame that the core starts
+marked last is taken. The snapshot of an interval is the first frame that the
+core starts
 in cycle 1 of that interval or later.
 
 The snapshot is taken into the drain only when its first beat is presented no

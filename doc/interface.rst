@@ -1657,11 +1657,12 @@ current format. Each entry r from 0 to 63 is formed from two evaluator calls:
 #. e = floor(log2 V(r)), with e = 0 for V(r) = 0, and m = ((V(r) << 16) >> e)
    mod 2^16,
 #. Q = evaluator 1/x at argument m (17 bits, 1.16),
-#. h(r) = min(65535, floor(E x Q x 200 x 2^s / 2^(20 + e))), exact for any
+#. H(r) = min(65535, floor(E x Q x 200 x 2^s / 2^(20 + e))), exact for any
    s of either sign.
 
-The table is then made non-decreasing by a running maximum, H(0) = h(0) and
-H(r) = max(H(r - 1), h(r)), so cost rises with ratio for every b.
+H need not rise with r. Between two codes where b is below
+2^16 / (V(r) x ln 2), b taken as the field value, leakage current falls as
+the code rises, and at b = 0 it falls at every code.
 
 The table is kept between runs. A run builds it, from the values it sampled
 in its first cycle, when no build has completed since reset, or when
@@ -1688,9 +1689,9 @@ POWER_SCALE taken as an integer with 8 fraction bits:
 #. I(r, i) = min(2^20 - 1, Id + Il) for r of 1 or more, and I(0, i) = 0.
 
 Id follows the estimator's dynamic power at core code V(r) divided by the
-core voltage V(r) x 5 mV, with its own rounding. I(r, i) does not decrease as
-r rises. A core at ratio 0
-is costed at zero, as in release 1.0, and the sequencer runs it at RATIO_MIN.
+core voltage V(r) x 5 mV, with its own rounding. I(r, i) need not rise with
+r, because H need not. A core at ratio 0 is costed at zero, as in release
+1.0, and the sequencer runs it at RATIO_MIN.
 
 Current budget
 ''''''''''''''
@@ -1726,16 +1727,40 @@ becomes
 
    A1 = min(2^20 - 1, max(0, Bc(c) - sum_i K_i)),
 
-and the allocation fits when c x sum_i K_i <= 200 x B. The shares, caps,
-freed budget A2 and fit are then as in release 1.0, in current.
+and the allocation fits when c x sum_i K_i <= 200 x B. The shares, caps and
+freed budget are then as in release 1.0, in current, except that a capped
+core can cost less at u_i than at beta_i and so free more than its share.
+The freed budget is therefore limited as A1 is:
+
+   A2 = min(2^20 - 1, sum of t_i - I(u_i, i) over the capped cores).
+
+The fit of step 6 is a search over the bits of the ratio, so that a cost that
+falls with r is never charged at a higher ratio:
+
+#. r = 0.
+#. For k from 5 down to 0: x = r + 2^k becomes the new r when x <= u_i and
+   either x <= beta_i or I(x, i) <= t_i.
+#. r_i is the r at the end.
+
+When I(r, i) does not decrease as r rises, r_i is the highest ratio at or
+below u_i with I(r_i, i) <= t_i, as in release 1.0. In every case r_i is at
+least beta_i and I(r_i, i) <= t_i.
 
 Rail code search
 ''''''''''''''''
 
 The search runs over ratios, so that every code it tries is one of the
 distinct values n(r). A trial at ratio t is the allocation at rail code
-c = n(t) with the caps u_i = q_i. It answers yes when the allocation fits and
-at least one r_i is at or above rho(n(t)).
+c = n(t) with the caps u_i = q_i. With p = rho(n(t)), it answers yes when
+the allocation fits and at least one core i has p <= q_i and one of the
+following:
+
+#. the core is capped, or p <= beta_i, so that r_i is at least p,
+#. I(p, i) <= t_i, where t_i is the core's target at the end of the
+   allocation.
+
+When I(r, i) does not decrease as r rises, that is when at least one r_i is
+at or above p, as in release 1.0.
 
 #. lo = R(c_lo), hi = RMAX, and lo_0 = lo.
 #. While lo < hi: mid = lo + ((hi - lo + 1) >> 1). If the trial at mid
@@ -1751,9 +1776,14 @@ Final check and granted sum
 
 Let J = sum_i I(r_i, i). When c* x J > 200 x B, the excess in current is
 X = J - Bc(c*), and cores are stepped down from core N-1 towards core 0
-exactly as in *Final check*, with a = I(r_j, j) and I in place of P. Because
-a core at ratio 0 costs nothing, J then ends at or below Bc(c*). The granted
-sum is
+as in *Final check*, with a = I(r_j, j) and I in place of P. The new r_j of
+the core that ends the check is the search of the fit above with u = r_j,
+t = a - X and the test x <= beta left out, which is the highest ratio at or
+below r_j whose cost is at most a - X when I(r, j) does not decrease as r
+rises. Because a core at ratio 0 costs nothing, J then ends at or below
+Bc(c*). The check changes nothing, for every b, when the floors hold or B is
+at least the unsaturated MF. Every published r_i is then at least base_i. The
+granted sum is
 
    G = min(2^20 - 1, ceil(c* x J / 200)),
 

@@ -90,19 +90,23 @@ module mvp_alloc_cores
     KindFit  = 2'd3
   } cost_kind_e;
 
-  // A fit carries its ratio test, and a cap the weight it frees when it
+  // A fit carries its ratio tests, and a cap the weight it frees when it
   // does not fit, so neither is read back at the result
   typedef struct packed {
     cost_kind_e kind;
     core_t      core;
     ratio_t     ratio;
     logic       within_cap;
+    logic       within_base;
     logic [7:0] weight;
   } cost_tag_t;
 
+  // A trial core reaches the trial's ratio without a cost test when that
+  // ratio is at or below its base or the core is capped at its request
   typedef struct packed {
     core_t core;
     logic  rho_fits;
+    logic  rho_reached;
   } share_tag_t;
 
   // verilog_format: off
@@ -242,6 +246,7 @@ module mvp_alloc_cores
   ratio_t rho_ratio;
   ratio_t candidate;
   logic   rho_fits;
+  logic   rho_reached;
 
   assign issue_cap   = cap_of(issue_request);
   assign issue_lower = ((context_i == CtxMin) || conflict_i) ? ratio_min_i : floor_raised;
@@ -249,6 +254,7 @@ module mvp_alloc_cores
   assign rho_ratio   = rho_i[RatioW] ? '1 : rho_i[RatioW-1:0];
   assign candidate   = issue_ratio | ratio_t'(1 << bit_i);
   assign rho_fits    = !rho_i[RatioW] && (rho_i[RatioW-1:0] <= issue_request);
+  assign rho_reached = issue_capped || (rho_ratio <= issue_lower);
 
   // ==========================================================================
   // Datapaths
@@ -437,10 +443,12 @@ module mvp_alloc_cores
 
     if (phase_i[PhaseFit]) begin
       if (slot_flags_i.core && !issue_capped) begin
-        cost_issue                = 1'b1;
-        cost_issue_tag.kind       = KindFit;
-        cost_issue_tag.ratio      = candidate;
-        cost_issue_tag.within_cap = (candidate <= issue_cap);
+        cost_issue                 = 1'b1;
+        cost_issue_tag.kind        = KindFit;
+        cost_issue_tag.ratio       = candidate;
+        cost_issue_tag.within_cap  = (candidate <= issue_cap);
+        // With the cap test, at or below the core's base ratio
+        cost_issue_tag.within_base = (candidate <= issue_lower);
       end
     end
 
@@ -467,7 +475,7 @@ module mvp_alloc_cores
   end
 
   assign share_start     = share_issue && slot_flags_i.zero;
-  assign share_issue_tag = '{core: slot_core, rho_fits: rho_fits};
+  assign share_issue_tag = '{core: slot_core, rho_fits: rho_fits, rho_reached: rho_reached};
 
   // ==========================================================================
   // Results
@@ -506,19 +514,20 @@ module mvp_alloc_cores
     end
   end
 
-  assign cap_fits       = target_t'(cost) <= result_target_q;
-  assign fit_accept     = cost_tag.within_cap && cap_fits;
-  assign share_target   = result_target_q + target_t'(share);
-  assign share_yes      = share_tag.rho_fits && (target_t'(result_aux_q) <= share_target);
-  assign step_fits_o    = cost_sum_t'(step_cost_q) >= excess_q;
-  assign step_last_o    = (step_core_q == '0);
+  assign cap_fits = target_t'(cost) <= result_target_q;
+  assign fit_accept = cost_tag.within_cap && (cap_fits || cost_tag.within_base);
+  assign share_target = result_target_q + target_t'(share);
+  assign share_yes      = share_tag.rho_fits
+      && (share_tag.rho_reached || (target_t'(result_aux_q) <= share_target));
+  assign step_fits_o = cost_sum_t'(step_cost_q) >= excess_q;
+  assign step_last_o = (step_core_q == '0);
 
   // Final check operands, formed a cycle ahead of each step. No core's cost
   // is written in the sum phase, and a step writes only its own core, so the
   // next core's cost is final when it is read.
   assign step_next_core = phase_i[PhaseSum] ? LastCore : step_core_q - core_t'(1);
-  assign step_load      = phase_i[PhaseSum] || phase_i[PhaseStep];
-  assign fit_cost       = aux_q[step_core_q];
+  assign step_load = phase_i[PhaseSum] || phase_i[PhaseStep];
+  assign fit_cost = aux_q[step_core_q];
 
   mvp_clock_gate u_step_gate (
       .clk_i    (clk_i),
@@ -652,6 +661,18 @@ module mvp_alloc_cores
   // ==========================================================================
   // Sums
   // ==========================================================================
+  // With per-core rails a capped core can cost less than its base, so the
+  // budget it frees can pass the power range. It is clamped there, as the
+  // first split's is, which keeps every target within its width.
+  localparam pool_t PowerMax = pool_t'((1 << PowerW) - 1);
+
+  logic  [PoolW:0] freed_sum;
+  pool_t           freed_next;
+
+  assign freed_sum = (PoolW + 1)'(freed_q) + (PoolW + 1)'(result_target_q) - (PoolW + 1)'(cost);
+  assign freed_next = (CORE_RAIL_EN && (freed_sum > (PoolW + 1)'(PowerMax))) ? PowerMax
+      : pool_t'(freed_sum);
+
   always_ff @(posedge run_clk) begin
     // Leakage, weights and the highest floor
     if (phase_i[PhasePrep]) begin
@@ -684,7 +705,7 @@ module mvp_alloc_cores
       freed_weight_q <= '0;
     end else if (cost_used && (cost_tag.kind == KindCap)) begin
       if (cap_fits) begin
-        freed_q <= freed_q + pool_t'(result_target_q) - pool_t'(cost);
+        freed_q <= freed_next;
       end else begin
         freed_weight_q <= freed_weight_q + weight_sum_t'(cost_tag.weight);
       end
@@ -768,6 +789,9 @@ module mvp_alloc_cores
   logic   share_state_current;
   logic   share_rho_current;
   logic   step_operands_current;
+  ratio_t sum_lower;
+  ratio_t sum_base;
+  logic   sum_core_bounded;
 
   assign fit_cap = cap_of(clamp_request(request_q[cost_tag.core]));
   assign share_request = clamp_request(request_q[share_tag.core]);
@@ -782,6 +806,12 @@ module mvp_alloc_cores
       == (!rho_i[RatioW] && (rho_i[RatioW-1:0] <= share_request));
   assign step_operands_current = (step_cost_q == aux_q[step_core_q])
       && (excess_q == granted_q - budget_i);
+
+  // Base ratio, ratio and cost of the core in the sum phase
+  assign sum_lower = conflict_i ? ratio_min_i : ratio_max_of(floor_q[slot_core], ratio_min_i);
+  assign sum_base = ratio_min_of(sum_lower, cap_of(clamp_request(request_q[slot_core])));
+  assign sum_core_bounded = (ratio_q[slot_core] >= sum_base)
+      && (target_t'(aux_q[slot_core]) <= target_q[slot_core]);
 `endif
 
   `MVP_ASSERT(a_cost_expected, cost_valid && !phase_i[PhasePrep] |-> cost_used, clk_i, rst_ni)
@@ -795,6 +825,11 @@ module mvp_alloc_cores
               second_split_end |-> (share_total_q < freed_q) || (share_total_q == '0), clk_i,
               rst_ni)
   `MVP_ASSERT(a_fit_within_cap, fit_taken && fit_accept |-> fit_within_cap, clk_i, rst_ni)
+
+  // Costs can fall as the ratio rises. The base test keeps each fitted ratio
+  // at or above its base, and the ratio still ends at a cost within target.
+  `MVP_ASSERT(a_fit_base_and_target, phase_i[PhaseSum] && slot_flags_i.core |-> sum_core_bounded,
+              clk_i, rst_ni)
 
   // Values read ahead or carried in a tag still match the state at the result
   `MVP_ASSERT(a_ahead_not_written, result_load && !phase_i[PhasePrep] |-> !ahead_written, clk_i,

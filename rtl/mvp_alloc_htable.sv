@@ -204,20 +204,18 @@ module mvp_alloc_htable
   // ==========================================================================
   // The two results of an entry are multiplied, then scaled by 200, then
   // shifted by the whole part of the exponent less 20 and the code's
-  // position, saturated to 16 bits and raised to the running maximum.
+  // position, and saturated to 16 bits.
   logic         [EvalResW-1:0] exp_result_q;
   logic         [         1:0] stage_q;
   product_t                    product_q;
   scaled_t                     scaled_q;
   entry_scale_t [         1:0] entry_scale_q;
-  htab_t                       running_q;
 
   logic signed  [    WholeW:0] shift;
   logic signed  [    WholeW:0] right_signed;
   logic         [  RightW-1:0] right;
   wide_t                       wide;
   htab_t                       entry;
-  htab_t                       raised;
 
   assign shift        = (WholeW + 1)'(entry_scale_q[1].whole) - (WholeW + 1)'(FracShift)
       - (WholeW + 1)'(entry_scale_q[1].position);
@@ -234,19 +232,16 @@ module mvp_alloc_htable
     end
   end
 
-  assign raised     = (entry > running_q) ? entry : running_q;
   assign build_done = build_q && stage_q[1] && (write_index_q == index_t'(NumRatios - 1));
 
   always_ff @(posedge work_clk) begin
     if (build_start) begin
       stage_q       <= '0;
       write_index_q <= '0;
-      running_q     <= '0;
     end else begin
       stage_q <= {stage_q[0], recip_return_i};
       if (stage_q[1]) begin
         write_index_q <= write_index_q + index_t'(1);
-        running_q     <= raised;
       end
     end
 
@@ -283,7 +278,7 @@ module mvp_alloc_htable
     );
 
     always_ff @(posedge entry_clk) begin
-      entry_q <= raised;
+      entry_q <= entry;
     end
 
     assign htab_q[r] = entry_q;
@@ -310,8 +305,6 @@ module mvp_alloc_htable
 
   `MVP_ASSERT(a_scale_depth, build_q |-> in_flight_q <= (PtrW + 1)'(Depth), clk_i, rst_ni)
   `MVP_ASSERT(a_recip_after_exp, recip_return_i |-> build_q, clk_i, rst_ni)
-  `MVP_ASSERT(a_table_rising,
-              stage_q[1] && build_q && (write_index_q != '0) |-> raised >= running_q, clk_i, rst_ni)
 `endif
 
 endmodule

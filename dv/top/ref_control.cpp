@@ -305,8 +305,7 @@ unsigned AllocModel::lowest_rail(const AllocInputs& in) {
 }
 
 HTable AllocModel::h_table(const AllocInputs& in) const {
-  HTable   table{};
-  uint64_t running = 0;
+  HTable table{};
   for (unsigned r = 0; r < AllocInputs::kRatios; ++r) {
     unsigned   code     = need(in, r);
     int64_t    exponent = static_cast<int64_t>(in.coef_v) * (static_cast<int64_t>(code) - in.v0);
@@ -325,8 +324,7 @@ HTable AllocModel::h_table(const AllocInputs& in) const {
         value = -shift >= 100 ? 0 : min_u64(product >> -shift, 65535);
       }
     }
-    running  = std::max(running, value);
-    table[r] = running;
+    table[r] = value;
   }
   return table;
 }
@@ -404,6 +402,8 @@ AllocModel::Allocation AllocModel::allocate_rails(const AllocInputs& in, const H
       weight_open += in.weight[i];
     }
   }
+  result.freed_clamped = freed > kPowerMax;
+  freed                = std::min<uint64_t>(freed, kPowerMax);
 
   // Second split and fit
   result.ratio.assign(n, 0);
@@ -413,11 +413,34 @@ AllocModel::Allocation AllocModel::allocate_rails(const AllocInputs& in, const H
       continue;
     }
     target[i] += share(freed, in.weight[i], weight_open);
-    unsigned ratio = cap[i];
-    while (ratio > 0 && cost(i, ratio) > target[i]) --ratio;
-    result.ratio[i] = ratio;
+    bool over       = false;
+    result.ratio[i] = fit_rails(in, table, i, cap[i], std::min(base[i], cap[i]), target[i], &over);
+    result.base_over_target += over ? 1 : 0;
+    result.fit_below_linear += result.ratio[i] < linear_fit(in, table, i, cap[i], target[i]) ? 1 : 0;
   }
+  result.target = target;
+  result.capped = capped;
   return result;
+}
+
+unsigned AllocModel::fit_rails(const AllocInputs& in, const HTable& table, int core, unsigned cap, unsigned base,
+                               uint64_t target, bool* over_target) const {
+  unsigned ratio = 0;
+  for (int k = 5; k >= 0; --k) {
+    unsigned next = ratio + (1u << k);
+    if (next > cap) continue;
+    bool within = core_current(in, table, core, next) <= target;
+    if (next <= base || within) ratio = next;
+    if (next <= base && !within && over_target) *over_target = true;
+  }
+  return ratio;
+}
+
+unsigned AllocModel::linear_fit(const AllocInputs& in, const HTable& table, int core, unsigned cap,
+                                uint64_t target) const {
+  unsigned ratio = cap;
+  while (ratio > 0 && core_current(in, table, core, ratio) > target) --ratio;
+  return ratio;
 }
 
 AllocResult AllocModel::run_rails(const AllocInputs& in, uint32_t budget) const {
@@ -461,9 +484,21 @@ AllocResult AllocModel::run_rails(const AllocInputs& in, uint32_t budget) const 
     ++result.trials;
     unsigned threshold = lowest_needing_rail(in, code);
     bool     answer    = false;
+    bool     by_cost   = false;
+    bool     linear    = false;
     if (trial.fits) {
-      for (int i = 0; i < n; ++i) answer = answer || trial.ratio[i] >= threshold;
+      for (int i = 0; i < n; ++i) {
+        bool within  = cost(i, threshold) <= trial.target[i];
+        bool reached = trial.capped[i] || threshold <= std::min(base[i], request[i]) || within;
+        answer  = answer || (threshold <= request[i] && reached);
+        by_cost = by_cost || (threshold <= request[i] && within);
+        unsigned top = trial.capped[i] ? request[i] : linear_fit(in, table, i, request[i], trial.target[i]);
+        linear       = linear || top >= threshold;
+      }
     }
+    result.trials_by_rule += answer && !by_cost ? 1 : 0;
+    result.trials_unlike_linear += answer != linear ? 1 : 0;
+    result.freed_clamped += trial.freed_clamped ? 1 : 0;
     if (answer) {
       lo = middle;
     } else {
@@ -477,10 +512,13 @@ AllocResult AllocModel::run_rails(const AllocInputs& in, uint32_t budget) const 
   std::vector<unsigned> cap(n);
   int                   legal = std::max(0, highest_legal_rail(in, rail));
   for (int i = 0; i < n; ++i) cap[i] = std::min<int>(request[i], legal);
-  Allocation chosen     = allocate_rails(in, table, budget, rail, base, cap);
-  result.current_budget = current_budget(budget, rail);
-  result.final_fits     = chosen.fits;
-  result.ratio          = chosen.ratio;
+  Allocation chosen       = allocate_rails(in, table, budget, rail, base, cap);
+  result.current_budget   = current_budget(budget, rail);
+  result.final_fits       = chosen.fits;
+  result.ratio            = chosen.ratio;
+  result.base_over_target = chosen.base_over_target;
+  result.fit_below_linear = chosen.fit_below_linear;
+  result.freed_clamped += chosen.freed_clamped ? 1 : 0;
 
   // Final check: the excess over the current budget, cores stepped down
   // from the last
@@ -496,8 +534,7 @@ AllocResult AllocModel::run_rails(const AllocInputs& in, uint32_t budget) const 
         excess -= present;
         continue;
       }
-      unsigned ratio = result.ratio[j];
-      while (ratio > 0 && static_cast<int64_t>(cost(j, ratio)) > present - excess) --ratio;
+      unsigned ratio  = fit_rails(in, table, j, result.ratio[j], 0, static_cast<uint64_t>(present - excess));
       result.ratio[j] = ratio;
       excess -= present - static_cast<int64_t>(cost(j, ratio));
       break;

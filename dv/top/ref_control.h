@@ -63,10 +63,17 @@ struct AllocResult {
   // Per-core rails
   uint64_t              current_budget  = 0;  // Bc(c*)
   uint64_t              granted_current = 0;  // J after the final check
+  // Per-core rails, rules that decided the run, and where the linear
+  // searches of release 1.0 would have decided otherwise
+  unsigned              base_over_target     = 0;  // cores whose fit at c* took a base ratio above t_i
+  unsigned              trials_by_rule       = 0;  // trials answered yes with no core passing the cost test
+  unsigned              freed_clamped        = 0;  // allocations with A2 limited to 2^20 - 1
+  unsigned              fit_below_linear     = 0;  // cores whose fit at c* is below the linear fit
+  unsigned              trials_unlike_linear = 0;  // trials answered otherwise on linear-fit ratios
 };
 
 // H(r), leakage current per watt of temperature factor at V(r), 12
-// fraction bits, made non-decreasing
+// fraction bits, which need not rise with r
 using HTable = std::array<uint64_t, 64>;
 
 class AllocModel {
@@ -82,7 +89,12 @@ class AllocModel {
 
   struct Allocation {
     std::vector<unsigned> ratio;
+    std::vector<uint64_t> target;  // t_i at the end (per-core rails)
+    std::vector<bool>     capped;  // per-core rails
     bool                  fits = false;
+    unsigned              base_over_target = 0;  // per-core rails
+    bool                  freed_clamped    = false;
+    unsigned              fit_below_linear = 0;
   };
 
   // Arithmetic of the allocation rules, for the tests that aim at edges
@@ -113,6 +125,13 @@ class AllocModel {
   AllocResult run_rails(const AllocInputs& in, uint32_t budget) const;
   Allocation  allocate_rails(const AllocInputs& in, const HTable& table, uint32_t budget, unsigned rail,
                              const std::vector<unsigned>& base, const std::vector<unsigned>& cap) const;
+  // Fit by bit search, no base test at base 0. Sets over_target when the
+  // base test took a ratio whose cost is above the target.
+  unsigned    fit_rails(const AllocInputs& in, const HTable& table, int core, unsigned cap, unsigned base,
+                        uint64_t target, bool* over_target = nullptr) const;
+  // Highest ratio at or below cap with I <= target, the fit of release 1.0,
+  // for the counters alone
+  unsigned    linear_fit(const AllocInputs& in, const HTable& table, int core, unsigned cap, uint64_t target) const;
 
   Allocation allocate(const AllocInputs& in, uint32_t budget, unsigned vcode,
                       const std::vector<unsigned>& base, const std::vector<unsigned>& cap) const;

@@ -77,8 +77,7 @@ unsigned RailModel::low_code(const RailInputs& in) {
 }
 
 RailModel::Table RailModel::build_table(const RailInputs& in) const {
-  Table    table{};
-  uint32_t running = 0;
+  Table table{};
   for (unsigned r = 0; r < RailInputs::kRatios; ++r) {
     int64_t  v        = volt(in, r);
     int64_t  x        = static_cast<int64_t>(in.coef_v) * (v - static_cast<int64_t>(in.v0));
@@ -88,8 +87,7 @@ RailModel::Table RailModel::build_table(const RailInputs& in) const {
     int      e        = floor_log2(static_cast<uint64_t>(v));
     uint64_t q_val    = recip_(mantissa(static_cast<uint64_t>(v)));
     uint64_t h        = scale_pow2(static_cast<unsigned __int128>(e_val) * q_val * 200, whole - 20 - e, 65535);
-    running           = std::max(running, static_cast<uint32_t>(h));
-    table[r]          = running;
+    table[r]          = static_cast<uint32_t>(h);
   }
   return table;
 }
@@ -131,6 +129,20 @@ uint32_t RailModel::watts_up(unsigned code, uint64_t current) {
 // ============================================================================
 // Allocation
 // ============================================================================
+unsigned RailModel::fit(const RailInputs& in, const Table& table, int core, unsigned cap, unsigned base,
+                        uint64_t target, bool* base_rule) {
+  unsigned ratio = 0;
+  for (int k = 5; k >= 0; --k) {
+    unsigned candidate = ratio + (1u << k);
+    if (candidate > cap) continue;
+    bool within = cost(in, table, core, candidate) <= target;
+    if (!within && candidate > base) continue;
+    if (!within && base_rule != nullptr) *base_rule = true;
+    ratio = candidate;
+  }
+  return ratio;
+}
+
 uint32_t RailModel::min_feasible(const RailInputs& in, const Table& table) const {
   uint64_t total = 0;
   for (int i = 0; i < in.cores(); ++i) total += cost(in, table, i, in.ratio_min);
@@ -167,6 +179,21 @@ RailModel::Allocation RailModel::allocate(const RailInputs& in, const Table& tab
       weight_open += in.weight[i];
     }
   }
+  result.freed_sum     = freed;
+  result.freed_limited = freed > kPowerMax && weight_open != 0;
+  if (result.freed_limited) {
+    const std::array<uint64_t, 2> other{freed, freed & kPowerMax};
+    for (int k = 0; k < 2; ++k) {
+      result.other_target[k] = target;
+      result.other_ratio[k].assign(cap.begin(), cap.end());
+      for (int i = 0; i < n; ++i) {
+        if (capped[i]) continue;
+        result.other_target[k][i] += share(other[k], in.weight[i], weight_open);
+        result.other_ratio[k][i] = fit(in, table, i, cap[i], std::min(base[i], cap[i]), result.other_target[k][i]);
+      }
+    }
+  }
+  freed = std::min<uint64_t>(freed, kPowerMax);
 
   result.ratio.assign(n, 0);
   for (int i = 0; i < n; ++i) {
@@ -175,10 +202,10 @@ RailModel::Allocation RailModel::allocate(const RailInputs& in, const Table& tab
       continue;
     }
     target[i] += share(freed, in.weight[i], weight_open);
-    unsigned ratio = cap[i];
-    while (ratio > 0 && cost(in, table, i, ratio) > target[i]) --ratio;
-    result.ratio[i] = ratio;
+    result.ratio[i] = fit(in, table, i, cap[i], std::min(base[i], cap[i]), target[i], &result.base_rule);
   }
+  result.target = target;
+  result.capped = capped;
   return result;
 }
 
@@ -219,8 +246,34 @@ RailResult RailModel::run(const RailInputs& in, const Table& table, uint32_t bud
     ++result.trials;
     unsigned threshold = lowest_needing(in, code);
     bool     answer    = false;
+    bool     reached   = false;
+
+    // A core reaches the trial's ratio when it is capped, when the ratio is
+    // at or below its base, or when it can afford the ratio
+    std::vector<bool> taken(n, false);
+    for (int i = 0; i < n; ++i) {
+      taken[i] = threshold <= request[i] && (trial.capped[i] || threshold <= std::min(base[i], request[i]));
+    }
     if (trial.fits) {
-      for (int i = 0; i < n; ++i) answer = answer || trial.ratio[i] >= threshold;
+      for (int i = 0; i < n; ++i) {
+        answer  = answer || taken[i] ||
+                 (threshold <= request[i] && cost(in, table, i, threshold) <= trial.target[i]);
+        reached = reached || trial.ratio[i] >= threshold;
+      }
+    }
+    result.trial_differs = result.trial_differs || answer != reached;
+
+    // Answers of the trial with A2 unlimited or wrapped
+    result.freed_peak = std::max(result.freed_peak, trial.freed_sum);
+    if (trial.fits && trial.freed_limited) {
+      result.freed_limited = true;
+      for (int k = 0; k < 2; ++k) {
+        bool other = false;
+        for (int i = 0; i < n; ++i)
+          other = other || taken[i] ||
+                  (threshold <= request[i] && cost(in, table, i, threshold) <= trial.other_target[k][i]);
+        (k == 0 ? result.freed_unlimited : result.freed_wrapped) |= other != answer;
+      }
     }
     if (answer) {
       low    = middle;
@@ -238,6 +291,13 @@ RailResult RailModel::run(const RailInputs& in, const Table& table, uint32_t bud
   for (int i = 0; i < n; ++i) cap[i] = static_cast<unsigned>(std::min<int>(static_cast<int>(request[i]), legal));
   Allocation chosen = allocate(in, table, budget, rail, base, cap);
   result.ratio      = chosen.ratio;
+  result.base_rule  = chosen.base_rule;
+  result.freed_peak = std::max(result.freed_peak, chosen.freed_sum);
+  if (chosen.freed_limited) {
+    result.freed_limited = true;
+    result.freed_unlimited |= chosen.other_ratio[0] != chosen.ratio;
+    result.freed_wrapped |= chosen.other_ratio[1] != chosen.ratio;
+  }
 
   // Final check in watts, steps in current
   uint64_t current = 0;
@@ -253,9 +313,18 @@ RailResult RailModel::run(const RailInputs& in, const Table& table, uint32_t bud
         current -= static_cast<uint64_t>(present);
         continue;
       }
-      unsigned ratio = result.ratio[j];
-      while (ratio > 0 && static_cast<int64_t>(cost(in, table, j, ratio)) > present - excess) --ratio;
+      unsigned old    = result.ratio[j];
+      uint64_t limit  = static_cast<uint64_t>(present - excess);
+      unsigned ratio  = fit(in, table, j, old, 0, limit);
       int64_t stepped = cost(in, table, j, ratio);
+
+      // Cost shape below the old ratio, for the bench's counts
+      unsigned highest = old;
+      while (highest > 0 && cost(in, table, j, highest) > limit) --highest;
+      for (unsigned r = 2; r <= old; ++r)
+        result.step_falling = result.step_falling || cost(in, table, j, r) < cost(in, table, j, r - 1);
+      result.step_differs = highest != ratio;
+
       result.ratio[j] = ratio;
       excess -= present - stepped;
       current -= static_cast<uint64_t>(present - stepped);

@@ -48,6 +48,16 @@ struct RailResult {
   unsigned              low_code       = 0;  // c_lo
   unsigned              trials         = 0;
   bool                  stepped_down   = false;
+
+  // Cases the bench counts
+  bool     base_rule       = false;  // the published fit kept a ratio at or below beta_i costing above t_i
+  bool     trial_differs   = false;  // a trial answer differs from "some r_i at or above p"
+  bool     step_falling    = false;  // the final check ended on a core whose cost falls below its old ratio
+  bool     step_differs    = false;  // and there the bit search missed the highest ratio within a - X
+  bool     freed_limited   = false;  // the limit of A2 changed an amount that a second split shares
+  bool     freed_unlimited = false;  // and A2 left unlimited changes a ratio or a trial answer
+  bool     freed_wrapped   = false;  // and A2 wrapped at 20 bits changes a ratio or a trial answer
+  uint64_t freed_peak      = 0;      // highest A2 of the run before its limit
 };
 
 class RailModel {
@@ -76,10 +86,24 @@ class RailModel {
   uint64_t        share(uint64_t amount, unsigned weight, uint64_t weight_sum) const;
   static uint32_t watts_up(unsigned code, uint64_t current);  // min(2^20-1, ceil(c x J / 200))
 
+  // Bit search of the fit. A base of 0 leaves the test x <= beta out.
+  static unsigned fit(const RailInputs& in, const Table& table, int core, unsigned cap, unsigned base,
+                      uint64_t target, bool* base_rule = nullptr);
+
  private:
   struct Allocation {
     std::vector<unsigned> ratio;
-    bool                  fits = false;
+    std::vector<uint64_t> target;  // t_i at the end of the allocation
+    std::vector<bool>     capped;
+    bool                  fits      = false;
+    bool                  base_rule = false;
+
+    // A2 before its limit, and the targets and ratios that it and its 20-bit
+    // wrap give
+    uint64_t                             freed_sum     = 0;
+    bool                                 freed_limited = false;
+    std::array<std::vector<uint64_t>, 2> other_target;
+    std::array<std::vector<unsigned>, 2> other_ratio;
   };
   Allocation allocate(const RailInputs& in, const Table& table, uint32_t budget, unsigned code,
                       const std::vector<unsigned>& base, const std::vector<unsigned>& cap) const;

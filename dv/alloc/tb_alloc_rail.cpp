@@ -373,10 +373,39 @@ class Bench {
     }
     if (building_) fail("table build not finished within the run");
     out.expected = model_->run(plan.in, table_, out.budget);
+    shapes_[0] += out.expected.base_rule ? 1 : 0;
+    shapes_[1] += out.expected.trial_differs ? 1 : 0;
+    shapes_[2] += out.expected.step_falling ? 1 : 0;
+    shapes_[3] += out.expected.step_differs ? 1 : 0;
+    shapes_[4] += out.expected.freed_limited ? 1 : 0;
+    shapes_[5] += out.expected.freed_unlimited ? 1 : 0;
+    shapes_[6] += out.expected.freed_wrapped ? 1 : 0;
+    shapes_[7] += out.expected.freed_peak > 2 * uint64_t{kPowerMax} + 1 ? 1 : 0;
+    freed_peak_ = std::max(freed_peak_, out.expected.freed_peak);
     out.length      = out.publish_cycle - start_cycle;
     out.start_cycle = start_cycle;
     check(plan, out);
     return out;
+  }
+
+  // Runs of the seed on the cost shapes that only a falling cost gives. The
+  // base rule, the trial rule and the limit of A2 must all have been reached.
+  void report_shapes() {
+    begin_case("cost_shapes");
+    case_runs_ = runs_;
+    printf("INFO cost_shapes: base rule kept a fit %d, trial answer unlike the ratio rule %d, final check ended on a "
+           "falling cost %d (bit search below the highest ratio within a - X %d), A2 limited %d (a ratio or an answer "
+           "changed by A2 unlimited %d, by A2 wrapped at 20 bits %d, A2 above 2^21 - 1 before the limit %d, highest "
+           "0x%06" PRIx64 ")\n",
+           shapes_[0], shapes_[1], shapes_[2], shapes_[3], shapes_[4], shapes_[5], shapes_[6], shapes_[7], freed_peak_);
+    if (shapes_[0] == 0) fail("no run in which the base rule kept a published fit");
+    if (shapes_[1] == 0) fail("no run in which a trial answer differed from the ratio rule");
+    if (shapes_[4] == 0) fail("no run in which the limit of A2 changed a shared amount");
+    if (shapes_[5] == 0) fail("no run in which an unlimited A2 changed a ratio or a trial answer");
+    if (shapes_[6] == 0) fail("no run in which a wrapped A2 changed a ratio or a trial answer");
+    printf("CASE %-22s N=%-2d seed=%-4" PRIu64 " %5" PRIu64 " runs  %s", case_name_.c_str(), kCores, seed_,
+           case_runs_, case_failures_ == 0 ? "pass\n" : "");
+    if (case_failures_ != 0) printf("FAIL (%d failures)\n", case_failures_);
   }
 
   void dump(const RailInputs& in, uint32_t budget) {
@@ -510,10 +539,6 @@ class Bench {
         fail("H[%d] = 0x%04x, model 0x%04x", r, got, table_[r]);
         break;
       }
-      if (r > 0 && got < get_bits(top_->htab_o, 16 * (r - 1), 16)) {
-        fail("H falls at ratio %d", r);
-        break;
-      }
     }
   }
 
@@ -573,6 +598,19 @@ class Bench {
                want.rail);
       }
       if (want.rail < plan.in.rail_floor) fail("rail %u below the rail floor %u", want.rail, plan.in.rail_floor);
+
+      // No core below its base when the floors hold or the budget covers MF
+      const bool conflict = out.conflict_at_publish || out.conflict_after;
+      if (!conflict || (out.budget >= out.mf && out.mf < RailModel::kPowerMax)) {
+        const unsigned top = RailModel::rmax(plan.in);
+        for (int i = 0; i < kCores; ++i) {
+          unsigned request = std::min(std::max(plan.in.request[i], plan.in.ratio_min), top);
+          unsigned base    = conflict ? plan.in.ratio_min : std::min(std::max(plan.in.floor[i], plan.in.ratio_min), request);
+          if (out.target[i] < base)
+            fail("core %d at ratio %u below its base %u (floor conflict %d, budget 0x%05x, MF 0x%05x)", i,
+                 out.target[i], base, conflict, out.budget, out.mf);
+        }
+      }
       if (want.trials > 6) fail("%u search trials, at most six", want.trials);
       if (plan.period >= kPeriodLimit && out.length > kPeriodLimit)
         fail("published %" PRIu64 " cycles after the start, beyond three intervals", out.length);
@@ -610,6 +648,8 @@ class Bench {
   uint64_t    case_runs_     = 0;
   std::string case_name_;
   std::array<int, 6> tally_{};
+  std::array<int, 8> shapes_{};
+  uint64_t    freed_peak_   = 0;
   uint64_t    worst_length_ = 0;
   uint64_t    worst_tail_   = 0;
   bool        worst_built_  = false;
@@ -650,7 +690,7 @@ void ramp_table(RailInputs& in, unsigned base, unsigned step) {
 }
 
 // A V/F group the commit check accepts: n(RATIO_MIN) <= VMAX
-RailInputs random_inputs(Bench& b) {
+RailInputs random_inputs(Bench& b, bool falling = false) {
   RailInputs in = plain_inputs();
   unsigned   base = static_cast<unsigned>(b.uniform(60, 140));
   unsigned   code = base;
@@ -669,6 +709,10 @@ RailInputs random_inputs(Bench& b) {
   }
   in.vmax       = static_cast<unsigned>(b.uniform(std::min(255u, low), 255));
   in.rail_floor = b.chance(0.6) ? 0 : static_cast<unsigned>(b.uniform(low, std::min(255u, low + 60)));
+
+  // Some runs are led by leakage, so that a falling H gives costs that fall
+  // over a part of the ratio range
+  bool leaky = falling || b.chance(0.3);
   for (int i = 0; i < kCores; ++i) {
     in.request[i] = static_cast<unsigned>(b.uniform(0, 63));
     in.floor[i]   = b.chance(0.6) ? 0 : static_cast<unsigned>(b.uniform(0, 30));
@@ -679,24 +723,48 @@ RailInputs random_inputs(Bench& b) {
                                                : b.uniform64(0, (1ull << 33) - 1);
     in.theta[i]   = b.chance(0.1) ? 0 : b.chance(0.02) ? static_cast<uint32_t>(b.uniform(0, kPowerMax))
                                                       : static_cast<uint32_t>(b.uniform(0x10, 0x8000 / kCores));
+    if (leaky && b.chance(0.9)) {
+      in.act_sum[i] = b.uniform64(0x100, 0x40000 / kCores);
+      in.theta[i]   = static_cast<uint32_t>(b.uniform(0x100, 0x8000 / kCores));
+    }
   }
-  int pick    = b.uniform(0, 9);
-  in.coef_v   = pick < 2 ? 0 : pick < 6 ? b.uniform(0, 4000) : pick < 8 ? b.uniform(-4000, -1) : b.uniform(-32768, 32767);
+
+  // Leakage current falls with the code for b at zero, below about
+  // 2^16 / (V ln 2) (0x038D at V = 104) and negative. A falling run takes
+  // one of those three bands.
+  int pick = b.uniform(0, 19);
+  if (falling) pick = std::array<int, 3>{0, 4, 13}[b.uniform(0, 2)];
+  in.coef_v = pick < 4    ? 0
+              : pick < 8  ? b.uniform(1, 0x038C)
+              : pick < 13 ? b.uniform(0x038D, 4000)
+              : pick < 17 ? b.uniform(-4000, -1)
+                          : b.uniform(-32768, 32767);
   in.v0       = static_cast<unsigned>(b.uniform(100, 220));
   in.power_scale = b.chance(0.7) ? static_cast<uint32_t>(b.uniform(0x40, 0x200)) : static_cast<uint32_t>(b.uniform(0, 0xFFFF));
   return in;
 }
 
 // Budget in watts for every core at a ratio, at the rail that ratio needs
-uint32_t budget_for(const Bench& b, const RailInputs& in, unsigned ratio) {
+uint32_t budget_for(const RailModel::Table& table, const RailInputs& in, unsigned ratio) {
   uint64_t total = 0;
-  for (int i = 0; i < kCores; ++i) total += RailModel::cost(in, b.table(), i, ratio);
+  for (int i = 0; i < kCores; ++i) total += RailModel::cost(in, table, i, ratio);
   unsigned rail = std::max(RailModel::low_code(in), RailModel::need(in, ratio));
   return RailModel::watts_up(rail, total);
 }
 
+uint32_t budget_for(const Bench& b, const RailInputs& in, unsigned ratio) { return budget_for(b.table(), in, ratio); }
+
+// Highest of those budgets over the legal ratios, which is the one at RMAX
+// unless the cost falls somewhere
+uint32_t budget_top(const RailModel::Table& table, const RailInputs& in) {
+  uint32_t top = 0;
+  for (unsigned r = in.ratio_min; r <= RailModel::rmax(in) && r < kRatios; ++r)
+    top = std::max(top, budget_for(table, in, r));
+  return top;
+}
+
 uint32_t random_budget(Bench& b, const RailInputs& in, uint32_t min_feasible) {
-  uint32_t top = budget_for(b, in, RailModel::rmax(in));
+  uint32_t top = budget_top(b.table(), in);
   switch (b.uniform(0, 9)) {
     case 0: return static_cast<uint32_t>(b.uniform(0, kPowerMax));
     case 1: return min_feasible;
@@ -728,6 +796,151 @@ RunPlan random_plan(Bench& b) {
 void case_random(Bench& b, int runs) {
   b.begin_case("random");
   for (int k = 0; k < runs; ++k) b.run(random_plan(b));
+  b.end_case();
+}
+
+// Runs led by leakage with a falling H, picked with the model: a trial
+// answer unlike the ratio rule, a published fit kept by the base rule, and
+// a final check whose bit search stops below the highest ratio within a - X
+void case_falling_cost(Bench& b) {
+  b.begin_case("falling_cost");
+  constexpr int      kWanted = 6;
+  std::array<int, 3> found{};
+  int                tried = 0;
+  for (; tried < 4000 && (found[0] < kWanted || found[1] < kWanted || found[2] < kWanted); ++tried) {
+    RailInputs       in    = random_inputs(b, true);
+    RailModel::Table table = b.model().build_table(in);
+    uint32_t         mf    = b.model().min_feasible(in, table);
+    uint32_t         top   = budget_top(table, in);
+    for (int k = 0; k < 8; ++k) {
+      uint32_t   budget = static_cast<uint32_t>(b.uniform(std::min(mf, top) / 2, std::max(mf, top)));
+      RailResult want   = b.model().run(in, table, budget);
+      int        kind   = want.trial_differs ? 0 : want.base_rule ? 1 : want.step_differs ? 2 : -1;
+      if (kind < 0 || found[kind] >= kWanted) continue;
+
+      // The run builds the table the pick was made with
+      RunPlan plan;
+      plan.in           = in;
+      plan.change_table = true;
+      plan.budget       = [budget](uint32_t) { return budget; };
+      RunOutcome out    = b.run(plan);
+      if (out.published && out.expected.ratio != want.ratio) b.fail("run differs from the model's pick");
+      ++found[kind];
+      break;
+    }
+  }
+  printf("INFO falling_cost: %d inputs tried, trial rule %d, base rule %d, final check search %d\n", tried, found[0],
+         found[1], found[2]);
+  b.end_case();
+}
+
+// Inputs for the limit of A2. A steep negative b saturates the leakage of a
+// few cores below V0 and removes it above, so each of them, capped high,
+// frees about its base cost. The other cores are led by dynamic current,
+// which rises with the ratio, and share what is freed. Some of them are
+// light and saturate at high ratios, because with one uncapped core only a
+// target within about 2^4 of 2^20 - 1 tells a limited A2 from a larger one.
+RailInputs freed_inputs(Bench& b) {
+  RailInputs in   = plain_inputs();
+  unsigned   code = static_cast<unsigned>(b.uniform(5, 70));
+  for (int r = 0; r < kRatios; ++r) {
+    code       = std::min(255u, code + static_cast<unsigned>(b.chance(0.2) ? 0 : b.uniform(1, 5)));
+    in.code[r] = code;
+  }
+  in.guard       = static_cast<unsigned>(b.uniform(0, 10));
+  in.headroom    = static_cast<unsigned>(b.uniform(0, 12));
+  in.ratio_min   = b.chance(0.5) ? 0 : static_cast<unsigned>(b.uniform(1, 6));
+  unsigned low   = std::min(255u, RailModel::need(in, in.ratio_min));
+  in.vmax        = b.chance(0.8) ? 255 : static_cast<unsigned>(b.uniform(low, 255));
+  in.rail_floor  = b.chance(0.8) ? 0 : static_cast<unsigned>(b.uniform(low, std::min(255u, low + 60)));
+  in.coef_v      = b.uniform(-32768, -6000);
+  in.v0          = std::min(255u, RailModel::volt(in, static_cast<unsigned>(b.uniform(8, 40))));
+  in.power_scale = static_cast<uint32_t>(b.uniform(0x40, 0x200));
+
+  // Leakage-led cores at random places, at least one and never all
+  int most   = std::max(1, kCores - 1);
+  int wanted = b.chance(0.2) ? b.uniform(1, most) : b.uniform(1, std::min(most, 4));
+  int placed = 0;
+  for (int i = 0; i < kCores; ++i) {
+    bool leaky    = b.uniform(0, kCores - 1 - i) < wanted - placed;
+    placed       += leaky ? 1 : 0;
+    in.request[i] = static_cast<unsigned>(b.uniform(40, 63));
+    in.weight[i]  = static_cast<unsigned>(b.uniform(1, 255));
+    if (leaky) {
+      in.floor[i]   = static_cast<unsigned>(b.uniform(1, 8));
+      in.theta[i]   = static_cast<uint32_t>(b.uniform(0x4000, kPowerMax));
+      in.act_sum[i] = b.uniform64(0x100, 0x4000);
+    } else if (b.chance(0.8)) {
+      in.floor[i]   = 0;
+      in.weight[i]  = static_cast<unsigned>(b.uniform(1, 16));
+      in.theta[i]   = static_cast<uint32_t>(b.uniform(0x10, 0x400));
+      in.act_sum[i] = b.uniform64(0x1000000, (1ull << 33) - 1);
+    } else {
+      in.floor[i]   = b.chance(0.7) ? 0 : static_cast<unsigned>(b.uniform(0, static_cast<int>(in.ratio_min) + 4));
+      in.theta[i]   = static_cast<uint32_t>(b.uniform(0x10, 0x400));
+      in.act_sum[i] = b.uniform64(0x10000, 0x1000000 / kCores);
+    }
+  }
+  return in;
+}
+
+// Budget a little above the floors' cost at the code of a random ratio, so
+// that a trial there fits with a small A1
+uint32_t budget_over_floors(Bench& b, const RailModel::Table& table, const RailInputs& in) {
+  unsigned top   = RailModel::rmax(in);
+  unsigned ratio = static_cast<unsigned>(b.uniform(std::min(top, in.ratio_min), top));
+  unsigned code  = std::max(RailModel::low_code(in), RailModel::need(in, ratio));
+  uint64_t total = static_cast<uint64_t>(b.uniform(0, 4000));
+  for (int i = 0; i < kCores; ++i) {
+    unsigned request = std::min(std::max(in.request[i], in.ratio_min), top);
+    total += RailModel::cost(in, table, i, std::min(std::max(in.floor[i], in.ratio_min), request));
+  }
+  return static_cast<uint32_t>(std::min<uint64_t>(kPowerMax, code * total / 200 + 1));
+}
+
+// Runs whose capped cores free more than 2^20 - 1, picked with the model:
+// an A2 left unlimited changes a ratio or a trial answer, or an A2 wrapped
+// at 20 bits does, with four or more cores also beyond 2^21 - 1
+void case_freed_limit(Bench& b) {
+  b.begin_case("freed_limit");
+  constexpr uint64_t       kWide = 2 * uint64_t{kPowerMax} + 1;
+  const std::array<int, 3> wanted{4, kCores > 2 ? 2 : 0, kCores > 2 ? 2 : 4};
+  std::array<int, 3>       found{};
+  uint64_t                 peak  = 0;
+  int                      tried = 0;
+  auto short_of = [&] {
+    for (int k = 0; k < 3; ++k)
+      if (found[k] < wanted[k]) return true;
+    return false;
+  };
+  for (; tried < 4000 && short_of(); ++tried) {
+    RailInputs       in    = freed_inputs(b);
+    RailModel::Table table = b.model().build_table(in);
+    uint32_t         mf    = b.model().min_feasible(in, table);
+    for (int k = 0; k < 8; ++k) {
+      uint32_t budget = k == 0 ? kPowerMax
+                        : k == 1 ? mf
+                        : k < 6  ? budget_over_floors(b, table, in)
+                                 : static_cast<uint32_t>(b.uniform(0, kPowerMax));
+      RailResult want = b.model().run(in, table, budget);
+      int        kind = want.freed_unlimited ? 0 : !want.freed_wrapped ? -1 : want.freed_peak > kWide ? 1 : 2;
+      if (kind < 0 || found[kind] >= wanted[kind]) continue;
+
+      RunPlan plan;
+      plan.in           = in;
+      plan.change_table = true;
+      plan.budget       = [budget](uint32_t) { return budget; };
+      RunOutcome out    = b.run(plan);
+      if (out.published && out.expected.ratio != want.ratio) b.fail("run differs from the model's pick");
+      peak = std::max(peak, want.freed_peak);
+      ++found[kind];
+      break;
+    }
+  }
+  printf("INFO freed_limit: %d inputs tried, A2 unlimited changes the run %d, A2 wrapped %d above 2^21 - 1 before "
+         "the limit and %d below, highest 0x%06" PRIx64 "\n",
+         tried, found[0], found[1], found[2], peak);
+  if (short_of()) b.fail("inputs for every kind of pick not found");
   b.end_case();
 }
 
@@ -794,7 +1007,21 @@ void case_low_budget(Bench& b) {
       return mf;
     };
     RunOutcome out = b.run(plan);
-    if (out.published && kind < 2 && out.expected.min_feasible > 0 && !out.expected.floor_conflict &&
+
+    // Below MF the floors conflict when they cost at least what MF prices,
+    // which a cost that falls with the ratio need not give
+    uint64_t floors = 0;
+    uint64_t lowest = 0;
+    unsigned top    = RailModel::rmax(plan.in);
+    for (int i = 0; i < kCores; ++i) {
+      unsigned request = std::min(std::max(plan.in.request[i], plan.in.ratio_min), top);
+      unsigned floor   = std::min(std::max(plan.in.floor[i], plan.in.ratio_min), request);
+      floors += RailModel::cost(plan.in, b.table(), i, floor);
+      lowest += RailModel::cost(plan.in, b.table(), i, plan.in.ratio_min);
+    }
+    bool priced = static_cast<uint64_t>(out.expected.floor_code) * floors >=
+                  static_cast<uint64_t>(out.expected.low_code) * lowest;
+    if (out.published && kind < 2 && priced && out.expected.min_feasible > 0 && !out.expected.floor_conflict &&
         RailModel::need(plan.in, plan.in.ratio_min) < 256)
       b.fail("budget below MF without a floor conflict");
   }
@@ -966,7 +1193,10 @@ int main(int argc, char** argv) {
     case_abandon(bench);
     case_mf_leak_edges(bench);
     case_worst_run(bench);
+    case_falling_cost(bench);
+    case_freed_limit(bench);
     case_random(bench, runs);
+    bench.report_shapes();
   } catch (const std::exception& error) {
     printf("FAIL N=%d seed=%" PRIu64 ": stopped: %s\n", kCores, seed, error.what());
     bench.fail("stopped: %s", error.what());

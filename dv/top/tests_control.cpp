@@ -715,10 +715,7 @@ MVP_TEST(control_cap_target) {
   steady_plants(h, 60.0);
   h.plants().set_activity_all(0.3);
 
-  // With per-core rails COEF_V follows the plant, 3 per volt in base e. At
-  // COEF_V 0 the leakage current falls with the core code, the allocator's
-  // non-decreasing H table then costs every ratio at the current of ratio 0,
-  // and the grant buys about 15% less power than it claims.
+  // With per-core rails COEF_V follows the plant, 3 per volt in base e
   constexpr uint32_t kL0       = 0x200;
   constexpr unsigned kCoefV    = kCoreRailEn ? 0x058A : 0;
   constexpr unsigned kTopCode  = 230;
@@ -791,6 +788,115 @@ MVP_TEST(control_cap_target) {
     h.fail("capping target missed: steady mean 0x%05x not within 1%% below the limit 0x%05x",
            static_cast<uint32_t>(mean), limit);
   b.finish("control_cap_target", kAfter);
+}
+
+// ============================================================================
+// Capping loop at the reset leakage registers
+// ============================================================================
+// LEAK_L0, LEAK_COEF and LEAK_REF stay at reset, so the estimator charges
+// every core L0 at any temperature and code, and the plant leaks the same.
+// With per-core rails the leakage current then falls as the core code rises.
+// The short limit is 6.25 W per core (100 W at 16 cores), because a fixed
+// 100 W is above the full power of a smaller tile.
+MVP_TEST(control_cap_target_reset_leak) {
+  ControlBench b(h);
+  steady_plants(h, 60.0);
+  Plants& plants = h.plants();
+  plants.set_activity_all(0.3);
+  constexpr double   kFullCounts   = 2148.0;  // per interval at full activity, scaled by event
+  constexpr uint64_t kExtraCycle   = 300;
+  constexpr uint32_t kLimitPerCore = 0x00640;
+  constexpr unsigned kTopCode      = 230;
+  constexpr unsigned kAfter        = 560;
+  constexpr unsigned kSteadyFrom   = 300;
+  const uint32_t     l0            = MVP_FIELD_GET(MVP_LEAK_L0_RESET, MVP_LEAK_L0_L0);
+
+  // Plant leakage and event rates
+  for (int c = 0; c < plants.num_cores; ++c) {
+    plants.cores[c].leak_ref = l0 / 256.0;
+    plants.cores[c].leak_t   = 0.0;
+    plants.cores[c].leak_v   = 0.0;
+    for (int e = 0; e < kEvents; ++e)
+      plants.snaps[c].rate[e] = kFullCounts * (0.9 + 0.2 * e / 23.0) / static_cast<double>(kInterval);
+  }
+
+  // Zero to three more events in every count
+  h.add_cycle_observer([](Harness& hh, const PortCycle&) {
+    if (hh.in_reset() || hh.cycles_since_reset() % kInterval != kExtraCycle) return;
+    Plants& p = hh.plants();
+    for (auto& snap : p.snaps) {
+      for (auto& events : snap.events) events += p.uniform(0, 3);
+    }
+  });
+
+  // Limit group
+  const uint32_t limit  = kLimitPerCore * static_cast<uint32_t>(b.cores());
+  const uint32_t margin = limit / 128;
+  const std::array<uint32_t, MVP_LIMIT_WORDS> words = {
+      limit,                    0x0C800,                 0x87,
+      0x7FFFF,                  0x00A00,                 0x19000,
+      MVP_LIM_SHORT_GAIN_RESET, MVP_LIM_LONG_GAIN_RESET, MVP_LIM_THERMAL_GAIN_RESET,
+      margin,                   0x00100,                 2};
+  double low  = predicted_power(h, 0.3, 1, kTopCode, 63, l0);
+  double high = predicted_power(h, 1.0, 1, kTopCode, 63, l0);
+  h.info("capping target, reset leakage: short limit 0x%05x (%.1f W), margin 0x%03x, power at 30%% %.1f W and at "
+         "100%% %.1f W at ratio 63 and %s, %d cores, event weights 1, POWER_SCALE 0x100, LEAK_L0 0x%03x, "
+         "LEAK_COEF 0, SHORT_SHIFT 3 then 8, PERIOD_M1 7, KP 31, KI 0",
+         limit, limit / 256.0, margin, low / 256.0, high / 256.0,
+         kCoreRailEn ? "core code 230 on per-core rails, rail code 238" : "code 230 on a shared rail", b.cores(), l0);
+
+  b.wait_for([](Harness& hh) { return hh.boot_done(); }, 20000, "boot");
+  b.commit_limits(words);
+  start_auto(b, 1);
+
+  // Warm-up: SHORT_SHIFT 3 for 60 intervals, then 8 for 40, ending at a
+  // boundary. A write takes effect from the next interval, so the first one
+  // goes into the fourth interval of a period.
+  b.run_until(b.next_boundary() + 3 * kInterval + 100);
+  b.write(MVP_WINDOW_CFG, (MVP_WINDOW_CFG_RESET & ~MVP_WINDOW_CFG_SHORT_SHIFT_MASK) |
+                              MVP_FIELD_PUT(MVP_WINDOW_CFG_SHORT_SHIFT, 3));
+  uint64_t first = b.now() / kInterval + 1;
+  b.run_until((first + 59) * kInterval + 100);
+  b.write(MVP_WINDOW_CFG, MVP_WINDOW_CFG_RESET);
+  b.run_until((first + 100) * kInterval);
+
+  // Step at a boundary
+  const unsigned per_period    = b.period_m1() + 1;
+  uint64_t       step_interval = b.now() / kInterval;
+  uint32_t       before        = b.short_avgs().empty() ? 0 : b.short_avgs().back().second;
+  if (step_interval % per_period != 0) h.fail("activity step in interval %" PRIu64 ", not at a boundary", step_interval);
+  plants.set_activity_all(1.0);
+  b.run_periods(static_cast<int>(kAfter / per_period));
+
+  // Figures after the step
+  uint32_t peak       = 0;
+  uint64_t settled_at = 0;
+  double   total      = 0.0;
+  int      count      = 0;
+  for (const auto& [interval, value] : b.short_avgs()) {
+    if (interval < step_interval || interval >= step_interval + kAfter) continue;
+    uint64_t since = interval - step_interval;
+    peak           = std::max(peak, value);
+    if (std::fabs(static_cast<double>(value) - limit) > 0.02 * limit) settled_at = since + 1;
+    if (since >= kSteadyFrom) {
+      total += value;
+      ++count;
+    }
+  }
+  double mean = count ? total / count : 0.0;
+  h.info("capping target, reset leakage: average 0x%05x before the step, peak 0x%05x (%+.2f%% of the limit), "
+         "within 2%% from interval %" PRIu64 " (%.1f periods), mean of intervals %u to %u 0x%05x (%+.2f%%)",
+         before, peak, 100.0 * (peak - static_cast<double>(limit)) / limit, settled_at,
+         static_cast<double>(settled_at) / per_period, kSteadyFrom, kAfter, static_cast<uint32_t>(mean),
+         100.0 * (mean - limit) / limit);
+  if (peak > limit * 1.05) h.fail("capping target missed: peak 0x%05x more than 5%% above the limit 0x%05x", peak, limit);
+  if (settled_at > 12 * per_period)
+    h.fail("capping target missed: average outside 2%% of the limit until interval %" PRIu64 " after the step, "
+           "later than 12 periods", settled_at);
+  if (count != static_cast<int>(kAfter - kSteadyFrom) || mean > limit || mean < 0.99 * limit)
+    h.fail("capping target missed: steady mean 0x%05x of %d intervals not within 1%% below the limit 0x%05x",
+           static_cast<uint32_t>(mean), count, limit);
+  b.finish("control_cap_target_reset_leak", static_cast<int>(kAfter / per_period));
 }
 
 // ============================================================================
@@ -1721,5 +1827,228 @@ MVP_TEST(control_cap_throttle_cycle) {
     h.fail("%d cap level changes compared in runs with a table build and %d without, the rounds make 7 each",
            compared[1], compared[0]);
   b.finish("control_cap_throttle_cycle", 16);
+}
+#endif
+
+// ============================================================================
+// Allocation with costs that fall as the ratio rises
+// ============================================================================
+// Staircase tables hold the core code over long runs of ratios and jump
+// between them. With COEF_V at 0 or below the leakage current drops at every
+// jump, so at low activity a core costs most at its lowest ratios. Every core
+// asks for ratio 63 or near it with its floor at or near the request, and
+// the budget sits at MF or a few steps above it. The fit then takes ratios
+// at or below beta_i that cost more than t_i, and trials answer yes on the
+// capped and base rules where the cost test alone says no.
+//
+// Two cases balance leakage against dynamic current over a short LEAK_L0
+// sweep. With floors at the start of a run whose top ratios cost more than
+// the run above, the bit search of the fit stops below the ratio a linear
+// search takes. With a small jump under a large one and floors at ratio 24,
+// a trial answers no where the linear-fit ratios of release 1.0 answer yes.
+// The last cases raise LEAK_L0 until MF saturates, so that the final check
+// steps down and the freed budget reaches its limit.
+#if MVP_CORE_RAIL_EN
+namespace {
+
+// First ratio and core code of a flat run
+struct Run {
+  unsigned first;
+  unsigned code;
+};
+
+// V/F table from its flat runs, the first at ratio 0
+VfGroup staircase(std::initializer_list<Run> runs, unsigned ratio_min) {
+  VfGroup group   = VfGroup::reset_values();
+  group.ratio_min = ratio_min;
+  for (int r = 0; r < kRatios; ++r) {
+    for (const Run& run : runs) {
+      if (run.first <= static_cast<unsigned>(r)) group.code[r] = run.code;
+    }
+  }
+  return group;
+}
+
+struct FallingCase {
+  const char*                  name;
+  VfGroup                      group;
+  int                          coef_v;
+  std::vector<uint32_t>        l0;
+  std::vector<double>          activity;
+  std::function<uint32_t(int)> request;  // CORE_REQ by core
+};
+
+// Runs in which a rule of the allocation with per-core rails set the result
+struct RuleCounts {
+  int runs          = 0;
+  int conflicts     = 0;
+  int base_over     = 0;  // (a) the fit at c* took a base ratio costing above t_i
+  int by_rule       = 0;  // (b) a trial said yes on the capped or base rule alone
+  int stepped       = 0;  // (c) the final check stepped a core down
+  int clamped       = 0;  // (d) A2 limited to 2^20 - 1
+  int below_linear  = 0;  // the fit at c* below the linear fit
+  int unlike_linear = 0;  // a trial answered otherwise on linear-fit ratios
+
+  void add(const RuleCounts& other) {
+    runs += other.runs;
+    conflicts += other.conflicts;
+    base_over += other.base_over;
+    by_rule += other.by_rule;
+    stepped += other.stepped;
+    clamped += other.clamped;
+    below_linear += other.below_linear;
+    unlike_linear += other.unlike_linear;
+  }
+};
+
+RuleCounts count_rules(const std::vector<ControlBench::Period>& periods, size_t from) {
+  RuleCounts counts;
+  for (size_t k = from; k < periods.size(); ++k) {
+    const AllocResult& want = periods[k].want.alloc;
+    ++counts.runs;
+    counts.conflicts += (periods[k].status & kStFloor) ? 1 : 0;
+    counts.base_over += want.base_over_target > 0 ? 1 : 0;
+    counts.by_rule += want.trials_by_rule > 0 ? 1 : 0;
+    counts.stepped += want.stepped_down ? 1 : 0;
+    counts.clamped += want.freed_clamped > 0 ? 1 : 0;
+    counts.below_linear += want.fit_below_linear > 0 ? 1 : 0;
+    counts.unlike_linear += want.trials_unlike_linear > 0 ? 1 : 0;
+  }
+  return counts;
+}
+
+// base_i from the datasheet, from the sampled CORE_REQ, the active group and
+// STATUS.FLOOR_CONFLICT of the run
+std::vector<unsigned> datasheet_base(const ControlBench::Period& period) {
+  const VfGroup& group = period.group;
+  unsigned       rmax  = 0;
+  for (unsigned r = 0; r < kRatios; ++r) {
+    if (group.code[r] + group.guard + group.headroom <= group.vmax) rmax = r;
+  }
+  bool                  conflict = (period.status & kStFloor) != 0;
+  std::vector<unsigned> base(period.ratio.size());
+  for (size_t c = 0; c < base.size(); ++c) {
+    unsigned request = std::min(std::max(period.in.request[c], group.ratio_min), rmax);
+    unsigned floor   = std::min(std::max(period.in.floor[c], group.ratio_min), request);
+    base[c]          = conflict ? group.ratio_min : floor;
+  }
+  return base;
+}
+
+}  // namespace
+
+MVP_TEST(control_falling_cost) {
+  ControlBench b(h);
+  const int n = b.cores();
+  steady_plants(h, 60.0);
+  b.set_period_m1(2);
+  start_auto(b, 1);
+
+  // Requests at the top, floors at or below them
+  auto floors_at_request = [](int c) { return core_req(63 - c % 3, 63 - c % 3, 0); };
+  auto floors_below      = [](int c) { return core_req(63 - c % 4, 52 + 2 * (c % 3), c % 2); };
+  auto mixed_weights     = [](int c) { return core_req(c % 5 ? 63 : 58, c % 5 ? 60 - c % 2 : 58, c % 3 == 0); };
+  auto floors_at_40      = [](int) { return core_req(63, 40, 0); };
+  auto floors_at_24      = [](int) { return core_req(63, 24, 0); };
+
+  // Every table passes the commit check against the one before it
+  const VfGroup four_runs   = staircase({{0, 100}, {8, 130}, {24, 160}, {40, 190}, {52, 214}}, 8);
+  const VfGroup narrow_top  = staircase({{0, 96}, {1, 120}, {12, 150}, {30, 152}, {33, 175}, {48, 200}, {56, 202},
+                                         {60, 226}}, 8);
+  const VfGroup above_vmax  = staircase({{0, 110}, {16, 140}, {32, 180}, {46, 205}, {58, 232}}, 8);
+  const VfGroup min_on_jump = staircase({{0, 104}, {12, 136}, {20, 170}, {44, 196}, {54, 220}}, 12);
+  const VfGroup small_jump  = staircase({{0, 100}, {8, 130}, {24, 160}, {40, 166}, {52, 214}}, 8);
+  const VfGroup min_high    = staircase({{0, 100}, {16, 140}, {28, 170}, {40, 190}, {52, 214}}, 40);
+  const std::vector<double> low = {0.0, 0.1, 0.3};
+  const std::vector<FallingCase> cases = {
+      {"four runs", four_runs, 0, {0x200}, low, floors_at_request},
+      {"four runs", four_runs, -700, {0x200}, low, floors_below},
+      {"narrow top runs", narrow_top, -3000, {0x200}, low, floors_at_request},
+      {"narrow top runs", narrow_top, 0, {0x200}, low, floors_below},
+      {"top run above VMAX", above_vmax, -700, {0x200}, low, floors_at_request},
+      {"RATIO_MIN on a jump", min_on_jump, -3000, {0x200}, low, mixed_weights},
+      {"four runs, floors at 40", four_runs, -700, {0x60, 0x80, 0xA0, 0xC0}, {0.3}, floors_at_40},
+      {"small jump, floors at 24", small_jump, -3000, {0x40, 0x4C, 0x58, 0x68, 0x7C}, {1.0}, floors_at_24},
+      {"saturated MF, RATIO_MIN 40", min_high, 0, {0x40000}, low, floors_below},
+      {"saturated MF, four runs", four_runs, -3000, {0xFFFFF}, low, mixed_weights},
+  };
+
+  // Every published ratio at or above base_i, from the registers alone. The
+  // check runs after every budget step, so that a fault reaches it before the
+  // harness's failure limit stops the test.
+  size_t next = 0;
+  int    checked = 0, conflicts = 0, at_base = 0, violations = 0;
+  auto   check_base = [&]() {
+    const auto& periods = b.periods();
+    for (; next < periods.size(); ++next) {
+      const auto& period   = periods[next];
+      bool        conflict = (period.status & kStFloor) != 0;
+      bool        above_mf = period.budget >= period.min_feasible && period.min_feasible < kPowerMax;
+      if (conflict && !above_mf) continue;
+      ++checked;
+      conflicts += conflict ? 1 : 0;
+      std::vector<unsigned> base = datasheet_base(period);
+      for (int c = 0; c < n; ++c) {
+        at_base += period.ratio[c] == base[c] ? 1 : 0;
+        if (period.ratio[c] >= base[c]) continue;
+        if (++violations <= kDetail)
+          h.fail("boundary %" PRIu64 ": core %d ALLOC_STATUS.RATIO %u below base %u (FLOOR_CONFLICT %d, BUDGET "
+                 "0x%05x, MIN_FEASIBLE 0x%05x)",
+                 period.boundary, c, period.ratio[c], base[c], conflict, period.budget, period.min_feasible);
+      }
+    }
+  };
+
+  RuleCounts total;
+  for (const FallingCase& item : cases) {
+    b.commit_vf(item.group);
+    b.wait_pending(MVP_COMMIT_VF_MASK);
+    b.write(MVP_LEAK_COEF, MVP_FIELD_PUT(MVP_LEAK_COEF_COEF_V, static_cast<uint32_t>(item.coef_v) & 0xFFFFu));
+    for (int c = 0; c < n; ++c) b.write(MVP_CORE_REG(c, MVP_CORE_REQ), item.request(c));
+    const size_t first = b.periods().size();
+
+    // Budget at MF, then 1, 7 and 40 steps above it
+    uint32_t mf_low = kPowerMax, mf_high = 0;
+    for (uint32_t l0 : item.l0) {
+      b.write(MVP_LEAK_L0, l0);
+      for (double activity : item.activity) {
+        h.plants().set_activity_all(activity);
+        b.commit_limits(quiet_limits(0x100));
+        b.run_periods(3);
+        check_base();
+        uint32_t mf = b.periods().back().min_feasible;
+        mf_low      = std::min(mf_low, mf);
+        mf_high     = std::max(mf_high, mf);
+        for (uint32_t extra : {1u, 7u, 40u}) {
+          b.commit_limits(quiet_limits(std::min(kPowerMax, mf + extra)));
+          b.run_periods(2);
+          check_base();
+        }
+      }
+    }
+    RuleCounts counts = count_rules(b.periods(), first);
+    h.info("%s, COEF_V %d, LEAK_L0 0x%05x to 0x%05x: MF 0x%05x to 0x%05x, %d runs, %d floor conflicts, (a) %d (b) %d "
+           "(c) %d (d) %d, fit below linear %d, trial unlike linear %d",
+           item.name, item.coef_v, item.l0.front(), item.l0.back(), mf_low, mf_high, counts.runs, counts.conflicts,
+           counts.base_over, counts.by_rule, counts.stepped, counts.clamped, counts.below_linear,
+           counts.unlike_linear);
+    total.add(counts);
+  }
+
+  if (violations > kDetail) h.fail("%d published ratios below base_i in all", violations);
+  h.info("base rule: %d runs checked, %d of them with a floor conflict, %d ratios exactly at base_i", checked,
+         conflicts, at_base);
+
+  // Runs in which the new rules set the result
+  h.info("falling cost: of %d runs, (a) %d with the fit's base rule above t_i, (b) %d with a trial yes by rule "
+         "alone, (c) %d stepped down by the final check, (d) %d with A2 limited to 2^20 - 1; %d with a fit below the "
+         "linear fit and %d with a trial answered otherwise on linear-fit ratios",
+         total.runs, total.base_over, total.by_rule, total.stepped, total.clamped, total.below_linear,
+         total.unlike_linear);
+  if (total.base_over == 0) h.fail("no run took a base ratio costing above its target in the fit");
+  if (total.by_rule == 0) h.fail("no trial answered yes by the capped or base rule alone");
+  if (total.below_linear == 0) h.fail("no fit at c* differed from the linear fit");
+  if (total.unlike_linear == 0) h.fail("no trial answer differed from the one on linear-fit ratios");
+  b.finish("control_falling_cost", 280);
 }
 #endif

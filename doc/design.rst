@@ -230,12 +230,17 @@ its registered compares and the bounds of the rail-code search.
 ``mvp_alloc_table`` holds the two-level table count and the code lookups,
 together with the counts and codes of the run that they load.
 ``mvp_budget_alloc`` keeps the budget arithmetic, the evaluator request
-register and the published results. A trial of the rail-code search asks
-whether any core's uncapped ratio needs the trial code, which it decides from
-two costs per core (at the core's cap and at the lowest ratio that needs the
-code) rather than a full ratio search, because cost only rises with ratio. A
-run at 16 cores publishes within 1,268 cycles of the budget, which fits a
-control period of three intervals or more.
+register and the published results. A trial of the rail-code search takes
+two costs per core, at the core's cap and at the lowest ratio that needs the
+trial code, rather than a full ratio search. It answers yes when the
+allocation fits and some core's clamped request reaches that lowest ratio
+while the core is capped, the ratio is at or below the core's base, or the
+cost there is within the core's target. These are the trial rules of the
+interface datasheet. The first two are flags carried in the share tag, so no
+cost is compared for them. With the shared rail cost rises with ratio, and
+the rules then ask whether any core's uncapped ratio needs the code. A run at
+16 cores publishes within 1,268 cycles of the budget, which fits a control
+period of three intervals or more.
 
 The allocator works only in the first part of each control period, so its
 operators are shared over time rather than copied. The count of ratios legal
@@ -247,10 +252,16 @@ same group port reads the codes of the minimum ratio and of the highest
 floor. One normalizer serves both weight sums, and one subtractor forms the
 budget less the base cost, the floor cost or the granted sum, whichever the
 phase needs. Each per-core field has one read port at issue and one a cycle
-ahead of a result, and what a result needs of its core (the fit ratio, the
-freed weight, the rho test) travels in the pipeline tag. The final check
-reads the cost of the next core it steps down, and forms the excess left, a
-cycle ahead of each step. The phase is also
+ahead of a result, and what a result needs of its core (the fit ratio with
+its tests against the cap and the base, the freed weight, the rho test)
+travels in the pipeline tag. The fit takes a candidate at or below the core's
+base ratio whatever its cost, so it never ends below the base, even with
+per-core rails, where a lower ratio can cost more. The fit of the final check
+leaves the base test out. With per-core rails a capped core can cost less at
+its cap than at its base, so the freed budget is clamped at the top of the
+power range as it accumulates, which keeps it and every target within their
+21 bits. The check reads the cost of the next core it steps
+down, and forms the excess left, a cycle ahead of each step. The phase is also
 held one-hot, and the slot compares that the phases act on (slot 0, the last
 core, the end of a round) are registered beside the slot. Both are decoded
 from the next phase and slot, so the enables and selects of the per-core
@@ -300,7 +311,7 @@ granted sum up to the power format. ``mvp_alloc_htable`` builds the 64-entry H
 table on the evaluator. It posts one request a cycle, the exponent fraction
 and then the reciprocal of each entry, forms the next entry's operands while
 the present one posts, keeps the scale of each posted entry in a four-deep
-queue until its results return, and writes the running maximum. The table sits
+queue until its results return, and then writes the entry. The table sits
 behind its own clock gate and loads only during a build, which the prep phase
 waits for. The search runs over ratios, so the sequencer holds ratio bounds
 and looks up the rail code of the ratio under test through the table's group
@@ -1933,13 +1944,14 @@ cores is synthesized by ``make synth`` with each unit that ``mvp_pcu``
 instantiates kept as a module and flattened inside, so that ABC maps each
 unit on its own as its layout does, and timed at the slow corner before
 placement with the port delays of ``syn/constraint.sdc``. The default build
-has 177,515 cells and misses the clock by 29.2 ps, with no timing exception.
-Every endpoint within 10% of the period is listed, one per line with its
-start point, in ``synth_timing_near.rpt`` beside the timing report. Five of
-them are negative, all in the allocator: -29.2 ps on a granted-budget update
-and down to -10.9 ps on the table search's code registers. The sequencer's
-worst endpoint has +128.0 ps, from a register of the active group to a core
-regulator's issue register and its clock gate.
+has 177,440 cells and meets the clock with a worst setup slack of +54.7 ps,
+with no timing exception. Every endpoint within 10% of the period is listed,
+one per line with its start point, in ``synth_timing_near.rpt`` beside the
+timing report. The worst are in the allocator, from the search's ratio bound
+to the table search's code registers (+54.7 ps), then the per-core current
+products (+61.4 ps) and the granted-budget and freed-budget updates (+80.0
+and +82.3 ps). The sequencer's worst endpoint has +119.5 ps, from a register
+of the active group to a core regulator's clock gate.
 
 Two changes in the sequencer's RTL took it from -250.1 ps on 699 endpoints to
 that figure. A core's ratio acknowledge, ``ratio_ack_i``, arrives at 30% of
@@ -1980,7 +1992,8 @@ Release 1.0 came to 122,876 cells in the flat synthesis with a worst setup
 slack of +83.1 ps. Figures from ``make synth`` move between RTL revisions
 that do not touch the paths concerned, because synthesis and buffering
 change around them, by as much as 181 ps on the allocator's freed-budget
-update (see *Control Path*).
+update (see *Control Path*) and 140 ps on the table search's code registers.
+The margin of +54.7 ps is therefore no promise for the next revision.
 
 The first full synthesis failed by 247 ps on three groups of paths, each
 fixed in the RTL. The thermal trips were evaluated in the same cycle as the
@@ -2002,11 +2015,11 @@ file list changes, and its mapped count by a few percent.
 ===================== ========= ============= ============
 Unit                  Instances Generic gates Mapped cells
 ===================== ========= ============= ============
-``mvp_regfile``       1         31,030        19,147
-``mvp_budget_alloc``  1         32,931        38,517
+``mvp_regfile``       1         31,030        19,064
+``mvp_budget_alloc``  1         32,942        38,496
 ``mvp_dvfs_seq``      1         27,992        24,639
 ``mvp_sensor_fe``     16        23,424        23,008
-``mvp_throttle_arb``  16        19,296        18,831
+``mvp_throttle_arb``  16        19,296        18,860
 ``mvp_telemetry_in``  1         14,978        12,039
 ``mvp_leak_current``  1         9,494         11,643
 ``mvp_power_est``     1         5,719         7,973
@@ -2017,7 +2030,7 @@ Unit                  Instances Generic gates Mapped cells
 ``mvp_func_eval``     1         2,189         2,314
 ``mvp_timebase``      1         215           184
 ``mvp_pcu`` own logic 1         63            24
-Total                           183,330       177,515
+Total                           183,341       177,440
 ===================== ========= ============= ============
 
 Units that decide once per control period or once per handshake share their

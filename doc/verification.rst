@@ -92,12 +92,21 @@ Target             Unit                   What it checks
                                           rounded up, a faulted core's rail floor at 232, the worst run
                                           with a table build and the heaviest leakage load, the leakage
                                           requests of two intervals back to back before MF, runs cut
-                                          off by the next start, and random runs. In every run MF is
-                                          handed over in cycle start + 7N + 166, the target set is
-                                          published within the datasheet's latest cycle and within
-                                          1,725 cycles, the granted sum is at or below the budget and
-                                          every ratio is legal at the chosen rail. 2, 4 and 16 cores,
-                                          two seeds.
+                                          off by the next start, and random runs. The random runs draw
+                                          COEF_V so that the leakage current falls as the code rises in
+                                          part of them. Two directed cases pick, with the model, inputs
+                                          whose cost falls with the ratio: runs where the fit's base
+                                          rule, the trial rule and the final check's bit search decide
+                                          (falling_cost), and runs where the limit of the freed budget
+                                          changes the result, with sums past 2^21 at 4 and 16 cores
+                                          (freed_limit). The bench counts each of these and fails a seed
+                                          with none. In every run MF is handed over in cycle
+                                          start + 7N + 166, the target set is published within the
+                                          datasheet's latest cycle and within 1,725 cycles, the granted
+                                          sum is at or below the budget, every ratio is legal at the
+                                          chosen rail, and no ratio is below its base when the floors
+                                          hold or the budget covers an unsaturated MF. 2, 4 and 16
+                                          cores, two seeds.
 ================== ====================== ==============================================================
 
 Top-Level Harness
@@ -524,11 +533,28 @@ control_cap_target             The capping-loop target: 30% to 100% step under t
                                KP 31 and KI 0x1000 in every build. With CORE_RAIL_EN the limit is
                                placed from the package power at the rail, 8 codes above the core
                                code of ratio 63, and LEAK_COEF.COEF_V is 0x058A, the plant's
-                               leakage slope, whose leakage at code 230 enters the limit. At
-                               COEF_V 0 the leakage current falls as the core code rises, so the
-                               non-decreasing H table costs every ratio at the current of ratio 0.
-                               The grant then buys about 15% less power than GRANTED_SUM shows,
-                               and the loop settles 0.45% below its setpoint, outside the 1% band
+                               leakage slope, whose leakage at code 230 enters the limit. The peak
+                               must stay within 5% above the limit, the average within 2% of it
+                               from 12 periods after the step, and the mean of periods 24 to 40
+                               after the step within 1% below it
+control_cap_target_reset_leak  The capping-loop target in every build with LEAK_L0, LEAK_COEF and
+                               LEAK_REF at reset (COEF_V 0) and a plant that leaks L0 at every
+                               voltage and temperature. SHORT_LIMIT is 0x00640 per core (0x06400
+                               at 16 cores), SHORT_MARGIN 1/128 of it and the gains at reset, and
+                               every core requests ratio 63 with floor 8 and weight 1. After 60
+                               intervals at 30% activity with SHORT_SHIFT 3 and 40 with 8, the
+                               activity steps to 100%. The peak must stay within 5% above the
+                               limit, the average within 2% of it from 12 periods after the step,
+                               and its mean over intervals 300 to 560 after the step within 1%
+                               below it
+control_falling_cost           With CORE_RAIL_EN. Staircase V/F tables, COEF_V 0, -700 and -3000,
+                               floors at or near the request, activity 0 to 0.3 and the budget at
+                               MF and just above it, so that cost falls with the ratio. Every
+                               period against the model, and no published ratio below its base
+                               when the floors hold or BUDGET covers an unsaturated MF, judged
+                               from the registers. It fails when no run is decided by the fit's
+                               base rule, the trial's rule for capped cores and bases, or a fit
+                               below the highest affordable ratio
 control_alloc_exact            Random requests, floors, weights, limits, gains and leakage, every
                                control result against the model, in current and in watts with
                                CORE_RAIL_EN
@@ -1024,7 +1050,7 @@ inside a function (``mvp_cap_ctrl.sv`` lines 107, 110 and 117,
 ``mvp_leak_current.sv`` 131 and 134, ``mvp_sensor_fe.sv`` 75 and 78,
 ``mvp_throttle_arb.sv`` 62 and 65), which Verilator 5.052 never counts
 although the tests reach them. Two are saturation arms of the per-core-rail
-allocator, an H table entry (``mvp_alloc_htable.sv`` line 231) and the
+allocator, an H table entry (``mvp_alloc_htable.sv`` line 229) and the
 current budget (``mvp_alloc_volt.sv`` line 177), which no top-level test
 reaches. Verilator counts the points of a parameterized module once for each
 parameter set, so every width and reset value of ``mvp_gated_reg`` adds its
@@ -1321,6 +1347,13 @@ sensor front end's assertion reference function, which is not built into the
 design, so it is a fault of a checker rather than of the RTL. It stays in
 the table and is still killed. M17 was drawn from the sensor front end's
 logic in its place.
+
+Rows M47 to M50 are not drawn. They are placed on the allocator's rules for
+costs that fall with the ratio, to show that the tests guard them: the fit's
+base test (M47), the H table entry (M48), the limit of the freed budget (M49)
+and the trial's rule for capped cores and bases (M50). M49 is caught only by
+the unit bench's freed_limit case. M50's row runs control_falling_cost, and
+the rails bench of ``test-alloc-rail-4`` and ``-16`` also fails on it.
 
 Measurements
 ============

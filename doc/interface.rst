@@ -1660,9 +1660,9 @@ current format. Each entry r from 0 to 63 is formed from two evaluator calls:
 #. H(r) = min(65535, floor(E x Q x 200 x 2^s / 2^(20 + e))), exact for any
    s of either sign.
 
-H need not rise with r. Between two codes where b is below
-2^16 / (V(r) x ln 2), b taken as the field value, leakage current falls as
-the code rises, and at b = 0 it falls at every code.
+H need not rise with r. Leakage current falls as the code rises wherever b,
+taken as the field value, is below 2^16 / (V(r) x ln 2), which holds at
+every code for b = 0.
 
 The table is kept between runs. A run builds it, from the values it sampled
 in its first cycle, when no build has completed since reset, or when
@@ -1734,8 +1734,7 @@ The freed budget is therefore limited as A1 is:
 
    A2 = min(2^20 - 1, sum of t_i - I(u_i, i) over the capped cores).
 
-The fit of step 6 is a search over the bits of the ratio, so that a cost that
-falls with r is never charged at a higher ratio:
+The fit of step 6 is a search over the bits of the ratio:
 
 #. r = 0.
 #. For k from 5 down to 0: x = r + 2^k becomes the new r when x <= u_i and

@@ -6,9 +6,9 @@ regulator per core as a build option. It is written in SystemVerilog for one
 clock at 575 MHz, with a C++ Verilator testbench. This is release 1.0 with
 per-core rails from integrated regulators behind `CORE_RAIL_EN` (on by
 default), prepared as release 1.1. Its ID register reads VERSION 2, but
-release 1.1 is not called until its synthesis and layout are met (see Known
-Issues). Every feature of the
-requirements and the per-core rails are in the RTL, and the top-level tests
+release 1.1 is not called until its layout is met (see Known Issues). Every
+feature of the requirements and the per-core rails are in the RTL, and the
+top-level tests
 run in four builds, two with each rail structure. Budget exchange between
 compute tiles is specified in the interface and design datasheets and its
 protocol is model-checked (`make model`), but its RTL is not part of this
@@ -173,36 +173,37 @@ cycle in steady state.
 
 Every target of the requirements stands below beside its measured figure and
 the make target that printed it, on seed 1. The top-level tests run in four
-builds: 16 cores with all three options (default, 116 tests), 4 cores with
-none (minimal, 101 tests), 2 cores with `CURRENT_LIMIT_EN` only (101 tests)
-and 7 cores with `RESIDENCY_EN` and `CORE_RAIL_EN` (116 tests).
+builds: 16 cores with all three options (default, 118 tests), 4 cores with
+none (minimal, 102 tests), 2 cores with `CURRENT_LIMIT_EN` only (102 tests)
+and 7 cores with `RESIDENCY_EN` and `CORE_RAIL_EN` (118 tests).
 
 | Target | Requirement | Measured | Make target |
 |---|---|---|---|
-| Droop latency, sample to `stretch_o` and `throttle_o` | within 3 cycles, every time | min 3, max 3 cycles in every build, over 25,697 trips (16 cores), 6,546 (4 cores), 3,747 (2 cores) and 11,523 (7 cores), checked in every test, and in each of the six phases of a three-level transition (rail_trip_each_phase) | `make test-top-default`, `-minimal`, `-two`, `-odd` |
-| Frequency and voltage invariant in simulation | every cycle | held over 57,769,760 core-cycles at 16 cores, 11,182,492 at 4, 5,573,388 at 2 and 24,514,434 at 7, with the guard band from BOOT_DONE; with per-core rails the frequency part is checked at each core's own code | `make test-top-default`, `-minimal`, `-two`, `-odd` |
-| Headroom part of the invariant, per-core rails | every cycle | each core's code plus HEADROOM under the rail in all 57,769,760 core-cycles at 16 cores and 24,514,434 at 7, on the plants' real operating point and on the acknowledged codes at the ports | `make test-top-default`, `-odd` |
+| Droop latency, sample to `stretch_o` and `throttle_o` | within 3 cycles, every time | min 3, max 3 cycles in every build, over 25,705 trips (16 cores), 6,546 (4 cores), 3,749 (2 cores) and 11,498 (7 cores), checked in every test, and in each of the six phases of a three-level transition (rail_trip_each_phase) | `make test-top-default`, `-minimal`, `-two`, `-odd` |
+| Frequency and voltage invariant in simulation | every cycle | held over 72,568,704 core-cycles at 16 cores, 12,728,228 at 4, 6,341,098 at 2 and 30,960,447 at 7, with the guard band from BOOT_DONE; with per-core rails the frequency part is checked at each core's own code | `make test-top-default`, `-minimal`, `-two`, `-odd` |
+| Headroom part of the invariant, per-core rails | every cycle | each core's code plus HEADROOM under the rail in all 72,568,704 core-cycles at 16 cores and 30,960,447 at 7, on the plants' real operating point and on the acknowledged codes at the ports | `make test-top-default`, `-odd` |
 | Function evaluator, 2^x, all 65,536 inputs | faithful | 0 not faithful, 16.73% rounded to next-nearest, max error 0.960 ulp | `make test-func-eval` |
 | Function evaluator, 1/x, all 65,536 inputs | faithful | 0 not faithful, 15.80% rounded to next-nearest, max error 0.978 ulp | `make test-func-eval` |
 | Estimator bit-exact against the model, with leakage, package power and current, averages and energy | bit-exact | 5,325 register values over 93 intervals (power_estimator_exact), and 4,912 over 59 intervals with 16 different core codes in one interval, each core's CURRENT included (power_core_codes_exact), default build with per-core rails | `make test-top-default` |
 | Energy counter equals the sum of interval estimates | every interval | 412 intervals checked, with two carries into the high half reached from deposited values (power_energy_carry), and 59 intervals with per-core rails (power_core_codes_exact) | `make test-top-default` |
 | Granted sum never above the package budget | every control period | every control period of every control test and every allocator run; 49 control periods bit-exact against the model with per-core rails (control_alloc_exact) | `make test-top-default`, `make test-alloc` |
-| Allocator run with per-core rails, 16 cores, table build included | within a control period of three intervals (1,725 cycles) | worst run 1,450 cycles, with MF handed over in cycle start + 7N + 166 of every run | `make test-alloc` |
-| Capping loop, 30% to 100% step, short window 256 us, control period 8 us, 16 cores, per-core rails, limit 198.8 W | peak at most +5%, within 2% in 12 periods, steady mean within 1% below | peak -0.04%, within 2% after 2.2 periods, steady mean -0.81% | `make test-top-default` (control_cap_target) |
+| Allocator run with per-core rails, 16 cores, table build included | within a control period of three intervals (1,725 cycles) | worst run 1,451 cycles, with MF handed over in cycle start + 7N + 166 of every run | `make test-alloc` |
+| Capping loop, 30% to 100% step, short window 256 us, control period 8 us, 16 cores, per-core rails, limit 198.8 W | peak at most +5%, within 2% in 12 periods, steady mean within 1% below | peak +0.30%, within 2% after 2.2 periods, steady mean -0.81% | `make test-top-default` (control_cap_target) |
 | Capping loop, 7 cores, per-core rails, limit 87.9 W | as above | peak +0.30%, within 2% after 2.1 periods, steady mean -0.59% | `make test-top-odd` (control_cap_target) |
 | Capping loop, shared rail, 4 cores (limit 39.8 W) and 2 cores (limit 20.0 W) | as above | 4 cores: peak +0.08%, 3.4 periods, mean -0.36%; 2 cores: peak +0.14%, 3.4 periods, mean -0.36% | `make test-top-minimal`, `make test-top-two` (control_cap_target) |
+| Capping loop at the reset LEAK_L0, LEAK_COEF and LEAK_REF (COEF_V 0), plant leakage independent of voltage, limit 6.25 W per core (100 W at 16 cores), gains at reset | as above, steady mean over intervals 300 to 560 after the step | 16 cores: peak +0.35%, 4.6 periods, mean -0.82%; 7 cores: peak -0.03%, 4.6 periods, mean -0.81%; 4 cores: peak -0.48%, 5.6 periods, mean -0.80%; 2 cores: peak -0.47%, 5.6 periods, mean -0.81% | `make test-top-default`, `-odd`, `-minimal`, `-two` (control_cap_target_reset_leak) |
 | Enable activity, 16 cores, default build with per-core rails, steady state with no trips | at most 15% of flop bits per cycle | 6.35% of 22,922 flop bits (1,455.4 bits per cycle) | `make activity` |
 | Droop latency by SymbiYosys, 2 cores | proved | `stretch_o` and `throttle_o` proved unbounded (PDR) at the top level with both options and the shared rail, and on the droop path in both the default and the minimal build | `make formal` |
 | Frequency and voltage invariant by SymbiYosys, 2 cores, shared rail | proved | proved unbounded (k-induction) on the sequencer with `CORE_RAIL_EN = 0`, any V/F group the commit check accepts, shadow writes, commits and adoption at any boundary | `make formal` |
 | Both invariant parts by SymbiYosys, 2 cores, per-core rails | proved | proved unbounded (k-induction) on the sequencer with `CORE_RAIL_EN = 1`, any group the commit check accepts, free shadow writes, commits, boundaries, timeouts and VREG_FAULT bits, plants bound only by the handshake rules | `make formal` (dvfs_rails.prove) |
 | Frequency and voltage invariant at the top level, 2 cores | proved | proved unbounded (k-induction) on `mvp_pcu` with an APB master bound only by the APB4 rules, for both parts of the invariant with per-core rails (dvfs_top_rails.prove, 705 s); with the shared rail (dvfs_top.prove) proved in 1,457 s with the earlier model of the commit check, and **not decided** with the present one in runs cut off at 1,800 s and 3,600 s under load (Known Issues) | `make formal-extra` |
-| Coverage, top-level tests, default and minimal builds | 90% of lines and branches, and the test plan's cover points | lines 1,645 of 1,657 (99.3%), branches 1,335 of 1,347 (99.1%), 144 of 144 cover points hit (every sequencer rule, fault, adoption and resynchronization step, and the allocator's rail floor among them), none excluded; the default build has per-core rails and the minimal build the shared rail | `make coverage` |
-| Mutants | 30 one-line faults, each killed or proved, at most two waived | 40 active rows (eight new over the sequencer's and register file's per-core-rail lines): 35 killed, 4 proved equivalent by eqy (M15, M25, M29, M42), 1 waived as equivalent without proof (M28); 6 rows dropped (3 lines gone, 3 do not build) | `make mutants` |
-| Full design at 16 cores, ASAP7, slow corner, before placement | clean at 1,739 ps | **not met**: 177,515 cells with each unit kept, worst setup slack -29.2 ps, 5 endpoints negative, all in the allocator; the sequencer's worst slack is +128.0 ps (Known Issues) | `make synth` |
+| Coverage, top-level tests, default and minimal builds | 90% of lines and branches, and the test plan's cover points | lines 1,645 of 1,657 (99.3%), branches 1,337 of 1,349 (99.1%), 144 of 144 cover points hit (every sequencer rule, fault, adoption and resynchronization step, and the allocator's rail floor among them), none excluded; the default build has per-core rails and the minimal build the shared rail | `make coverage` |
+| Mutants | 30 one-line faults, each killed or proved, at most two waived | 44 active rows (eight over the sequencer's and register file's per-core-rail lines, four placed on the allocator's rules for falling cost): 39 killed, 4 proved equivalent by eqy (M15, M25, M29, M42), 1 waived as equivalent without proof (M28); 6 rows dropped (3 lines gone, 3 do not build) | `make mutants` |
+| Full design at 16 cores, ASAP7, slow corner, before placement | clean at 1,739 ps | met: 177,440 cells with each unit kept, worst setup slack +54.7 ps in the allocator's table search; the sequencer's worst slack is +119.5 ps | `make synth` |
 | Layout, unit by unit at 4 cores, WC and BC corners | every net routed, no router DRC violation, no negative setup or hold slack | **not met on the present RTL**: three units of fourteen routed clean at both corners on the present RTL and budgets: the allocator (WC setup +40.1 ps, hold +42.4 ps; BC setup +865.6 ps, hold +28.3 ps; DRC 0), the capping controller (WC +145.2 / +44.9 ps; BC +928.4 / +38.3 ps; DRC 0) and the leakage unit (WC +431.1 / +31.7 ps; BC +963.8 / +24.0 ps; DRC 0) (Known Issues); earlier figures of the other units, from earlier RTL or budgets, are in the design datasheet, *Layout* | `make pnr` |
 | 4-core netlist from unknown state in Icarus | every control output known after reset | every control output known, the core regulator outputs included, in all 9,265 samples over two control periods, on the netlist before the sequencer's adoption change (not rerun since) | `make gls` |
 | 4-core netlist under the top-level harness | one top-level test passes | `dvfs_targets`, `droop_rail`, `rail_targets_order` and `control_cap_throttle_cycle` pass on the default build at 4 cores with per-core rails, droop latency 3 cycles over 323 trips, both invariant parts held, 14 cap level changes in their exact cycle, on the netlist before the sequencer's adoption change (not rerun since) | `make gls-top` |
-| CI: lint, test, elab, formal, coverage and mutants on 8 cores | 30 minutes | passed in 2,030 s (33.8 min) on a clean clone with an empty environment, beside two layout runs and a netlist synthesis for most of its length, so over the 30 minutes (an earlier commit passed in 1,192 s and 1,440 s); no unloaded run was made on this commit; an earlier full run failed once on formal-alloc-prove_rail, cut off at 1,200 s beside two layout runs, because ABC's pdr gives each property a slice of wall-clock time and its path on `a_table_queue` varied with load; with the helper assertion `a_table_build_count`, six runs of `make formal-alloc-prove_rail` beside layout took 54 to 71 s | `.ci/run` |
+| CI: lint, test, elab, formal, coverage and mutants on 8 cores | 30 minutes | passed in 1,236 s (20.6 min) on a clean clone with an empty environment, beside one layout run for its whole length; no unloaded run was made on this commit; an earlier full run failed once on formal-alloc-prove_rail, cut off at 1,200 s beside two layout runs, because ABC's pdr gives each property a slice of wall-clock time and its path on `a_table_queue` varied with load; with the helper assertion `a_table_build_count`, six runs of `make formal-alloc-prove_rail` beside layout took 54 to 71 s | `.ci/run` |
 
 Sizes per unit (`make gates`, `make synth-hier`) and the layout of each unit
 are in the design datasheet.
@@ -211,18 +212,11 @@ are in the design datasheet.
 
 These are open. Each line gives the reason.
 
-- `make synth` of the default build at 16 cores misses the clock by 29.2
-  ps, on 5 endpoints, all in the allocator: a granted-budget update (-29.2
-  ps) and four of the table search's code registers (-10.9 ps at worst).
-  The sequencer, which
-  missed by 250.1 ps from a core's ratio acknowledge through the adoption
-  rules, now has +128.0 ps, because the adoption rules take each handshake's
-  acknowledge from the cycle before. Before that, two RTL changes (the rail
-  target's maximum as balanced trees over a register of each core's higher
-  code, from -2,457 ps) and two synthesis settings (the whole design flat,
-  -2,562 ps, and every module kept, -373.2 ps) were tried. The allocator's
-  five paths appear only with each unit flattened inside and were not
-  worked on. See the design datasheet, *Size and Timing*.
+- `make synth` meets the clock by 54.7 ps on the allocator's table search.
+  Its figures move by more than that between RTL revisions that leave the
+  path alone (140 ps on these registers), because ABC maps each unit as a
+  whole, so a later revision can miss again. See the design datasheet,
+  *Size and Timing*.
 - The sequencer's adoption rules take a handshake as quiet when its request
   is low and its acknowledge was low in the cycle before. That equals idle
   only while every acknowledge follows the four-phase rules of the interface
@@ -244,17 +238,12 @@ These are open. Each line gives the reason.
   die for its cells or its ports (`syn/die_rule.tcl`), so no unit has
   settings of its own. Layout is unit by unit, so the top's own logic and
   the wiring between units are not laid out.
-- With per-core rails the allocator's leakage-current table H(r) is made
-  non-decreasing by a running maximum. With LEAK_COEF.COEF_V below about
-  1/(V(0) ln 2) per code (0x038D for the reset table), and at its reset value
-  0, leakage current falls with the code and the running maximum charges every
-  ratio the leakage current of ratio 0, up to V(r)/V(0) times too much. The
-  capping loop then settles below its setpoint by that error over KP (0.45%
-  in the 16-core capping test with COEF_V at 0, a steady mean of -1.22%
-  against the 1% band, in a run with that one register changed, which no
-  make target performs). The capping tests with per-core rails therefore set
-  COEF_V to the plants' leakage slope (0x058A), and the shared-rail builds
-  keep it at 0.
+- With per-core rails a core's cost can fall as its ratio rises (leakage
+  current falls with the code at the reset LEAK_COEF). The fit and the final
+  check's step-down are then a search over the bits of the ratio, which keeps
+  every core at or above its base and within its target but can stop below
+  the highest ratio the target would buy. The step-down happens only under a
+  floor conflict with the budget below MF, or with MF saturated.
 - With per-core rails a core at ratio 0 is costed at zero, leakage included,
   as in release 1.0, so the granted sum is never above the budget and the
   release 1.0 exception does not arise. The cores still run at RATIO_MIN and
@@ -341,11 +330,14 @@ These are open. Each line gives the reason.
   no base case once a partition holds a flop.
 - The capping-loop target is met with SHORT_MARGIN at 1/128 of the limit.
   With a margin of 1/256 of the limit the 4-core build's steady mean came out
-  0.03% above the limit in a release 1.0 run.
+  0.03% above the limit in a release 1.0 run. At the reset gains, KI 0, the
+  loop settles below its setpoint by the proportional offset, so the steady
+  mean of control_cap_target_reset_leak (-0.80% to -0.82%) is less than 0.2%
+  inside the 1% band. Only seed 1 is measured.
 - The throttle checker that runs in every top-level test compares
-  `throttle_o` exactly in 57,451,184 of 57,756,384 core-cycles at 16 cores,
-  and the cap level change in its exact cycle in every build (177 changes at
-  16 cores, 174 at 7, 156 at 4 and 121 at 2).
+  `throttle_o` exactly in 72,200,464 of 72,555,200 core-cycles at 16 cores,
+  and the cap level change in its exact cycle in every build (185 changes at
+  16 cores, 175 at 7, 156 at 4 and 122 at 2).
   The rest lie in regs_random_traffic after a random V/F commit whose
   adoption cycle the test does not know, where `throttle_o` is only held at
   or above the droop level. No test writes DWELL in a cycle where the old and

@@ -2124,7 +2124,7 @@ table below gives the result of each unit from ``make pnr``, in ps at
 ======================= ====== ===== ======== ======= ======== ======= === ==========
 Unit                    Cells  Util  WC setup WC hold BC setup BC hold DRC Result
 ======================= ====== ===== ======== ======= ======== ======= === ==========
-``mvp_budget_alloc``    34,251 48.5% +40.1    +42.4   +865.6   +28.3   0   pass
+``mvp_budget_alloc``    34,381 48.5% +0.7     +27.4   +860.6   +24.2   0   pass
 ``mvp_regfile``         20,031 16.3% +301.7   +25.8   +503.2   +9.4    0   pass (3,4)
 ``mvp_dvfs_seq``        7,061  51.7% +154.5   +47.3   +591.0   +29.8   0   pass (3)
 ``mvp_cap_ctrl``        6,168  47.9% +145.2   +44.9   +928.4   +38.3   0   pass
@@ -2258,9 +2258,10 @@ allocator's run (about 10 GB) on the machine's 23 GB, so its violations on
 the present RTL were not classified. The classes above are from its RTL
 before per-core rails. The two runs changed nothing but the die rule, which
 gives the settings of that clean route, so the same seven passes are
-expected and were not reached. The allocator, on the RTL that ships with its three
-sequencer waits, routes clean in five passes (7,048, 716, 432, 3 and 0
-violations). The estimator's and the held set's runs were stopped in their
+expected and were not reached. The allocator, on the RTL that ships, routes
+clean in five passes (6,887, 648, 380, 15 and 0 violations), in 65 minutes
+and 10.5 GB at three threads. Its slow-corner setup slack of
++0.7 ps is what the routed parasitics left of the 10 ps repair margin. The estimator's and the held set's runs were stopped in their
 first pass for lack of time. The sequencer was
 not run again, because its RTL changed for the 16-core synthesis while these
 runs went on, and the other units were not run on the present budgets.

@@ -200,7 +200,7 @@ and 7 cores with `RESIDENCY_EN` and `CORE_RAIL_EN` (118 tests).
 | Coverage, top-level tests, default and minimal builds | 90% of lines and branches, and the test plan's cover points | lines 1,645 of 1,657 (99.3%), branches 1,337 of 1,349 (99.1%), 144 of 144 cover points hit (every sequencer rule, fault, adoption and resynchronization step, and the allocator's rail floor among them), none excluded; the default build has per-core rails and the minimal build the shared rail | `make coverage` |
 | Mutants | 30 one-line faults, each killed or proved, at most two waived | 44 active rows (eight over the sequencer's and register file's per-core-rail lines, four placed on the allocator's rules for falling cost): 39 killed, 4 proved equivalent by eqy (M15, M25, M29, M42), 1 waived as equivalent without proof (M28); 6 rows dropped (3 lines gone, 3 do not build) | `make mutants` |
 | Full design at 16 cores, ASAP7, slow corner, before placement | clean at 1,739 ps | met: 177,440 cells with each unit kept, worst setup slack +54.7 ps in the allocator's table search; the sequencer's worst slack is +119.5 ps | `make synth` |
-| Layout, unit by unit at 4 cores, WC and BC corners | every net routed, no router DRC violation, no negative setup or hold slack | **not met on the present RTL**: three units of fourteen routed clean at both corners on the present RTL and budgets: the allocator (WC setup +40.1 ps, hold +42.4 ps; BC setup +865.6 ps, hold +28.3 ps; DRC 0), the capping controller (WC +145.2 / +44.9 ps; BC +928.4 / +38.3 ps; DRC 0) and the leakage unit (WC +431.1 / +31.7 ps; BC +963.8 / +24.0 ps; DRC 0) (Known Issues); earlier figures of the other units, from earlier RTL or budgets, are in the design datasheet, *Layout* | `make pnr` |
+| Layout, unit by unit at 4 cores, WC and BC corners | every net routed, no router DRC violation, no negative setup or hold slack | **not met on the present RTL**: three units of fourteen routed clean at both corners on the present RTL and budgets: the allocator (WC setup +0.7 ps, hold +27.4 ps; BC setup +860.6 ps, hold +24.2 ps; DRC 0), the capping controller (WC +145.2 / +44.9 ps; BC +928.4 / +38.3 ps; DRC 0) and the leakage unit (WC +431.1 / +31.7 ps; BC +963.8 / +24.0 ps; DRC 0) (Known Issues); earlier figures of the other units, from earlier RTL or budgets, are in the design datasheet, *Layout* | `make pnr` |
 | 4-core netlist from unknown state in Icarus | every control output known after reset | every control output known, the core regulator outputs included, in all 9,265 samples over two control periods, on the netlist before the sequencer's adoption change (not rerun since) | `make gls` |
 | 4-core netlist under the top-level harness | one top-level test passes | `dvfs_targets`, `droop_rail`, `rail_targets_order` and `control_cap_throttle_cycle` pass on the default build at 4 cores with per-core rails, droop latency 3 cycles over 323 trips, both invariant parts held, 14 cap level changes in their exact cycle, on the netlist before the sequencer's adoption change (not rerun since) | `make gls-top` |
 | CI: lint, test, elab, formal, coverage and mutants on 8 cores | 30 minutes | passed in 1,236 s (20.6 min) on a clean clone with an empty environment, beside one layout run for its whole length; no unloaded run was made on this commit; an earlier full run failed once on formal-alloc-prove_rail, cut off at 1,200 s beside two layout runs, because ABC's pdr gives each property a slice of wall-clock time and its path on `a_table_queue` varied with load; with the helper assertion `a_table_build_count`, six runs of `make formal-alloc-prove_rail` beside layout took 54 to 71 s | `.ci/run` |
@@ -238,6 +238,10 @@ These are open. Each line gives the reason.
   die for its cells or its ports (`syn/die_rule.tcl`), so no unit has
   settings of its own. Layout is unit by unit, so the top's own logic and
   the wiring between units are not laid out.
+- The allocator's layout meets setup at the slow corner by 0.7 ps, after
+  the flow's repair to a 10 ps margin, so the routed parasitics took nearly
+  all of that margin. One more change to the allocator is likely to need a
+  timing fix after layout.
 - With per-core rails a core's cost can fall as its ratio rises (leakage
   current falls with the code at the reset LEAK_COEF). The fit and the final
   check's step-down are then a search over the bits of the ratio, which keeps

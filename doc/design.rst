@@ -2260,10 +2260,10 @@ before per-core rails. The two runs changed nothing but the die rule, which
 gives the settings of that clean route, so the same seven passes are
 expected and were not reached. The allocator, on the RTL that ships, routes
 clean in five passes (6,887, 648, 380, 15 and 0 violations), in 65 minutes
-and 10.5 GB at three threads. Its slow-corner setup slack of
-+0.7 ps is what the routed parasitics left of the 10 ps repair margin. The estimator's and the held set's runs were stopped in their
-first pass for lack of time. The sequencer was
-not run again, because its RTL changed for the 16-core synthesis while these
+and 10.5 GB at three threads. Its slow-corner setup slack of +0.7 ps is what
+the routed parasitics left of the 10 ps repair margin. The estimator's and
+the held set's runs were stopped in their first pass for lack of time. The
+sequencer was not run again, because its RTL changed for the 16-core synthesis while these
 runs went on, and the other units were not run on the present budgets.
 
 The layout flow was first run on the whole first-release design, before the

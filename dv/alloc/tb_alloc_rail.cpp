@@ -799,6 +799,17 @@ void case_random(Bench& b, int runs) {
   b.end_case();
 }
 
+// Runs inputs picked with the model, building the table the pick was made
+// with
+void run_pick(Bench& b, const RailInputs& in, uint32_t budget, const RailResult& want) {
+  RunPlan plan;
+  plan.in           = in;
+  plan.change_table = true;
+  plan.budget       = [budget](uint32_t) { return budget; };
+  RunOutcome out    = b.run(plan);
+  if (out.published && out.expected.ratio != want.ratio) b.fail("run differs from the model's pick");
+}
+
 // Runs led by leakage with a falling H, picked with the model: a trial
 // answer unlike the ratio rule, a published fit kept by the base rule, and
 // a final check whose bit search stops below the highest ratio within a - X
@@ -818,13 +829,7 @@ void case_falling_cost(Bench& b) {
       int        kind   = want.trial_differs ? 0 : want.base_rule ? 1 : want.step_differs ? 2 : -1;
       if (kind < 0 || found[kind] >= kWanted) continue;
 
-      // The run builds the table the pick was made with
-      RunPlan plan;
-      plan.in           = in;
-      plan.change_table = true;
-      plan.budget       = [budget](uint32_t) { return budget; };
-      RunOutcome out    = b.run(plan);
-      if (out.published && out.expected.ratio != want.ratio) b.fail("run differs from the model's pick");
+      run_pick(b, in, budget, want);
       ++found[kind];
       break;
     }
@@ -926,12 +931,7 @@ void case_freed_limit(Bench& b) {
       int        kind = want.freed_unlimited ? 0 : !want.freed_wrapped ? -1 : want.freed_peak > kWide ? 1 : 2;
       if (kind < 0 || found[kind] >= wanted[kind]) continue;
 
-      RunPlan plan;
-      plan.in           = in;
-      plan.change_table = true;
-      plan.budget       = [budget](uint32_t) { return budget; };
-      RunOutcome out    = b.run(plan);
-      if (out.published && out.expected.ratio != want.ratio) b.fail("run differs from the model's pick");
+      run_pick(b, in, budget, want);
       peak = std::max(peak, want.freed_peak);
       ++found[kind];
       break;

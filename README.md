@@ -203,7 +203,7 @@ and 7 cores with `RESIDENCY_EN` and `CORE_RAIL_EN` (118 tests).
 | Layout, unit by unit at 4 cores, WC and BC corners | every net routed, no router DRC violation, no negative setup or hold slack | **not met on the present RTL**: three units of fourteen routed clean at both corners on the present RTL and budgets: the allocator (WC setup +0.7 ps, hold +27.4 ps; BC setup +860.6 ps, hold +24.2 ps; DRC 0), the capping controller (WC +145.2 / +44.9 ps; BC +928.4 / +38.3 ps; DRC 0) and the leakage unit (WC +431.1 / +31.7 ps; BC +963.8 / +24.0 ps; DRC 0) (Known Issues); earlier figures of the other units, from earlier RTL or budgets, are in the design datasheet, *Layout* | `make pnr` |
 | 4-core netlist from unknown state in Icarus | every control output known after reset | every control output known, the core regulator outputs included, in all 9,265 samples over two control periods, on the netlist before the sequencer's adoption change (not rerun since) | `make gls` |
 | 4-core netlist under the top-level harness | one top-level test passes | `dvfs_targets`, `droop_rail`, `rail_targets_order` and `control_cap_throttle_cycle` pass on the default build at 4 cores with per-core rails, droop latency 3 cycles over 323 trips, both invariant parts held, 14 cap level changes in their exact cycle, on the netlist before the sequencer's adoption change (not rerun since) | `make gls-top` |
-| CI: lint, test, elab, formal, coverage and mutants on 8 cores | 30 minutes | passed in 1,236 s (20.6 min) on a clean clone with an empty environment, beside one layout run for its whole length; no unloaded run was made on this commit; an earlier full run failed once on formal-alloc-prove_rail, cut off at 1,200 s beside two layout runs, because ABC's pdr gives each property a slice of wall-clock time and its path on `a_table_queue` varied with load; with the helper assertion `a_table_build_count`, six runs of `make formal-alloc-prove_rail` beside layout took 54 to 71 s | `.ci/run` |
+| CI: lint, test, elab, formal, coverage and mutants on 8 cores | 30 minutes | passed in 757 s (12.6 min) on a clean clone with an empty environment and no other load, on the commit before this figure was written in (1,236 s on an earlier commit of the same RTL, beside a layout run); an earlier full run failed once on formal-alloc-prove_rail, cut off at 1,200 s beside two layout runs, because ABC's pdr gives each property a slice of wall-clock time and its path on `a_table_queue` varied with load; with the helper assertion `a_table_build_count`, six runs of `make formal-alloc-prove_rail` beside layout took 54 to 71 s | `.ci/run` |
 
 Sizes per unit (`make gates`, `make synth-hier`) and the layout of each unit
 are in the design datasheet.

@@ -245,35 +245,28 @@ RailResult RailModel::run(const RailInputs& in, const Table& table, uint32_t bud
     Allocation trial  = allocate(in, table, budget, code, base, request);
     ++result.trials;
     unsigned threshold = lowest_needing(in, code);
-    bool     answer    = false;
-    bool     reached   = false;
 
     // A core reaches the trial's ratio when it is capped, when the ratio is
-    // at or below its base, or when it can afford the ratio
-    std::vector<bool> taken(n, false);
-    for (int i = 0; i < n; ++i) {
-      taken[i] = threshold <= request[i] && (trial.capped[i] || threshold <= std::min(base[i], request[i]));
-    }
-    if (trial.fits) {
-      for (int i = 0; i < n; ++i) {
-        answer  = answer || taken[i] ||
-                 (threshold <= request[i] && cost(in, table, i, threshold) <= trial.target[i]);
-        reached = reached || trial.ratio[i] >= threshold;
+    // at or below its base, or when it can afford the ratio at its target
+    auto answer_at = [&](const std::vector<uint64_t>& targets) {
+      bool yes = false;
+      for (int i = 0; i < n && trial.fits; ++i) {
+        bool rule = trial.capped[i] || threshold <= std::min(base[i], request[i]);
+        yes       = yes || (threshold <= request[i] && (rule || cost(in, table, i, threshold) <= targets[i]));
       }
-    }
+      return yes;
+    };
+    bool answer  = answer_at(trial.target);
+    bool reached = false;
+    for (int i = 0; i < n && trial.fits; ++i) reached = reached || trial.ratio[i] >= threshold;
     result.trial_differs = result.trial_differs || answer != reached;
 
     // Answers of the trial with A2 unlimited or wrapped
     result.freed_peak = std::max(result.freed_peak, trial.freed_sum);
     if (trial.fits && trial.freed_limited) {
       result.freed_limited = true;
-      for (int k = 0; k < 2; ++k) {
-        bool other = false;
-        for (int i = 0; i < n; ++i)
-          other = other || taken[i] ||
-                  (threshold <= request[i] && cost(in, table, i, threshold) <= trial.other_target[k][i]);
-        (k == 0 ? result.freed_unlimited : result.freed_wrapped) |= other != answer;
-      }
+      result.freed_unlimited |= answer_at(trial.other_target[0]) != answer;
+      result.freed_wrapped |= answer_at(trial.other_target[1]) != answer;
     }
     if (answer) {
       low    = middle;

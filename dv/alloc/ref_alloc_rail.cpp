@@ -72,6 +72,14 @@ unsigned RailModel::lowest_needing(const RailInputs& in, unsigned code) {
 
 unsigned RailModel::rmax(const RailInputs& in) { return static_cast<unsigned>(highest_legal(in, in.vmax)); }
 
+unsigned RailModel::request_of(const RailInputs& in, int core) {
+  return std::min(std::max(in.request[core], in.ratio_min), rmax(in));
+}
+
+unsigned RailModel::floor_of(const RailInputs& in, int core) {
+  return std::min(std::max(in.floor[core], in.ratio_min), request_of(in, core));
+}
+
 unsigned RailModel::low_code(const RailInputs& in) {
   return std::max(in.rail_floor, std::min(255u, need(in, in.ratio_min)));
 }
@@ -219,8 +227,8 @@ RailResult RailModel::run(const RailInputs& in, const Table& table, uint32_t bud
   unsigned              top_floor = 0;
   const unsigned        top       = rmax(in);
   for (int i = 0; i < n; ++i) {
-    request[i] = std::min(std::max(in.request[i], in.ratio_min), top);
-    floor[i]   = std::min(std::max(in.floor[i], in.ratio_min), request[i]);
+    request[i] = request_of(in, i);
+    floor[i]   = floor_of(in, i);
     top_floor  = std::max(top_floor, floor[i]);
   }
 

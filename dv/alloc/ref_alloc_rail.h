@@ -80,6 +80,8 @@ class RailModel {
   static int      highest_legal(const RailInputs& in, unsigned code);   // R(x), -1 when none
   static unsigned lowest_needing(const RailInputs& in, unsigned code);  // rho(x)
   static unsigned rmax(const RailInputs& in);
+  static unsigned request_of(const RailInputs& in, int core);  // q_i
+  static unsigned floor_of(const RailInputs& in, int core);    // f_i
   static unsigned low_code(const RailInputs& in);  // c_lo
   static uint32_t cost(const RailInputs& in, const Table& table, int core, unsigned ratio);  // I(r, i)
   uint64_t        budget_current(uint32_t budget, unsigned code) const;                      // Bc(c)

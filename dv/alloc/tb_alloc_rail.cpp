@@ -602,10 +602,8 @@ class Bench {
       // No core below its base when the floors hold or the budget covers MF
       const bool conflict = out.conflict_at_publish || out.conflict_after;
       if (!conflict || (out.budget >= out.mf && out.mf < RailModel::kPowerMax)) {
-        const unsigned top = RailModel::rmax(plan.in);
         for (int i = 0; i < kCores; ++i) {
-          unsigned request = std::min(std::max(plan.in.request[i], plan.in.ratio_min), top);
-          unsigned base    = conflict ? plan.in.ratio_min : std::min(std::max(plan.in.floor[i], plan.in.ratio_min), request);
+          unsigned base = conflict ? plan.in.ratio_min : RailModel::floor_of(plan.in, i);
           if (out.target[i] < base)
             fail("core %d at ratio %u below its base %u (floor conflict %d, budget 0x%05x, MF 0x%05x)", i,
                  out.target[i], base, conflict, out.budget, out.mf);
@@ -896,10 +894,7 @@ uint32_t budget_over_floors(Bench& b, const RailModel::Table& table, const RailI
   unsigned ratio = static_cast<unsigned>(b.uniform(std::min(top, in.ratio_min), top));
   unsigned code  = std::max(RailModel::low_code(in), RailModel::need(in, ratio));
   uint64_t total = static_cast<uint64_t>(b.uniform(0, 4000));
-  for (int i = 0; i < kCores; ++i) {
-    unsigned request = std::min(std::max(in.request[i], in.ratio_min), top);
-    total += RailModel::cost(in, table, i, std::min(std::max(in.floor[i], in.ratio_min), request));
-  }
+  for (int i = 0; i < kCores; ++i) total += RailModel::cost(in, table, i, RailModel::floor_of(in, i));
   return static_cast<uint32_t>(std::min<uint64_t>(kPowerMax, code * total / 200 + 1));
 }
 
@@ -1012,11 +1007,8 @@ void case_low_budget(Bench& b) {
     // which a cost that falls with the ratio need not give
     uint64_t floors = 0;
     uint64_t lowest = 0;
-    unsigned top    = RailModel::rmax(plan.in);
     for (int i = 0; i < kCores; ++i) {
-      unsigned request = std::min(std::max(plan.in.request[i], plan.in.ratio_min), top);
-      unsigned floor   = std::min(std::max(plan.in.floor[i], plan.in.ratio_min), request);
-      floors += RailModel::cost(plan.in, b.table(), i, floor);
+      floors += RailModel::cost(plan.in, b.table(), i, RailModel::floor_of(plan.in, i));
       lowest += RailModel::cost(plan.in, b.table(), i, plan.in.ratio_min);
     }
     bool priced = static_cast<uint64_t>(out.expected.floor_code) * floors >=

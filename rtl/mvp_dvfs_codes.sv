@@ -21,8 +21,10 @@ module mvp_dvfs_codes
     input  logic                      adopting_i,
     input  logic                      table_change_i,
     input  ratio_t    [NUM_CORES-1:0] key_ratio_i,
+    input  ratio_t    [NUM_CORES-1:0] frequency_i,
     output vcode_t    [NUM_CORES-1:0] code_o,
-    output logic      [NUM_CORES-1:0] valid_o
+    output logic      [NUM_CORES-1:0] valid_o,
+    output logic      [NUM_CORES-1:0] at_frequency_o
 );
 
   `include "mvp_assert.svh"
@@ -153,6 +155,13 @@ module mvp_dvfs_codes
       end else if (write_core) begin
         fresh_q[core] <= 1'b1;
       end
+    end
+  end
+
+  // Looked up for the core's f, under the present group
+  always_comb begin
+    for (int core = 0; core < NUM_CORES; core++) begin
+      at_frequency_o[core] = fresh_q[core] && (ratio_q[core] == frequency_i[core]);
     end
   end
 

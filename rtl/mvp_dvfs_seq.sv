@@ -109,6 +109,7 @@ module mvp_dvfs_seq
   logic        [NUM_CORES-1:0] vreg_adopt_free;
   logic        [NUM_CORES-1:0] vreg_adopt_ready;
   logic                        vreg_rail_target_ok;
+  logic                        vreg_rail_target_steady;
   logic                        vreg_rail_fit;
   vcode_t                      vreg_rail_target;
   vcode_t                      vreg_held_floor;
@@ -302,13 +303,14 @@ module mvp_dvfs_seq
   // Both adoption rules take every handshake as quiet, with no request and
   // no acknowledge in the cycle before, instead of idle. They gate every
   // rule, and a reduction over all of this cycle's acknowledges would not
-  // fit the clock after the input delay.
+  // fit the clock after the input delay. A ready core has its code target
+  // looked up, so the switch takes the rail target's steadiness alone.
   if (CORE_RAIL_EN) begin : g_adopt_rules
     assign adopt_start = boundary_i && vf_pending_i && boot_done && !adopting_q && !vf_adopt_q &&
         (&(core_quiet | timed_out_q)) && (&vreg_adopt_free) && rail_quiet;
 
     assign adopt_done = adopting_q && settled && !vf_adopt_q && (&core_capped_worst) &&
-        (&vreg_adopt_ready) && rail_quiet && vreg_rail_target_ok &&
+        (&vreg_adopt_ready) && rail_quiet && vreg_rail_target_steady &&
         (rail_ack_q >= vreg_rail_target);
   end else begin : g_adopt_rules
     assign adopt_start = boundary_i && vf_pending_i && boot_done && !adopting_q && !vf_adopt_q &&
@@ -431,6 +433,7 @@ module mvp_dvfs_seq
         .adopt_ready_o       (vreg_adopt_ready),
         .rail_target_o       (vreg_rail_target),
         .rail_target_ok_o    (vreg_rail_target_ok),
+        .rail_target_steady_o(vreg_rail_target_steady),
         .rail_fit_o          (vreg_rail_fit),
         .held_floor_o        (vreg_held_floor)
     );
@@ -446,23 +449,24 @@ module mvp_dvfs_seq
         vreg_adopt_ready;
     assign unused_timeout = core_timeout_i;
     assign unused_rules = vreg_rail_target_ok ^ vreg_rail_fit ^ (|vreg_rail_target) ^
-        vreg_boot_restart ^ (|vreg_held_floor);
+        vreg_boot_restart ^ (|vreg_held_floor) ^ vreg_rail_target_steady;
 
     // verilog_format: off
-    assign core_vcode_o        = '0;
-    assign core_vreq_o         = '0;
-    assign core_timeout_o      = '0;
-    assign core_vreg_status_o  = '0;
-    assign vreg_goal           = goal_q;
-    assign vreg_idle           = '1;
-    assign vreg_boot_done      = '1;
-    assign vreg_rise_ok        = '0;
-    assign vreg_adopt_free     = '1;
-    assign vreg_adopt_ready    = '1;
-    assign vreg_rail_target    = '0;
-    assign vreg_rail_target_ok = 1'b0;
-    assign vreg_rail_fit       = 1'b0;
-    assign vreg_held_floor     = '0;
+    assign core_vcode_o            = '0;
+    assign core_vreq_o             = '0;
+    assign core_timeout_o          = '0;
+    assign core_vreg_status_o      = '0;
+    assign vreg_goal               = goal_q;
+    assign vreg_idle               = '1;
+    assign vreg_boot_done          = '1;
+    assign vreg_rise_ok            = '0;
+    assign vreg_adopt_free         = '1;
+    assign vreg_adopt_ready        = '1;
+    assign vreg_rail_target        = '0;
+    assign vreg_rail_target_ok     = 1'b0;
+    assign vreg_rail_target_steady = 1'b0;
+    assign vreg_rail_fit           = 1'b0;
+    assign vreg_held_floor         = '0;
     // verilog_format: on
   end
 

@@ -45,6 +45,7 @@ module mvp_dvfs_vreg
     output logic       [NUM_CORES-1:0] adopt_ready_o,
     output vcode_t                     rail_target_o,
     output logic                       rail_target_ok_o,
+    output logic                       rail_target_steady_o,
     output logic                       rail_fit_o,
     output vcode_t                     held_floor_o
 );
@@ -71,6 +72,12 @@ module mvp_dvfs_vreg
     return !room[VcodeW] && (code <= room[VcodeW-1:0]);
   endfunction
 
+  // A code fits the active room, and while adopting the shadow room too
+  function automatic logic fits_both(input vcode_t code, input need_t room,
+                                     input need_t shadow_room, input logic adopting);
+    return fits(code, room) && (!adopting || fits(code, shadow_room));
+  endfunction
+
   // ==========================================================================
   // Headroom and limits
   // ==========================================================================
@@ -83,10 +90,14 @@ module mvp_dvfs_vreg
   assign vmax_limit = (adopting_i && (vf_shadow_i.vmax < vf_active_i.vmax)) ? vf_shadow_i.vmax :
       vf_active_i.vmax;
 
-  // Room under the acknowledged rail, formed once for every core
+  // Room under the acknowledged rail for the HEADROOM of each group. While
+  // adopting, a code fits under the larger HEADROOM exactly when it fits
+  // under both, which keeps the compare of the two HEADROOMs off the rules.
   need_t ack_room;
+  need_t ack_room_shadow;
 
-  assign ack_room = need_t'(rail_ack_i) - need_t'(headroom);
+  assign ack_room        = need_t'(rail_ack_i) - need_t'(vf_active_i.headroom);
+  assign ack_room_shadow = need_t'(rail_ack_i) - need_t'(vf_shadow_i.headroom);
 
   // ==========================================================================
   // Core code targets
@@ -103,6 +114,8 @@ module mvp_dvfs_vreg
   ratio_t [NUM_CORES-1:0] key_ratio;
   vcode_t [NUM_CORES-1:0] target_code;
   logic   [NUM_CORES-1:0] target_valid;
+  logic   [NUM_CORES-1:0] target_at_frequency;
+  logic   [NUM_CORES-1:0] within_goal;
   logic   [NUM_CORES-1:0] limit_step;
   logic                   limit_clk;
 
@@ -111,6 +124,12 @@ module mvp_dvfs_vreg
       frequency[core] = (ratio_req_i[core] > ratio_ack_i[core]) ? ratio_req_i[core] :
           ratio_ack_i[core];
       goal[core] = (limit_q[core] < goal_i[core]) ? limit_q[core] : goal_i[core];
+
+      // Both ratios at or below the goal, compared apart from its minimum
+      within_goal[core] = (ratio_req_i[core] <= limit_q[core]) &&
+          (ratio_req_i[core] <= goal_i[core]) && (ratio_ack_i[core] <= limit_q[core]) &&
+          (ratio_ack_i[core] <= goal_i[core]);
+
       key_ratio[core] = goal[core];
       if (adopting_i && (frequency[core] < goal[core])) begin
         key_ratio[core] = frequency[core];
@@ -151,8 +170,10 @@ module mvp_dvfs_vreg
       .adopting_i    (adopting_i),
       .table_change_i(table_change_i),
       .key_ratio_i   (key_ratio),
+      .frequency_i   (frequency),
       .code_o        (target_code),
-      .valid_o       (target_valid)
+      .valid_o       (target_valid),
+      .at_frequency_o(target_at_frequency)
   );
 
 
@@ -194,6 +215,7 @@ module mvp_dvfs_vreg
   logic   [NUM_CORES-1:0] held;
   logic   [NUM_CORES-1:0] raise;
   logic   [NUM_CORES-1:0] lower;
+  logic   [NUM_CORES-1:0] lower_rule;
   logic   [NUM_CORES-1:0] lower_pending;
   logic   [NUM_CORES-1:0] boot_issue;
   logic   [NUM_CORES-1:0] boot_done;
@@ -215,27 +237,33 @@ module mvp_dvfs_vreg
       // request outstanding or issued
       raise[core] = act_i && idle[core] && target_valid[core] && !frozen[core] &&
           !fault_hold_i && (target_code[core] > ack_code[core]) &&
-          fits(target_code[core], ack_room) && !rail_lower_pending_i && !rail_lower_i;
+          fits_both(target_code[core], ack_room, ack_room_shadow, adopting_i) &&
+          !rail_lower_pending_i && !rail_lower_i;
 
       // Core code decrease, once no ratio of the core is above its goal
-      lower[core] = act_i && idle[core] && target_valid[core] && !frozen[core] &&
-          !clk_timed_out_i[core] && (target_code[core] < ack_code[core]) &&
-          (frequency[core] <= goal[core]);
+      lower_rule[core] = idle[core] && target_valid[core] && !frozen[core] &&
+          !clk_timed_out_i[core] && (target_code[core] < ack_code[core]) && within_goal[core];
+      lower[core] = act_i && lower_rule[core];
 
       boot_issue[core] = (boot_safe_i || boot_final_i) && idle[core] && !boot_done[core] &&
           !frozen[core];
 
       // Ratio increase at the goal, legal at the acknowledged core code with
-      // no lower core code request outstanding or issued
+      // no lower core code request outstanding or issued. Rule 4 reads this
+      // only where the rules act, so the decrease is taken without act_i.
       ratio_rise_ok_o[core] = target_valid[core] && !frozen[core] &&
-          (target_code[core] <= ack_code[core]) && !lower_pending[core] && !lower[core];
+          (target_code[core] <= ack_code[core]) && !lower_pending[core] && !lower_rule[core];
 
       // Adoption starts past a timed-out handshake, and switches once the
-      // core is legal under both groups at its worst case
+      // core is legal under both groups at its worst case. The switch reads
+      // this only while adopting, where a core within its goal has its code
+      // looked up for f. Each term comes from registers on its own, to keep
+      // the switch short ahead of the rules it gates.
       adopt_free_o[core] = quiet[core] || timed_out[core];
-      adopt_ready_o[core] = adopt_free_o[core] && target_valid[core] &&
-          (frequency[core] <= goal[core]) && (code_low[core] >= target_code[core]) &&
-          fits(code_high[core], ack_room);
+      adopt_ready_o[core] = adopt_free_o[core] && target_at_frequency[core] && within_goal[core] &&
+          (ack_code[core] >= target_code[core]) &&
+          (!pending[core] || (req_code[core] >= target_code[core])) &&
+          fits(code_high[core], ack_room) && fits(code_high[core], ack_room_shadow);
     end
   end
 
@@ -445,11 +473,12 @@ module mvp_dvfs_vreg
     end
   end
 
-  // Every core's higher code plus HEADROOM fits under the target
+  // Every core's higher code plus HEADROOM fits under the target. A rail
+  // decrease reads this only outside an adoption, with the active HEADROOM.
   need_t                 target_room;
   logic  [NUM_CORES-1:0] fits_target;
 
-  assign target_room = need_t'(rail_target_q) - need_t'(headroom);
+  assign target_room = need_t'(rail_target_q) - need_t'(vf_active_i.headroom);
 
   always_comb begin
     for (int core = 0; core < NUM_CORES; core++) begin
@@ -458,7 +487,8 @@ module mvp_dvfs_vreg
   end
 
   assign rail_target_o = rail_target_q;
-  assign rail_target_ok_o = (&target_valid) && !top_moved && !rail_target_moved_q;
+  assign rail_target_steady_o = !top_moved && !rail_target_moved_q;
+  assign rail_target_ok_o = (&target_valid) && rail_target_steady_o;
   assign rail_fit_o = &fits_target;
 
   // Floor from the cores whose code cannot fall, active HEADROOM

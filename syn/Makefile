@@ -80,6 +80,14 @@ PNR_UNITS  = $(if $(UNIT),$(UNIT),$(UNITS))
 PNR_JOBS  ?= 2
 PNR_CORES ?= 4
 
+# The allocator and the register file each take 10 to 13 GB in detailed
+# routing, so they run one after the other in a lane of their own, and the
+# other units share the remaining PNR_JOBS - 1 lanes.
+LARGE_UNITS := mvp_budget_alloc mvp_regfile
+PNR_LARGE    = $(filter $(LARGE_UNITS),$(PNR_UNITS))
+PNR_SMALL    = $(filter-out $(LARGE_UNITS),$(PNR_UNITS))
+PNR_VARS     = BUILD=$(BUILD) PNR_CORES=$(PNR_CORES)
+
 # The flow wants its own cores flag, so each unit run gets it explicitly
 unit_flow = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CONFIG) \
               NUM_CORES=$(PNR_CORES) MVP_TOP=$(1) WORK_HOME=$(PNR_WORK)/$(1)
@@ -92,8 +100,16 @@ pnr:
 	$(MAKE) --no-print-directory pnr-report UNIT="$(UNIT)" && exit $$flows
 
 pnr-flows:
-	printf '%s\n' $(PNR_UNITS) | MAKEFLAGS= xargs -P $(PNR_JOBS) -I '{}' \
-	  $(MAKE) --no-print-directory pnr-unit-'{}'
+	( status=0; for unit in $(PNR_LARGE); do \
+	    MAKEFLAGS= $(MAKE) --no-print-directory $(PNR_VARS) pnr-unit-$$unit || status=1; \
+	  done; exit $$status ) & large=$$!; \
+	status=0; \
+	if [ -n "$(PNR_SMALL)" ]; then \
+	  printf '%s\n' $(PNR_SMALL) \
+	    | MAKEFLAGS= xargs -P $$(( $(PNR_JOBS) > 1 ? $(PNR_JOBS) - 1 : 1 )) -I '{}' \
+	      $(MAKE) --no-print-directory $(PNR_VARS) pnr-unit-'{}' || status=1; \
+	fi; \
+	wait $$large || status=1; exit $$status
 
 pnr-unit-%:
 	mkdir -p $(PNR_WORK)/$*

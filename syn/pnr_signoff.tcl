@@ -51,6 +51,18 @@ foreach corner {WC BC} {
 set_propagated_clock [get_clocks clk]
 
 # ----------------------------------------------------------------------------
+# Port constraints
+# ----------------------------------------------------------------------------
+# Every port but the clock must carry an input or output delay
+sta::redirect_string_begin
+check_setup -verbose -no_input_delay -no_output_delay
+set unconstrained [string trim [sta::redirect_string_end]]
+if {$unconstrained ne ""} {
+  puts "pnr-info: $unit $unconstrained"
+  fail "ports without a delay"
+}
+
+# ----------------------------------------------------------------------------
 # Unrouted nets
 # ----------------------------------------------------------------------------
 # A signal net with two or more terminals must carry routed wire

@@ -10,40 +10,40 @@
 
 set unit_budgets(mvp_budget_alloc) {
   alloc_cfg_i              in     110.8     44.1
-  alloc_ratio_o            out    404.5     84.8
-  budget_i                 in     160.6     48.4
+  alloc_ratio_o            out    439.7     70.0
+  budget_i                 in     160.6     48.3
   budget_valid_i           in      97.8     40.6
   coef_v_i                 in     107.8     44.9
-  eval_req_o               out    468.4      6.2
-  eval_req_ready_i         in     305.5    130.2
+  eval_req_o               out    512.5      6.2
+  eval_req_ready_i         in     298.6    123.8
   eval_req_valid_o         out     90.8      6.9
-  eval_rsp_i               in     121.8     44.0
+  eval_rsp_i               in     119.6     44.0
   eval_rsp_valid_i         in     110.6     45.6
   floor_conflict_o         out     58.2      2.8
-  granted_sum_o            out    355.2     57.6
+  granted_sum_o            out    334.9     56.8
   held_i                   in     128.9     38.5
-  min_feasible_o           out    309.1     -6.5
+  min_feasible_o           out    387.0     -6.5
   min_feasible_valid_o     out     85.6      8.1
   power_scale_i            in     107.9     44.7
   rst_ni                   in  top rst_ni
-  start_i                  in     118.2     47.9
-  table_changed_i          in     207.3     52.1
+  start_i                  in     114.8     46.8
+  table_changed_i          in     202.8     52.1
   target_o                 out     33.4     -9.4
   target_valid_o           out     61.6     -9.1
-  v0_i                     in     107.8     44.9
-  vf_active_i              in     178.7     45.6
+  v0_i                     in     108.0     44.9
+  vf_active_i              in     170.1     45.7
 }
 
 set unit_budgets(mvp_cap_ctrl) {
-  budget_o                 out    305.8     19.8
+  budget_o                 out    311.6     19.7
   budget_valid_o           out    154.3     10.8
-  cap_level_o              out    515.4     32.8
+  cap_level_o              out    515.3     32.8
   cap_rise_o               out     58.2      2.8
-  limiting_loop_o          out    318.3     77.1
+  limiting_loop_o          out    273.9     75.1
   limits_i                 in     119.6     43.7
   long_avg_i               in     121.6     41.6
   max_temp_i               in     110.9     41.9
-  min_feasible_i           in     112.8     45.8
+  min_feasible_i           in     113.2     45.9
   rst_ni                   in  top rst_ni
   short_avg_i              in     119.5     39.8
   start_i                  in      96.7     40.8
@@ -58,97 +58,97 @@ set unit_budgets(mvp_droop_det) {
 }
 
 set unit_budgets(mvp_dvfs_seq) {
-  auto_mode_i              in     133.0     56.8
+  auto_mode_i              in     132.4     56.7
   auto_target_i            in     142.9     58.6
   auto_target_valid_i      in      96.9     41.1
-  boundary_i               in     352.5     74.7
+  boundary_i               in     351.9     74.5
   cfg_written_i            in      93.7     39.6
-  clk_timeout_i            in     118.8     44.0
+  clk_timeout_i            in     119.1     44.1
   clk_timeout_o            out     58.2      2.8
-  core_fault_i             in     116.4     46.8
-  core_status_o            out    522.8     -5.3
-  core_timeout_i           in     119.1     44.1
-  core_timeout_o           out    126.6      3.8
+  core_fault_i             in     118.6     44.9
+  core_status_o            out    512.2     -4.0
+  core_timeout_i           in     118.7     44.0
+  core_timeout_o           out    127.2      4.3
   core_vack_i              in  top core_vack_i
   core_vcode_o             out top core_vcode_o
-  core_vreg_status_o       out    451.5     -7.0
+  core_vreg_status_o       out    452.2     -6.9
   core_vreq_o              out top core_vreq_o
   rail_ack_i               in  top rail_ack_i
   rail_floor_o             out     37.0     -9.1
   rail_req_o               out top rail_req_o
-  rail_status_o            out    356.3     -8.2
+  rail_status_o            out    313.4     -7.9
   rail_vcode_o             out top rail_vcode_o
   ratio_ack_i              in  top ratio_ack_i
   ratio_o                  out top ratio_o
   ratio_req_o              out top ratio_req_o
-  reg_fault_i              in     110.6     45.5
-  reg_timeout_i            in     113.9     44.4
+  reg_fault_i              in     121.5     48.3
+  reg_timeout_i            in     118.2     44.0
   reg_timeout_o            out     61.4      3.5
   rst_ni                   in  top rst_ni
   sw_target_i              in     110.8     44.7
-  vf_active_i              in     178.7     45.6
-  vf_adopt_o               out    250.0     12.7
-  vf_pending_i             in     118.8     48.3
-  vf_shadow_i              in     134.1     44.8
+  vf_active_i              in     170.1     45.7
+  vf_adopt_o               out    249.1     12.4
+  vf_pending_i             in     116.5     48.1
+  vf_shadow_i              in     131.6     44.8
 }
 
 set unit_budgets(mvp_func_eval) {
-  req_i                    in     106.5     43.5
-  req_ready_o              out    391.3     26.1
-  req_valid_i              in     128.5     45.4
-  rsp_o                    out   1163.6     -6.3
+  req_i                    in     105.5     43.5
+  req_ready_o              out    391.7     26.1
+  req_valid_i              in     130.0     52.2
+  rsp_o                    out   1165.6     -6.4
   rsp_valid_o              out    327.9     20.2
   rst_ni                   in  top rst_ni
 }
 
 set unit_budgets(mvp_held_set) {
-  boundary_i               in     352.5     74.7
-  core_result_o            out    510.5     70.4
+  boundary_i               in     351.9     74.5
+  core_result_o            out    509.1     47.7
   current_i                in     108.0     41.2
   est_i                    in     118.2     40.1
   held_o                   out   1081.3      8.0
   leak_power_i             in     101.2     41.1
-  long_avg_i               in     194.3     66.1
-  max_temp_i               in     908.7     77.1
-  pkg_current_i            in      97.9     41.1
-  pkg_power_i              in      98.1     41.1
+  long_avg_i               in     197.1     65.5
+  max_temp_i               in     891.5     75.6
+  pkg_current_i            in      98.1     41.0
+  pkg_power_i              in      98.1     41.0
   rail_code_i              in     107.3     41.5
   rail_floor_i             in     113.0     45.7
   rst_ni                   in  top rst_ni
-  short_avg_i              in     203.5     65.7
+  short_avg_i              in     190.2     64.4
   temp_factor_i            in      93.5     40.1
 }
 
 set unit_budgets(mvp_leak_current) {
   busy_end_o               out     35.7     -9.3
   core_current_o           out     37.5     -9.2
-  core_vcode_i             in     172.6     58.4
+  core_vcode_i             in     169.2     58.5
   cycle_i                  in     182.1     58.4
   dyn_i                    in     105.4     43.6
   dyn_valid_i              in     104.1     43.5
   est_done_i               in      89.1     38.5
-  eval_req_o               out    501.1     17.4
+  eval_req_o               out    511.9     17.4
   eval_req_ready_i         in  none
-  eval_req_valid_o         out    590.2     63.9
-  eval_rsp_i               in     121.8     44.0
+  eval_req_valid_o         out    561.5     50.0
+  eval_rsp_i               in     119.6     44.0
   eval_rsp_valid_i         in     110.6     45.6
   interval_start_i         in     271.9     75.4
-  leak_cfg_i               in     107.8     44.1
+  leak_cfg_i               in     108.0     44.1
   leak_power_o             out     38.8     -9.1
-  pkg_current_o            out    542.7     -9.1
-  pkg_power_o              out    714.3     -9.1
+  pkg_current_o            out    744.0     -9.1
+  pkg_power_o              out    755.9     -9.1
   pkg_valid_o              out none
-  rail_code_i              in     190.5     56.2
+  rail_code_i              in     180.9     58.7
   rail_code_o              out     37.2     -9.2
   rst_ni                   in  top rst_ni
   temp_factor_o            out     35.7     -9.3
-  temp_i                   in     251.8     53.2
+  temp_i                   in     232.5     52.1
 }
 
 set unit_budgets(mvp_power_est) {
   beat_i                   in     725.6     35.6
   beat_valid_i             in     686.2     67.6
-  core_vcode_i             in     172.6     58.4
+  core_vcode_i             in     169.2     58.5
   done_o                   out none
   drain_done_i             in      97.3     41.0
   dyn_o                    out    532.4      5.0
@@ -156,8 +156,8 @@ set unit_budgets(mvp_power_est) {
   est_o                    out     39.1     -9.3
   interval_start_i         in     271.9     75.4
   power_scale_i            in     107.9     44.7
-  rail_code_i              in     190.5     56.2
-  ratio_i                  in     162.6     51.3
+  rail_code_i              in     180.9     58.7
+  ratio_i                  in     165.0     53.1
   rst_ni                   in  top rst_ni
   stale_i                  in     200.1     55.5
   weights_i                in     109.0     43.9
@@ -174,36 +174,36 @@ set unit_budgets(mvp_regfile) {
   apb_pstrb_i              in  top apb_pstrb_i
   apb_pwdata_i             in  top apb_pwdata_i
   apb_pwrite_i             in  top apb_pwrite_i
-  boundary_i               in     352.5     74.7
-  cfg_o                    out   1211.7     -9.3
+  boundary_i               in     351.9     74.5
+  cfg_o                    out   1239.2     -9.3
   core_cfg_o               out    673.4     -9.3
-  core_dvfs_i              in     246.4     41.1
+  core_dvfs_i              in     227.4     41.1
   core_result_i            in     101.1     39.8
-  core_thermal_i           in     251.8     46.0
-  core_vreg_i              in     330.0     40.7
+  core_thermal_i           in     232.5     46.0
+  core_vreg_i              in     274.0     41.1
   counters_i               in     141.2     41.5
   droop_written_o          out     99.2     -8.4
   dvfs_written_o           out     98.4      9.7
-  interval_count_i         in     175.6     42.8
+  interval_count_i         in     175.6     42.4
   irq_o                    out top irq_o
-  leak_written_o           out     83.7     17.5
+  leak_written_o           out     83.6     17.5
   limits_o                 out   1249.5      2.6
-  period_index_i           in     148.1     53.7
-  pkg_result_i             in     908.7     39.4
-  rail_dvfs_i              in     228.6     47.9
+  period_index_i           in     148.1     54.2
+  pkg_result_i             in     891.5     39.4
+  rail_dvfs_i              in     228.8     55.9
   rst_ni                   in  top rst_ni
   sensor_flags_set_i       in      98.6     41.0
   sensor_status_i          in     165.0     41.1
   snap_status_i            in     135.3     39.4
-  status_o                 out    806.9     53.7
-  status_set_i             in     396.7     40.0
+  status_o                 out    821.4     45.2
+  status_set_i             in     397.2     40.0
   throttle_status_i        in     292.9     48.4
-  vf_active_o              out   1669.3     -5.6
-  vf_adopt_i               in     152.9     58.6
-  vf_pending_o             out    636.0     51.2
-  vf_shadow_o              out   1639.1     19.7
-  vreg_fault_o             out   1238.9     20.1
-  vreg_fault_set_i         in     122.2     44.8
+  vf_active_o              out   1300.2     -5.5
+  vf_adopt_i               in     149.6     57.5
+  vf_pending_o             out    719.7     36.6
+  vf_shadow_o              out   1287.3     19.7
+  vreg_fault_o             out    804.6     38.5
+  vreg_fault_set_i         in     125.4     45.4
   weights_o                out    267.8     57.0
 }
 
@@ -211,87 +211,87 @@ set unit_budgets(mvp_sensor_fe) {
   bits_o                   out    305.5      3.3
   cfg_i                    in     119.0     44.0
   cfg_written_i            in     108.6     45.3
-  code_o                   out    478.9     93.8
+  code_o                   out    495.7    110.7
   droop_code_i             in  top droop_code_i
   flags_o                  out    175.6      1.8
-  interval_count_i         in     175.6     42.8
+  interval_count_i         in     175.6     42.4
   interval_start_i         in     271.9     75.4
   rst_ni                   in  top rst_ni
-  winmin_o                 out    445.7     78.6
+  winmin_o                 out    409.1     86.8
 }
 
 set unit_budgets(mvp_telemetry_in) {
   beat_o                   out    365.8     -6.9
   beat_valid_o             out     61.4     -8.8
-  core_thermal_o           out    462.9     -6.8
+  core_thermal_o           out    495.2     -6.8
   critical_set_o           out     58.1      2.8
   cycle_i                  in     182.1     58.4
   drain_done_o             out    169.3      7.0
   hot_set_o                out     58.2      2.8
   interval_start_i         in     271.9     75.4
-  max_temp_o               out    277.2     -9.0
+  max_temp_o               out    329.1     -9.0
   rst_ni                   in  top rst_ni
   shutdown_req_o           out top shutdown_req_o
   snap_count_i             in  top snap_count_i
   snap_last_i              in  top snap_last_i
   snap_ready_o             out top snap_ready_o
   snap_req_o               out top snap_req_o
-  snap_status_o            out    488.5     70.4
+  snap_status_o            out    479.3     61.5
   snap_valid_i             in  top snap_valid_i
   stale_o                  out     45.7     -8.4
   stale_set_o              out     56.0      2.6
-  telem_cfg_i              in     110.7     44.1
+  telem_cfg_i              in     117.2     44.1
   temp_code_i              in  top temp_code_i
   temp_valid_i             in  top temp_valid_i
-  thermal_cfg_i            in     118.4     44.0
+  thermal_cfg_i            in     118.6     44.0
   thermal_level_o          out    478.5     19.5
 }
 
 set unit_budgets(mvp_throttle_arb) {
-  cap_level_i              in     235.3     68.1
+  cap_level_i              in     235.8     68.2
   clear_droop_counts_i     in     124.9     53.9
   clear_residency_i        in     149.1     62.6
-  counters_o               out    512.2     58.6
-  current_level_i          in     213.4     60.7
+  counters_o               out    510.1     58.5
+  current_level_i          in     213.4     60.1
   droop_level_i            in     105.8     44.1
   droop_level_written_i    in     108.6     45.3
   droop_onset_o            out    104.7     25.0
-  dwell_i                  in     134.7     43.1
+  dwell_i                  in     134.7     43.6
   rst_ni                   in  top rst_ni
-  status_o                 out    414.1     89.4
+  status_o                 out    426.7     80.5
   stretch_o                out top stretch_o
-  thermal_level_i          in     289.6     60.7
+  thermal_level_i          in     289.1     60.4
   throttle_o               out top throttle_o
   trip_i                   in     165.0     52.3
 }
 
 set unit_budgets(mvp_timebase) {
-  boundary_o               out    641.4     -8.1
-  cycle_o                  out    457.2     -7.8
-  interval_count_o         out    311.8     39.9
-  interval_start_o         out    335.4     -0.7
-  period_index_o           out    331.1     58.6
-  period_m1_i              in     113.2     44.6
+  boundary_o               out    724.2     -8.2
+  cycle_o                  out    457.4     -7.8
+  interval_count_o         out    311.8     49.2
+  interval_start_o         out    335.3     -0.7
+  period_index_o           out    341.1     53.0
+  period_m1_i              in     113.0     44.6
   rst_ni                   in  top rst_ni
 }
 
 set unit_budgets(mvp_window_mon) {
   busy_end_i               in      93.5     40.1
-  busy_end_o               out    344.2     71.8
-  current_active_o         out    239.8     74.8
-  current_hyst_i           in     117.4     43.9
-  current_level_i          in      97.1     40.8
+  busy_end_o               out    381.6     73.1
+  current_active_o         out    389.3    111.6
+  current_hyst_i           in     117.7     43.9
+  current_level_i          in      97.3     40.4
   current_level_o          out    526.1     22.2
   current_set_o            out     58.1      2.6
   cycle_i                  in     182.1     58.4
-  energy_o                 out    344.9     -9.1
-  long_avg_o               out    361.6     -9.3
-  peak_current_i           in     118.8     43.9
-  pkg_current_i            in     121.5     41.4
-  pkg_current_o            out    332.5     -9.1
-  pkg_power_i              in     123.9     41.4
-  pkg_power_o              out    277.2     -9.1
+  energy_o                 out    308.1     -9.1
+  long_avg_o               out    332.1     -9.3
+  peak_current_i           in     118.6     43.9
+  pkg_current_i            in     124.0     41.4
+  pkg_current_o            out    349.3     -9.1
+  pkg_power_i              in     104.7     41.4
+  pkg_power_o              out    313.2     -9.1
   rst_ni                   in  top rst_ni
-  short_avg_o              out    303.2     -9.3
-  window_cfg_i             in     113.9     43.9
+  short_avg_o              out    358.8     -9.3
+  window_cfg_i             in     114.1     43.9
 }

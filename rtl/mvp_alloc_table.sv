@@ -121,7 +121,13 @@ module mvp_alloc_table
   group_table_t                 groups;
   vcode_t       [GroupSize-1:0] group_codes;
   group_t                       group_select;
+  ratio_t                       port_ratio;
+  vcode_t                       port_code;
+  vcode_t                       port_rail;
+
+  // Minimum ratio and floors
   ratio_t                       lookup_ratio;
+  group_t                       lookup_group;
   vcode_t                       lookup_code;
   vcode_t                       lookup_rail;
 
@@ -142,7 +148,7 @@ module mvp_alloc_table
   end
 
   assign groups       = vf_i.codes;
-  assign group_select = level2_q ? group_t'(group_q) : lookup_ratio[RatioW-1:EntryW];
+  assign group_select = level2_q ? group_t'(group_q) : port_ratio[RatioW-1:EntryW];
   assign group_codes  = groups[group_select];
 
   // Level 1
@@ -183,16 +189,29 @@ module mvp_alloc_table
     end
   end
 
-  // Codes of the minimum ratio and the floors, one ratio per cycle, and of
-  // the ratio under test of a search over ratios
+  // Ratio under test of a search over ratios, or else the prep ratio
   always_comb begin
-    lookup_ratio = slot_flags_i.prep_end ? floor_max_i : vf_i.ratio_min;
+    port_ratio = lookup_ratio;
     if (CORE_RAIL_EN && phase_i[PhaseSearch]) begin
-      lookup_ratio = search_ratio_i;
+      port_ratio = search_ratio_i;
     end
   end
 
-  assign lookup_code = group_codes[lookup_ratio[EntryW-1:0]];
+  assign port_code = group_codes[port_ratio[EntryW-1:0]];
+  assign port_rail = code_of_rail(
+      rail_need_t'(port_code) + rail_need_t'(vf_i.guard) + rail_need_t'(headroom)
+  );
+
+  // Codes of the minimum ratio and the floors, one ratio per cycle. With
+  // per-core rails they read the table apart from the group port, which keeps
+  // the late search ratio off the paths into code_lo_q and code_floor_q.
+  assign lookup_ratio = slot_flags_i.prep_end ? floor_max_i : vf_i.ratio_min;
+
+  // Level 2 sets this group as it sets the port's. No code loads in those
+  // cycles, but the read then equals the port's prep read in every state,
+  // which an equivalence check by induction needs.
+  assign lookup_group = level2_q ? group_t'(group_q) : lookup_ratio[RatioW-1:EntryW];
+  assign lookup_code = CORE_RAIL_EN ? groups[lookup_group][lookup_ratio[EntryW-1:0]] : port_code;
   assign lookup_rail = code_of_rail(
       rail_need_t'(lookup_code) + rail_need_t'(vf_i.guard) + rail_need_t'(headroom)
   );
@@ -233,7 +252,7 @@ module mvp_alloc_table
     end
   end
 
-  assign search_code_o = lookup_rail;
+  assign search_code_o = port_rail;
   assign ratio_lo_o    = ratio_lo_q;
   assign rmax_o        = rmax_q;
   assign rho_o         = rho_q;

@@ -116,14 +116,10 @@ module mvp_alloc_volt
   // ==========================================================================
   // The budget times 200 is multiplied by the reciprocal less one ulp, a byte
   // of the reciprocal on each of two multipliers, and shifted down by the
-  // code's position. Loading a new code drops a result still in flight. The
-  // watts compare uses the low multiplier in all other cycles.
+  // code's position. Loading a new code drops a result still in flight.
   logic        [         2:0] valid_q;
   budget200_t                 budget200_q;
   logic        [EvalArgW-1:0] recip_less_q;
-  budget200_t                 low_multiplicand;
-  logic        [   ByteW-1:0] low_factor;
-  partial_t                   low_product;
   partial_t                   low_q;
   partial_t                   high_q;
   product_t                   product_q;
@@ -132,10 +128,7 @@ module mvp_alloc_volt
   logic                       pipe_clk;
   product_t                   shifted;
 
-  assign low_multiplicand = valid_q[0] ? budget200_q : budget200_t'(charge_i);
-  assign low_factor       = valid_q[0] ? recip_less_q[ByteW-1:0] : code_i;
-  assign low_product      = low_multiplicand * low_factor;
-  assign shifted          = product_q >> (EvalArgW + 32'(position_q));
+  assign shifted = product_q >> (EvalArgW + 32'(position_q));
 
   mvp_clock_gate u_pipe_gate (
       .clk_i    (clk_i),
@@ -167,7 +160,7 @@ module mvp_alloc_volt
       recip_less_q <= recip_i[EvalArgW-1:0] - EvalArgW'(1);
     end
     if (valid_q[0]) begin
-      low_q  <= low_product;
+      low_q  <= budget200_q * recip_less_q[ByteW-1:0];
       high_q <= budget200_q * recip_less_q[EvalArgW-1:ByteW];
     end
     if (valid_q[1]) begin
@@ -185,17 +178,20 @@ module mvp_alloc_volt
   // Watts compare
   // ==========================================================================
   // Code times charge against 200 times the budget, registered twice, so it
-  // holds two cycles after its operands settle. The product skips the cycle
-  // in which the current budget takes the low multiplier. That cycle follows
-  // the code's reciprocal, which every test waits for, and the charge is
-  // final only after it.
+  // holds two cycles after its operands settle. The product has its own
+  // multiplier, so the charge from the sequencer reaches no register of the
+  // current budget. It still holds in the cycle after the code's reciprocal,
+  // which every test waits past, and the charge is final only after it.
+  watts_t     watts_product;
   watts_t     watts_q;
   budget200_t limit_q;
   logic       over_q;
 
+  assign watts_product = watts_t'(charge_i) * watts_t'(code_i);
+
   always_ff @(posedge run_clk) begin
     if (!valid_q[0]) begin
-      watts_q <= watts_t'(low_product);
+      watts_q <= watts_product;
     end
     limit_q <= times_200(budget_i);
     over_q  <= watts_q > watts_t'(limit_q);
@@ -261,10 +257,10 @@ module mvp_alloc_volt
   `MVP_ASSERT(a_one_budget, recip_valid_i |-> !(|valid_q), clk_i, rst_ni)
   `MVP_ASSERT(a_watts_top_below_divisor,
               div_start_i |-> 8'(watts_q[WattsW-1:QuotientW]) < 8'(Divisor), clk_i, rst_ni)
-  `MVP_ASSERT(a_low_multiplier_free, div_start_i |-> !$past(valid_q[0]), clk_i, rst_ni)
+  `MVP_ASSERT(a_watts_loaded_before_divide, div_start_i |-> !$past(valid_q[0]), clk_i, rst_ni)
 
 `ifndef SYNTHESIS
-  // The shared product against code times charge of the cycle before
+  // Watts against code times charge of the cycle before
   watts_t watts_reference_q;
   logic   watts_loaded_q;
 
@@ -282,7 +278,7 @@ module mvp_alloc_volt
     end
   end
 
-  `MVP_ASSERT(a_watts_shared_exact, watts_loaded_q |-> watts_q == watts_reference_q, clk_i, rst_ni)
+  `MVP_ASSERT(a_watts_exact, watts_loaded_q |-> watts_q == watts_reference_q, clk_i, rst_ni)
 `endif
 
 endmodule

@@ -415,7 +415,7 @@ structure, not counts from the unit's netlist.
 Multiplier                                       Submodule     Operands              Cells
 ================================================ ============= ===================== ======
 Current budget, two bytes of the reciprocal      volt          28 x 8, two           2,102
-Watts compare, code times charge (before only)   volt          8 x 25                1,096
+Watts compare, code times charge                 volt          8 x 25                1,096
 Leakage product and activity product             current       16 x 16, two          2,036
 Scaled factor                                    current       16 x 15               940
 Code times ratio                                 current       9 x 6                 244
@@ -425,26 +425,24 @@ Pool and weight products                         share         21 x 8, two      
 Total, before                                                                        9,638
 ================================================ ============= ===================== ======
 
-Two changes were made, both within a submodule and bit-exact. The watts
-compare now forms code times charge on the low byte multiplier of the
-current budget. That multiplier is busy only in the cycle after the
-reciprocal of the code under test returns, and every test in watts comes at
-least two cycles later, after the allocator has waited for that reciprocal
-and for the last cost. ``a_watts_shared_exact`` checks the shared product
-against code times charge in every cycle in which the current budget has
-left the multiplier. Each entry of the H table now sits behind its own clock
-gate, which removes the hold multiplexer in front of each of its 1,024 flops.
-Together they save 3,371 cells (7.3%).
+The After column of the first table was measured with the watts compare on
+the low byte multiplier of the current budget and each H table entry behind
+its own clock gate, which removes the hold multiplexer in front of each of
+its 1,024 flops. The watts compare now has its own multiplier again. The
+shared multiplier put the charge from the sequencer's context in front of
+the current budget's low byte register, a path that no cycle takes but that
+static timing times, and in the 4-core layout it missed the clock by
+10.4 ps after global routing. Its own multiplier adds 1,132 cells to
+``mvp_alloc_volt`` at 4 cores, in the flow's synthesis with the hierarchy
+kept. ``a_watts_exact`` checks the watts product against code times charge
+of the cycle before in every cycle in which it loads.
 ``make JOBS=2 test-alloc`` at seeds 1 and 2 printed the same results, run
-counts and simulated cycles after the changes as before, so the run lengths
-above hold for both. The flat netlist of the changed unit, from the same
-synthesis step without the hierarchy options and timed by
-``syn/synth_timing.tcl`` linked to ``mvp_budget_alloc``, has 38,692 cells
-and a worst setup slack of +50.2 ps. That path runs from the search bound
-``lo_q`` of the sequencer through the table's group port to the run's
-lowest code, which the changes do not touch. The shared low multiplier's
-worst path, from the phase register through the charge select, has
-+132.0 ps, and 80 endpoints lie within 10% of the period.
+counts and simulated cycles after each of these changes as before, so the
+run lengths above hold. The codes of RATIO_MIN and of the floor, which the
+run loads before its search, read the table through a port of their own, so
+the search bounds of the sequencer no longer reach them through the group
+port. That path was the worst of the unit in every synthesis, and it missed
+the clock by 20.2 ps in the 4-core layout after global routing.
 
 The per-core and per-ratio structures left do no parallel work that a run
 could take in turn. The current pipeline already costs one core at one
@@ -598,9 +596,18 @@ register of its own.
 
 During an adoption the table search finds the cap under the lower VMAX less
 the larger HEADROOM, the code lookups take the higher need of the two groups,
-and the headroom tests take the larger HEADROOM. The switch waits for every
-core at its worst case, so a handshake past its timeout no longer holds the
-adoption off unless its core would be illegal under the new group. A frozen
+and the headroom tests take the larger HEADROOM. A headroom test is formed as
+a fit under each group's HEADROOM, and while adopting a code must fit both,
+which equals a fit under the larger, so no compare of the two HEADROOMs comes
+before it. The switch waits for every core at its worst case, so a handshake
+past its timeout no longer holds the adoption off unless its core would be
+illegal under the new group. The switch gates every rule of its cycle, so
+each of its terms is taken from registers through one compare. A ready core
+is within its goal, where its code target is looked up for f, so the switch
+reads the lookup's ratio against f rather than the valid bit behind the goal
+and key selects, compares both of the core's ratios with the limit and the
+goal apart, and takes the rail target's steadiness without the valid bits
+that every ready core implies. A frozen
 core's goal is limited by a linear scan down from its present ratio through
 the same code lookups, one ratio per lookup, because its code cannot follow
 the need. This replaces a search per core and takes at most 64 lookups for a
@@ -614,10 +621,12 @@ while waiting or a boot step, and the looked-up code only on its write, each
 group behind its own clock gate. In a flat generic Yosys synthesis of
 ``mvp_dvfs_seq`` alone (``read_slang``, then ``synth -flatten``, outside the
 make targets) the
-sequencer comes to 7,091 cells at 4 cores without the option and 12,200 with
-it, and to 11,545 and 24,865 cells at 16 cores. The option therefore adds
-about 680 cells per core and 2,400 shared, mostly the eight-bit compares of
-the rules, the two maxima over the cores and the timeout tick counters.
+sequencer comes to 7,174 cells at 4 cores without the option and 13,348 with
+it, and to 11,541 and 28,454 cells at 16 cores. The option therefore adds
+about 900 cells per core and 2,600 shared, mostly the eight-bit compares of
+the rules and of the adoption switch, the two maxima over the cores and the
+timeout tick counters. The switch's own compares are about 190 of the cells
+per core.
 
 The internal signals that hold the per-core state are listed below for
 the proofs and the testbench, and keep their names.
@@ -632,6 +641,7 @@ Signal (in ``mvp_dvfs_seq.g_vreg.u_vreg``)            Meaning
 ``code_low``, ``code_high``                           v and u of the invariant
 ``target_code``, ``target_valid``                     Core code target and its valid bit
 ``adopt_free_o``, ``adopt_ready_o``                   Adoption may start, core ready to switch
+                                                      (read only while adopting)
 ``limit_q``, ``goal``                                  Adoption limit, goal under the limit
 ``rail_target_q``, ``top_code_q``, ``held_top_q``     Rail target and its first stage
 ===================================================== =========================================
@@ -1944,14 +1954,14 @@ cores is synthesized by ``make synth`` with each unit that ``mvp_pcu``
 instantiates kept as a module and flattened inside, so that ABC maps each
 unit on its own as its layout does, and timed at the slow corner before
 placement with the port delays of ``syn/constraint.sdc``. The default build
-has 177,440 cells and meets the clock with a worst setup slack of +54.7 ps,
+has 179,851 cells and meets the clock with a worst setup slack of +118.3 ps,
 with no timing exception. Every endpoint within 10% of the period is listed,
 one per line with its start point, in ``synth_timing_near.rpt`` beside the
-timing report. The worst are in the allocator, from the search's ratio bound
-to the table search's code registers (+54.7 ps), then the per-core current
-products (+61.4 ps) and the granted-budget and freed-budget updates (+80.0
-and +82.3 ps). The sequencer's worst endpoint has +119.5 ps, from a register
-of the active group to a core regulator's clock gate.
+timing report (43 endpoints). The worst are in the allocator, from the
+voltage register V0 to the H table's exponent (+118.3 ps), then the freed
+budget update (+129.8 ps) and the search's next code (+137.1 ps). The
+sequencer's worst endpoint has +164.5 ps, from a core's VREG_FAULT bit to
+the register of the rail target's maximum.
 
 Two changes in the sequencer's RTL took it from -250.1 ps on 699 endpoints to
 that figure. A core's ratio acknowledge, ``ratio_ack_i``, arrives at 30% of
@@ -1993,7 +2003,10 @@ slack of +83.1 ps. Figures from ``make synth`` move between RTL revisions
 that do not touch the paths concerned, because synthesis and buffering
 change around them, by as much as 181 ps on the allocator's freed-budget
 update (see *Control Path*) and 140 ps on the table search's code registers.
-The margin of +54.7 ps is therefore no promise for the next revision.
+The margin of +118.3 ps is therefore no promise for the next revision. The
+sequencer's mapped count moved by 914 cells between two runs of ``make
+synth`` on the same sequencer RTL, before and after the allocator's last two
+changes.
 
 The first full synthesis failed by 247 ps on three groups of paths, each
 fixed in the RTL. The thermal trips were evaluated in the same cycle as the
@@ -2015,22 +2028,22 @@ file list changes, and its mapped count by a few percent.
 ===================== ========= ============= ============
 Unit                  Instances Generic gates Mapped cells
 ===================== ========= ============= ============
-``mvp_regfile``       1         31,030        19,064
-``mvp_budget_alloc``  1         32,942        38,496
-``mvp_dvfs_seq``      1         27,992        24,639
+``mvp_regfile``       1         31,030        19,232
+``mvp_budget_alloc``  1         34,496        40,378
+``mvp_dvfs_seq``      1         32,370        25,126
 ``mvp_sensor_fe``     16        23,424        23,008
-``mvp_throttle_arb``  16        19,296        18,860
+``mvp_throttle_arb``  16        19,296        18,817
 ``mvp_telemetry_in``  1         14,978        12,039
 ``mvp_leak_current``  1         9,494         11,643
 ``mvp_power_est``     1         5,719         7,973
 ``mvp_cap_ctrl``      1         7,311         6,113
 ``mvp_held_set``      1         2,031         5,979
 ``mvp_droop_det``     16        4,016         4,016
-``mvp_window_mon``    1         2,641         3,088
+``mvp_window_mon``    1         2,641         3,005
 ``mvp_func_eval``     1         2,189         2,314
 ``mvp_timebase``      1         215           184
 ``mvp_pcu`` own logic 1         63            24
-Total                           183,341       177,440
+Total                           189,273       179,851
 ===================== ========= ============= ============
 
 Units that decide once per control period or once per handshake share their
@@ -2072,207 +2085,107 @@ Layout
 ======
 
 The block is laid out unit by unit at ``NUM_CORES = 4`` with the stock
-OpenROAD flow for ASAP7, by ``make pnr``. At four cores it has 75,507 cells,
-well above the 40,000 cells from which the requirements allow layout unit by
-unit, and its one whole layout needed 21.7 GB of the machine's 23 GB in
-detailed routing. Each unit that ``mvp_pcu`` instantiates is the flow's top
-in turn, with the parameters of the default build and with one flow
-configuration (``syn/config.mk``) and one SDC (``syn/constraint.sdc``). The
-sensor front end, droop detector and throttle arbiter, which the top holds
-once per core, are laid out once. The logic of ``mvp_pcu`` itself (the
-status OR and the control start register, 7 cells in the netlist of
-``make -C syn port-budgets``) belongs to no unit and is not laid out. ``make pnr`` runs the
-units two at a time, largest first, each in ``build/pnr/<unit>``, and
-``make pnr UNIT=<module>`` runs one.
+OpenROAD flow for ASAP7, by ``make pnr``. At four cores it has about 75,000
+cells, well above the 40,000 cells from which the requirements allow layout
+unit by unit, and its one whole layout (a flow run outside the make targets)
+needed 21.7 GB of the machine's 23 GB in detailed routing. Each unit that
+``mvp_pcu`` instantiates is the flow's top in turn, with the parameters of
+the default build and with one flow configuration (``syn/config.mk``) and one
+SDC (``syn/constraint.sdc``). The sensor front end, droop detector and
+throttle arbiter, which the top holds once per core, are laid out once. The
+logic of ``mvp_pcu`` itself (the status OR and the control start register,
+24 cells in the netlist of ``make synth``) belongs to no unit and is not laid
+out, and neither is the wiring between the units.
+
+``make pnr`` runs each unit in ``build/pnr/<unit>`` at four threads, in two
+lanes. The allocator and the register file take 10 to 13 GB each in detailed
+routing, so they run one after the other in one lane, and the other twelve
+units run in the second lane (``PNR_JOBS - 1`` lanes in general). ``make pnr
+UNIT=<module>`` runs one unit.
 
 A unit port wired straight to a port of the block keeps that port's budget.
 Every other port gets its share of the flat path through it. The 4-core
 netlist is synthesized with every module kept and timed in OpenSTA with the
-block's constraints (``make -C syn port-budgets``). An input delay is the
-latest arrival at the driving pin in the other unit, and an output delay is
-the rest of the path from the port to the capturing flop, so the budgets on
-the two sides of a path add up to the path as synthesis times it. Setup
-figures are taken at the slow corner and hold figures at the fast corner,
-each as the worst over the bits of the port and over the copies of the unit.
-The figures are committed in ``syn/unit_budgets.tcl``, which the SDC reads by
-the name of the flow's top.
+block's constraints (``make port-budgets``). An input delay is the latest
+arrival at the driving pin in the other unit, and an output delay is the rest
+of the path from the port to the capturing flop, so the budgets on the two
+sides of a path add up to the path as synthesis times it. Setup figures are
+taken at the slow corner and hold figures at the fast corner, each as the
+worst over the bits of the port and over the copies of the unit. The figures
+are committed in ``syn/unit_budgets.tcl``, which the SDC reads by the name of
+the flow's top, and they are measured on the RTL that is laid out.
+
+A path between two units leaves each side only what the flat path has to
+spare, so a path with little slack in that netlist cannot be met by the
+layout on either side. This is why the sequencer's adoption switch is formed
+from registers (see *DVFS Sequencer*). Before that change the worst path of
+the netlist, from a goal register through the adoption switch to a core
+regulator's clock gate, missed by 134.7 ps, and the register file's V/F
+group outputs had a budget of 1,639.1 ps and 1,669.3 ps, which left less
+than the register's clock-to-output and the output buffer. They now have
+1,287.3 ps and 1,300.2 ps, and the worst path of the netlist has +134.0 ps,
+in the allocator.
 
 The ports of a unit are timed against the clock at one of its own flops, one
 clocked straight from ``clk_i`` rather than through a clock gate. A unit's
-tree is much shorter than the block's and its insertion delay differs
-widely between the corners, so a virtual clock with one fixed latency would
-move every port budget by that difference at one corner or the other. Every run is timed at the full clock of 1,739 ps. Hold is repaired to a margin of 25 ps and
-setup to 10 ps, because the routed parasitics differ from the global-route
-estimate that the last repair uses. One rule sizes the die of every unit
-(``syn/die_rule.tcl``, run by the flow before floorplan and before global
-placement). The core holds the unit's cells at 45% utilization, unless the
-unit's ports need a longer edge. The pin placer puts a pin in every second
-track of M4 and M5, and the rule gives each port bit 1.3 such places, so
-the core side is at least 0.65 pitch per port bit. The cells of a die sized
-for its pins are placed at their share of the core plus 0.17, never above
-0.60, so that they spread toward the pins. The register file (4,151 port
-bits, 11.8% utilization, density 0.30) and the held set get dies sized for
-their pins, and every other unit gets 45% and 0.60.
+tree is much shorter than the block's and its insertion delay differs widely
+between the corners, so a virtual clock with one fixed latency would move
+every port budget by that difference at one corner or the other. Every run is
+timed at the full clock of 1,739 ps. Hold is repaired to a margin of 25 ps
+and setup to 10 ps, because the routed parasitics differ from the
+global-route estimate that the last repair uses. One rule sizes the die of
+every unit (``syn/die_rule.tcl``, run by the flow before floorplan and before
+global placement). The core holds the unit's cells at 45% utilization,
+unless the unit's ports need a longer edge. The pin placer puts a pin in
+every second track of M4 and M5, and the rule gives each port bit 1.3 such
+places, so the core side is at least 0.65 pitch per port bit. The cells of a
+die sized for its pins are placed at their share of the core plus 0.17,
+never above 0.60, so that they spread toward the pins. The register file
+(4,151 port bits) and the held set get dies sized for their pins, and every
+other unit gets 45% and 0.60.
 
 After layout, ``make pnr`` reads each routed unit in OpenROAD with its
 parasitics at both corners (``syn/pnr_signoff.tcl``). A unit passes with
-every signal net routed, no router DRC violation and no negative setup or
-hold slack at either corner, and a missing result or report fails it. The
-table below gives the result of each unit from ``make pnr``, in ps at
-1,739 ps, with WC the slow corner and BC the fast corner.
+every signal net routed, no router DRC violation, no negative setup or hold
+slack at either corner, and an input or output delay on every port but the
+clock. A missing result or report fails it, and so does a flow that stops.
+The table below gives the result of each unit, in ps at 1,739 ps, with WC
+the slow corner and BC the fast corner.
 
-======================= ====== ===== ======== ======= ======== ======= === ==========
+======================= ====== ===== ======== ======= ======== ======= === ======
 Unit                    Cells  Util  WC setup WC hold BC setup BC hold DRC Result
-======================= ====== ===== ======== ======= ======== ======= === ==========
-``mvp_budget_alloc``    34,381 48.5% +0.7     +27.4   +860.6   +24.2   0   pass
-``mvp_regfile``         20,031 16.3% +301.7   +25.8   +503.2   +9.4    0   pass (3,4)
-``mvp_dvfs_seq``        7,061  51.7% +154.5   +47.3   +591.0   +29.8   0   pass (3)
-``mvp_cap_ctrl``        6,168  47.9% +145.2   +44.9   +928.4   +38.3   0   pass
-``mvp_leak_current``    7,968  50.6% +431.1   +31.7   +963.8   +24.0   0   pass
-``mvp_power_est``       5,013  51.8% +203.2   +28.1   +711.6   +31.5   0   pass (1,3)
-``mvp_telemetry_in``    3,463  50.4% +357.1   +40.1   +712.1   +32.1   0   pass (1)
-``mvp_window_mon``      3,479  50.6% +790.3   +24.1   +1,087.2 +26.7   0   pass (3)
-``mvp_func_eval``       2,268  45.7% +670.3   +54.8   +1,087.9 +35.2   0   pass (1)
-``mvp_held_set``        3,771  14.0% +386.5   +24.0   +480.0   +27.5   0   pass (1,3)
-``mvp_sensor_fe``       1,585  49.4% +527.2   +31.2   +801.5   +24.9   0   pass (1)
-``mvp_throttle_arb``    1,598  55.1% +866.3   +30.1   +1,120.5 +27.8   0   pass (1)
-``mvp_droop_det``       305    52.9% +974.4   +24.7   +1,111.1 +24.2   0   pass (1)
-``mvp_timebase``        277    59.0% +367.2   +51.1   +525.3   +34.0   0   pass (1)
-======================= ====== ===== ======== ======= ======== ======= === ==========
+======================= ====== ===== ======== ======= ======== ======= === ======
+``mvp_budget_alloc``    35,864 48.5% +34.2    +49.0   +836.8   +29.8   0   pass
+``mvp_regfile``         21,154 16.2% +178.1   +22.2   +332.9   +6.9    0   pass
+``mvp_dvfs_seq``        13,461 49.8% +56.7    +32.1   +779.6   +23.7   0   pass
+``mvp_cap_ctrl``        6,168  47.9% +145.2   +45.0   +928.4   +38.3   0   pass
+``mvp_leak_current``    7,986  50.7% +531.3   +36.0   +924.6   +24.3   0   pass
+``mvp_power_est``       5,382  51.1% +246.3   +43.1   +700.6   +30.7   0   pass
+``mvp_telemetry_in``    3,467  50.4% +348.7   +44.2   +712.2   +32.9   0   pass
+``mvp_window_mon``      3,471  50.5% +798.6   +25.7   +1,069.5 +30.1   0   pass
+``mvp_func_eval``       2,271  45.7% +410.3   +54.3   +498.4   +33.1   0   pass
+``mvp_held_set``        5,178  5.8%  +442.3   +20.8   +552.8   +23.1   0   pass
+``mvp_sensor_fe``       1,585  49.4% +527.1   +33.3   +802.1   +25.5   0   pass
+``mvp_throttle_arb``    1,598  55.1% +866.3   +30.1   +1,115.8 +27.8   0   pass
+``mvp_droop_det``       305    52.9% +944.9   +24.7   +1,081.6 +24.2   0   pass
+``mvp_timebase``        277    59.0% +657.0   +50.0   +844.5   +33.6   0   pass
+======================= ====== ===== ======== ======= ======== ======= === ======
 
 Cells are the standard cells of the routed unit without the well taps, and
-utilization is the cell area over the core area. The rows without a note
-are from runs of ``make pnr`` on the present RTL, the present
-``syn/unit_budgets.tcl`` and the present die rule. Rows marked (1) are from
-runs on the same RTL of that unit with an earlier budget file, because their
-new runs did not finish in the time given to layout. Every row but the
-allocator's, the capping controller's and the leakage unit's predates the
-die rule, under which each unit at 45%
-gets the settings it had, the register file the same 12% and 0.30, and the
-held set a density below its former 0.60.
-Rows marked (3) are from the RTL of
-that unit before per-core rails, which changed it (for the window monitor,
-only by the parameter that keeps the package current without the current
-limit), and those units have not been laid out again. The register file's
-row (4) is from ``make pnr UNIT=mvp_regfile`` resumed from the global route
-of the run described below, with the same RTL and configuration.
+utilization is the cell area over the core area. Every row comes from
+``make pnr`` on the present RTL, budgets and flow settings. The allocator's
+row comes from ``make pnr UNIT=mvp_budget_alloc``, run after its last two
+RTL changes, which leave its ports and its paths to other units as they
+were (``make port-budgets`` gave the same file after the first of them and
+was not run after the second). Every other row comes from one run of plain
+``make pnr`` on the RTL before those two changes, which touch no other
+unit, and in that run the allocator's flow was stopped after global routing
+for the first of them.
 
-On its RTL before per-core rails, the register file routes clean in seven
-passes of detailed routing. Its router left 5,804, 762, 406, 14, 1, 1 and 0
-violations at the end of the passes, in 69 minutes at four threads and a
-peak of 12.6 GB, with no global-route overflow on any layer. The first two
-passes were also run on their own beforehand, by the flow's routing step
-with its end iteration set to 1 (``DETAILED_ROUTE_END_ITERATION=1``, outside
-``make pnr``), and gave the same counts. The table below gives the violations
-by class and layer after the first and second passes, as first / second. The
-first-pass figures are the router's own summary, and the second-pass figures
-come from its DRC report.
-
-===================== ====== =========== ======== ====== ===== ======== ===========
-Class                 M1     M2          M3       M4     M5    Vias     Total
-===================== ====== =========== ======== ====== ===== ======== ===========
-End-of-line keep-out  0/0    2,568/375   236/36   80/6   12/0  0/0      2,896/417
-Short                 0/0    664/35      106/11   62/0   13/0  22/0     867/46
-Recheck               1/0    426/12      253/16   61/3   17/0  0/0      758/31
-Metal spacing         99/13  171/11      304/86   58/9   13/1  0/0      645/120
-End-of-line spacing   0/0    456/101     66/10    13/2   3/0   0/0      538/113
-Cut spacing table     0/0    0/0         0/0      0/0    0/0   100/35   100/35
-Total                 100/13 4,285/534   965/159  274/20 58/1  122/35   5,804/762
-===================== ====== =========== ======== ====== ===== ======== ===========
-
-The second-pass report names the nets at each violation, and the cells under
-it were taken from the placed design. The violations sit on ordinary logic
-and not on any one cell that the other units lack, as the table below shows.
-The read multiplexer is the fan-in cone of the APB read data register. It
-holds 8,050 of the unit's 20,031 cells without the well taps and reads 2,653
-of its 2,703 flops and 12 of its input ports.
-
-=================================================== ========== ====== ==========
-Place of the violation (second pass)                Violations Cells  Cell share
-=================================================== ========== ====== ==========
-M2 end-of-line, spacing or short at an AND-OR input 479        3,152  15.7%
-Over a cell of the read multiplexer                 510        8,050  40.2%
-Naming a tie-high net                               89         2,703  13.5%
-Over a flop (``DFFASRHQNx1``)                       65         2,703  13.5%
-Naming a reset net                                  34
-Naming a clock net                                  17
-Within 5 um of the die edge                         179
-=================================================== ========== ====== ==========
-
-The AND-OR gates are the PDK's AO and OA cells, most of them in the read
-multiplexer. Each of the 479 names the net of an input pin of the gate
-under it, so these are M2 stubs into the gates' M1 pins that collide at the
-end of a line, most often at ``AO221``, ``AO32``, ``OA211`` and ``AO222``.
-The flops are 40% of the cell area and lie under 9% of the violations.
-Every flop is the PDK's one asynchronous set and reset flop, as in every
-other unit, and the set or reset pin that the reset value leaves unused is
-held by its own tie-high cell after the flow's tie fan-out repair (2,036
-flops reset to zero and 667 to one). No output of the unit is driven by a constant or
-straight from an input, and no two outputs share a net. Each of the 2,087
-output bits is driven by a cell, 2,074 by the inverter at a flop output and
-13 by a buffer.
-
-The count fell by 87% in the second pass, as the capping controller's did
-(1,088 to 134) on its way to a clean route. The four earlier attempts on
-the register file, each changed as listed below, were all stopped early in
-detailed routing, three of them within the first two passes, with a count
-of violations that the router leaves at that stage on this unit and on the
-allocator. No change to the RTL or to the flow settings was needed. The
-fourth showed that the violations
-do not come from the crowding of pins along the edge, because it had 1,641
-at 30% of the first pass against 1,589 for the third. Its setting is not
-kept in ``syn/config.mk``.
-
-=========================================== ====================================
-Change in the attempt                       Violations when stopped
-=========================================== ====================================
-20% utilization                             4,299, in detailed routing
-12% utilization                             7,200 after the first pass
-Placement density 0.30                      4,233 at 80% of the first pass
-Pins over M4 to M7, a 10 um band kept free  1,641 at 30% of the first pass
-=========================================== ====================================
-
-Since these attempts the register file's gated registers were moved into a
-wrapper module, which eqy showed equivalent to the earlier RTL at 4 and 16
-cores in a run outside the make targets.
-
-The port budgets in ``syn/unit_budgets.tcl`` were measured again by
-``make port-budgets`` with per-core rails, after the sequencer was split and
-the capping controller's input narrowed, and before the allocator's last
-sharing change and the sequencer's timing changes, which leave the ports of
-both units as they were. The capping controller's first run on them stopped
-at pin placement, because it took the whole held set as one port and had
-2,330 pins against 1,804 places on its die edge (PPL-0024). It now takes the
-two averages and the maximum temperature (354 port bits), and it routes
-clean in six detailed-routing passes (1,162, 138, 68, 2, 2 and 0
-violations), with the figures in the table. The leakage unit routes clean
-in four passes (1,556, 131, 79 and 0 violations).
-
-The register file has no routed figures on the present RTL. Its first run
-reached the end of its first detailed-routing pass with 6,307 violations and
-no global-route overflow at 18% utilization, and was stopped in its second
-pass for lack of time. The second, under the die rule at 11.8% and 0.30,
-reached 90% of its first pass with 4,491 violations after 46 minutes and was
-then stopped by the kernel for lack of memory, at 11.6 GB beside the
-allocator's run (about 10 GB) on the machine's 23 GB, so its violations on
-the present RTL were not classified. The classes above are from its RTL
-before per-core rails. The two runs changed nothing but the die rule, which
-gives the settings of that clean route, so the same seven passes are
-expected and were not reached. The allocator, on the RTL that ships, routes
-clean in five passes (6,887, 648, 380, 15 and 0 violations), in 65 minutes
-and 10.5 GB at three threads. Its slow-corner setup slack of +0.7 ps is what
-the routed parasitics left of the 10 ps repair margin. The estimator's and
-the held set's runs were stopped in their first pass for lack of time. The
-sequencer was not run again, because its RTL changed for the 16-core synthesis while these
-runs went on, and the other units were not run on the present budgets.
-
-The layout flow was first run on the whole first-release design, before the
-interval and control paths were added. Every net was routed with no router
-DRC violation, with setup slack +16.9 ps and hold slack +61.4 ps at the slow
-corner and setup slack +372.4 ps and hold slack -12.0 ps at the fast corner.
-The present design was taken whole through global routing at 46%
-utilization, where the slow corner showed a worst setup slack of -241.8 ps on
-the package-current path of the leakage unit (``u_leak_current.sum_q`` to
-``u_leak_current.g_current.amps_q``). Its detailed routing finished the first
-pass in 56 minutes with 23,192 violations at a peak of 21.7 GB and was
-stopped there, so no routed figures exist for the whole present design.
+The register file has the largest die, sized for its 4,151 port bits, and
+its detailed routing took the longest: five passes (6,158, 774, 448, 4 and
+0 violations) in 92 minutes at four threads, at a peak of 13.1 GB. The
+allocator's took five passes (7,798, 852, 437, 16 and 0) in 74 minutes,
+at a peak of 11.1 GB. The other units took 5 to 47 minutes each, at a
+peak of at most 6.2 GB. That run of ``make pnr`` took 3 hours 50 minutes on eight cores beside
+other jobs.

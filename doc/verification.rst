@@ -1039,9 +1039,9 @@ The results of ``make coverage`` on seed 1 are below.
 ======================= ======================= =====================
 Measure                 Covered                 Share
 ======================= ======================= =====================
-Lines                   1,640 of 1,652          99.3%
-Branches                1,327 of 1,339          99.1%
-Total                   2,967 of 2,991          99.2% (target 90%)
+Lines                   1,653 of 1,665          99.3%
+Branches                1,337 of 1,349          99.1%
+Total                   2,990 of 3,014          99.2% (target 90%)
 Cover points            144 of 144              100%, none excluded
 ======================= ======================= =====================
 
@@ -1051,7 +1051,7 @@ inside a function (``mvp_cap_ctrl.sv`` lines 107, 110 and 117,
 ``mvp_throttle_arb.sv`` 62 and 65), which Verilator 5.052 never counts
 although the tests reach them. Two are saturation arms of the per-core-rail
 allocator, an H table entry (``mvp_alloc_htable.sv`` line 229) and the
-current budget (``mvp_alloc_volt.sv`` line 177), which no top-level test
+current budget (``mvp_alloc_volt.sv`` line 170), which no top-level test
 reaches. Verilator counts the points of a parameterized module once for each
 parameter set, so every width and reset value of ``mvp_gated_reg`` adds its
 own two branches.

@@ -6,7 +6,9 @@ regulator per core as a build option. It is written in SystemVerilog for one
 clock at 575 MHz, with a C++ Verilator testbench. This is release 1.0 with
 per-core rails from integrated regulators behind `CORE_RAIL_EN` (on by
 default), prepared as release 1.1. Its ID register reads VERSION 2, but
-release 1.1 is not called until its layout is met (see Known Issues). Every
+release 1.1 is not called until the synthesized netlist has run again under
+the top-level harness (`make gls-top`), which it has not since the last RTL
+changes. Synthesis and layout are met (see Measured Results). Every
 feature of the requirements and the per-core rails are in the RTL, and the
 top-level tests
 run in four builds, two with each rail structure. Budget exchange between
@@ -155,8 +157,12 @@ the cells of each unit in that netlist. `make gates` prints the generic gate
 count of each unit. `make pnr` takes the stock OpenROAD flow through layout
 unit by unit: every unit that `mvp_pcu` instantiates is the flow's top in
 turn, at `NUM_CORES = 4` in the default build, from the one config
-(`syn/config.mk`) and SDC (`syn/constraint.sdc`), at most two at once
-(`make pnr UNIT=mvp_dvfs_seq` runs one). One rule sizes each unit's die
+(`syn/config.mk`) and SDC (`syn/constraint.sdc`), in two lanes: the allocator
+and the register file one after the other, because each takes 10 to 13 GB in
+detailed routing, and every other unit in the second lane
+(`make pnr UNIT=mvp_dvfs_seq` runs one). A unit passes with every net routed,
+no router DRC violation, no negative setup or hold slack at either corner and
+an input or output delay on every port but the clock. One rule sizes each unit's die
 for its cells or, if they need more edge, for its ports
 (`syn/die_rule.tcl`). The whole design at 4 cores is about 75,000 cells,
 past the 40,000 up to which a block is laid out whole, and its last whole
@@ -197,12 +203,12 @@ and 7 cores with `RESIDENCY_EN` and `CORE_RAIL_EN` (118 tests).
 | Frequency and voltage invariant by SymbiYosys, 2 cores, shared rail | proved | proved unbounded (k-induction) on the sequencer with `CORE_RAIL_EN = 0`, any V/F group the commit check accepts, shadow writes, commits and adoption at any boundary | `make formal` |
 | Both invariant parts by SymbiYosys, 2 cores, per-core rails | proved | proved unbounded (k-induction) on the sequencer with `CORE_RAIL_EN = 1`, any group the commit check accepts, free shadow writes, commits, boundaries, timeouts and VREG_FAULT bits, plants bound only by the handshake rules | `make formal` (dvfs_rails.prove) |
 | Frequency and voltage invariant at the top level, 2 cores | proved | proved unbounded (k-induction) on `mvp_pcu` with an APB master bound only by the APB4 rules, for both parts of the invariant with per-core rails (dvfs_top_rails.prove, 705 s); with the shared rail (dvfs_top.prove) proved in 1,457 s with the earlier model of the commit check, and **not decided** with the present one in runs cut off at 1,800 s and 3,600 s under load (Known Issues) | `make formal-extra` |
-| Coverage, top-level tests, default and minimal builds | 90% of lines and branches, and the test plan's cover points | lines 1,645 of 1,657 (99.3%), branches 1,337 of 1,349 (99.1%), 144 of 144 cover points hit (every sequencer rule, fault, adoption and resynchronization step, and the allocator's rail floor among them), none excluded; the default build has per-core rails and the minimal build the shared rail | `make coverage` |
+| Coverage, top-level tests, default and minimal builds | 90% of lines and branches, and the test plan's cover points | lines 1,653 of 1,665 (99.3%), branches 1,337 of 1,349 (99.1%), 144 of 144 cover points hit (every sequencer rule, fault, adoption and resynchronization step, and the allocator's rail floor among them), none excluded; the default build has per-core rails and the minimal build the shared rail | `make coverage` |
 | Mutants | 30 one-line faults, each killed or proved, at most two waived | 44 active rows (eight over the sequencer's and register file's per-core-rail lines, four placed on the allocator's rules for falling cost): 39 killed, 4 proved equivalent by eqy (M15, M25, M29, M42), 1 waived as equivalent without proof (M28); 6 rows dropped (3 lines gone, 3 do not build) | `make mutants` |
-| Full design at 16 cores, ASAP7, slow corner, before placement | clean at 1,739 ps | met: 177,440 cells with each unit kept, worst setup slack +54.7 ps in the allocator's table search; the sequencer's worst slack is +119.5 ps | `make synth` |
-| Layout, unit by unit at 4 cores, WC and BC corners | every net routed, no router DRC violation, no negative setup or hold slack | **not met on the present RTL**: three units of fourteen routed clean at both corners on the present RTL and budgets: the allocator (WC setup +0.7 ps, hold +27.4 ps; BC setup +860.6 ps, hold +24.2 ps; DRC 0), the capping controller (WC +145.2 / +44.9 ps; BC +928.4 / +38.3 ps; DRC 0) and the leakage unit (WC +431.1 / +31.7 ps; BC +963.8 / +24.0 ps; DRC 0) (Known Issues); earlier figures of the other units, from earlier RTL or budgets, are in the design datasheet, *Layout* | `make pnr` |
-| 4-core netlist from unknown state in Icarus | every control output known after reset | every control output known, the core regulator outputs included, in all 9,265 samples over two control periods, on the netlist before the sequencer's adoption change (not rerun since) | `make gls` |
-| 4-core netlist under the top-level harness | one top-level test passes | `dvfs_targets`, `droop_rail`, `rail_targets_order` and `control_cap_throttle_cycle` pass on the default build at 4 cores with per-core rails, droop latency 3 cycles over 323 trips, both invariant parts held, 14 cap level changes in their exact cycle, on the netlist before the sequencer's adoption change (not rerun since) | `make gls-top` |
+| Full design at 16 cores, ASAP7, slow corner, before placement | clean at 1,739 ps | met: 179,851 cells with each unit kept, worst setup slack +118.3 ps in the allocator's H table build; the sequencer's worst slack is +164.5 ps | `make synth` |
+| Layout, unit by unit at 4 cores, WC and BC corners | every net routed, no router DRC violation, no negative setup or hold slack | met for all fourteen units, every port constrained: worst WC setup +34.2 ps (allocator), worst BC hold +6.9 ps (register file), DRC 0 and no unrouted net in every unit; the allocator from `make pnr UNIT=mvp_budget_alloc` after its last change, the other thirteen from one plain `make pnr` on RTL that differs only in the allocator (design datasheet, *Layout*) | `make pnr` |
+| 4-core netlist from unknown state in Icarus | every control output known after reset | every control output known, the core regulator outputs included, in all 9,265 samples over two control periods, on the netlist with the sequencer's adoption switch formed from registers and before the allocator's last two changes (not rerun since) | `make gls` |
+| 4-core netlist under the top-level harness | one top-level test passes | `dvfs_targets`, `droop_rail`, `rail_targets_order` and `control_cap_throttle_cycle` pass on the default build at 4 cores with per-core rails, droop latency 3 cycles over 323 trips, both invariant parts held, 14 cap level changes in their exact cycle, on an earlier netlist (not rerun since the last changes to the sequencer and the allocator) | `make gls-top` |
 | CI: lint, test, elab, formal, coverage and mutants on 8 cores | 30 minutes | passed in 757 s (12.6 min) on a clean clone with an empty environment and no other load, on the commit before this figure was written in (1,236 s on an earlier commit of the same RTL, beside a layout run); an earlier full run failed once on formal-alloc-prove_rail, cut off at 1,200 s beside two layout runs, because ABC's pdr gives each property a slice of wall-clock time and its path on `a_table_queue` varied with load; with the helper assertion `a_table_build_count`, six runs of `make formal-alloc-prove_rail` beside layout took 54 to 71 s | `.ci/run` |
 
 Sizes per unit (`make gates`, `make synth-hier`) and the layout of each unit
@@ -212,36 +218,21 @@ are in the design datasheet.
 
 These are open. Each line gives the reason.
 
-- `make synth` meets the clock by 54.7 ps on the allocator's table search.
-  Its figures move by more than that between RTL revisions that leave the
-  path alone (140 ps on these registers), because ABC maps each unit as a
-  whole, so a later revision can miss again. See the design datasheet,
-  *Size and Timing*.
+- `make synth` meets the clock by 118.3 ps in the allocator. Its figures
+  move by up to 181 ps between RTL revisions that leave a path alone,
+  because ABC maps each unit as a whole, so a later revision can miss
+  again. See the design datasheet, *Size and Timing*.
 - The sequencer's adoption rules take a handshake as quiet when its request
   is low and its acknowledge was low in the cycle before. That equals idle
   only while every acknowledge follows the four-phase rules of the interface
   datasheet (an acknowledge never rises with its request low), which
   assertions in `mvp_dvfs_seq` check after BOOT_DONE. An acknowledge that
   falls in a boundary cycle holds the adoption to the next boundary.
-- Layout (`make pnr`) is complete on the present RTL and port budgets for
-  three units of fourteen, the allocator, the capping controller and the
-  leakage unit, which route clean at both corners. The register file's run under the die rule was stopped by the
-  kernel for lack of memory at 90% of its first detailed-routing pass (4,491
-  violations, 11.6 GB beside the allocator's run), and its first run on the
-  present RTL was stopped after its first pass (6,307 violations) for lack
-  of time, so its violations on the present RTL are not classified.
-  The estimator's and the held set's runs were stopped in their
-  first pass for lack of time. The sequencer was not run again, because its RTL changed for
-  the 16-core synthesis while these runs went on, and the other units were
-  not run on the present budgets. The other rows of the design datasheet's layout table are from
-  earlier RTL or port budgets, as its notes say. One rule sizes every unit's
-  die for its cells or its ports (`syn/die_rule.tcl`), so no unit has
-  settings of its own. Layout is unit by unit, so the top's own logic and
-  the wiring between units are not laid out.
-- The allocator's layout meets setup at the slow corner by 0.7 ps, after
-  the flow's repair to a 10 ps margin, so the routed parasitics took nearly
-  all of that margin. One more change to the allocator is likely to need a
-  timing fix after layout.
+- Layout is unit by unit, so the top's own logic (24 cells) and the wiring
+  between the units are not laid out. The register file's and the
+  allocator's rows of the layout table come from two separate runs (plain
+  `make pnr`, and `make pnr UNIT=mvp_budget_alloc` after the allocator's last
+  two changes), as the design datasheet's *Layout* says.
 - With per-core rails a core's cost can fall as its ratio rises (leakage
   current falls with the code at the reset LEAK_COEF). The fit and the final
   check's step-down are then a search over the bits of the ratio, which keeps

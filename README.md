@@ -209,7 +209,7 @@ and 7 cores with `RESIDENCY_EN` and `CORE_RAIL_EN` (118 tests).
 | Layout, unit by unit at 4 cores, WC and BC corners | every net routed, no router DRC violation, no negative setup or hold slack | met for all fourteen units, every port constrained: worst WC setup +34.2 ps (allocator), worst BC hold +6.9 ps (register file), DRC 0 and no unrouted net in every unit; the allocator from `make pnr UNIT=mvp_budget_alloc` after its last change, the other thirteen from one plain `make pnr` on RTL that differs only in the allocator (design datasheet, *Layout*) | `make pnr` |
 | 4-core netlist from unknown state in Icarus | every control output known after reset | every control output known, the core regulator outputs included, in all 9,265 samples over two control periods, on the netlist with the sequencer's adoption switch formed from registers and before the allocator's last two changes (not rerun since) | `make gls` |
 | 4-core netlist under the top-level harness | one top-level test passes | `dvfs_targets`, `droop_rail`, `rail_targets_order` and `control_cap_throttle_cycle` pass on the default build at 4 cores with per-core rails, droop latency 3 cycles over 323 trips, both invariant parts held, 14 cap level changes in their exact cycle, on an earlier netlist (not rerun since the last changes to the sequencer and the allocator) | `make gls-top` |
-| CI: lint, test, elab, formal, coverage and mutants on 8 cores | 30 minutes | passed in 757 s (12.6 min) on a clean clone with an empty environment and no other load, on the commit before this figure was written in (1,236 s on an earlier commit of the same RTL, beside a layout run); an earlier full run failed once on formal-alloc-prove_rail, cut off at 1,200 s beside two layout runs, because ABC's pdr gives each property a slice of wall-clock time and its path on `a_table_queue` varied with load; with the helper assertion `a_table_build_count`, six runs of `make formal-alloc-prove_rail` beside layout took 54 to 71 s | `.ci/run` |
+| CI: lint, test, elab, formal, coverage and mutants on 8 cores | 30 minutes | passed in 1,328 s (22.1 min) on a clean clone of the commit before this figure was written in, with an empty environment and no layout running (757 s on an earlier RTL with no other load); an earlier full run failed once on formal-alloc-prove_rail, cut off at 1,200 s beside two layout runs, because ABC's pdr gives each property a slice of wall-clock time and its path on `a_table_queue` varied with load | `.ci/run` |
 
 Sizes per unit (`make gates`, `make synth-hier`) and the layout of each unit
 are in the design datasheet.

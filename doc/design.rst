@@ -2124,7 +2124,8 @@ regulator's clock gate, missed by 134.7 ps, and the register file's V/F
 group outputs had a budget of 1,639.1 ps and 1,669.3 ps, which left less
 than the register's clock-to-output and the output buffer. They now have
 1,287.3 ps and 1,300.2 ps, and the worst path of the netlist has +134.0 ps,
-in the allocator.
+in the allocator, as measured before the watts compare got a multiplier of
+its own.
 
 The ports of a unit are timed against the clock at one of its own flops, one
 clocked straight from ``clk_i`` rather than through a clock gate. A unit's
